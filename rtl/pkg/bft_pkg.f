@@ -1,0 +1,1 @@
+rtl/pkg/bft_pkg.sv
