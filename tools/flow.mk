@@ -1,0 +1,28 @@
+# =============================================================================
+# flow.mk : commands of the simulator and the synthesis tool
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Simulator
+# -----------------------------------------------------------------------------
+
+SIM_TOOL := poppy
+
+# Test runner templates: {file_list}, {top} and {seed} are filled in per run
+export BFT_SIM_RUN         := poppy sim -f {file_list} --top {top} --seed {seed}
+export BFT_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module bft_top
+
+# -----------------------------------------------------------------------------
+# Synthesis read of the whole design (make elab)
+# -----------------------------------------------------------------------------
+
+SYN_TOOL := gatesyn
+
+# $(1): parameter overrides as -G NAME=VALUE
+ELAB_CMD = gatesyn lint --top bft_top --rules chip --no-latches $(1) -f rtl/bft_top.f
+
+# -----------------------------------------------------------------------------
+# Presence check
+# -----------------------------------------------------------------------------
+
+FLOW_TOOLS := $(SIM_TOOL) $(SYN_TOOL)
