@@ -53,4 +53,670 @@ module bft_l2_mshr
   // Status
   output logic            l2m_ac_tx_pending_o
 );
+
+  // ===========================================================================
+  // Entry formats
+  // ===========================================================================
+
+  localparam int unsigned WbIdxWidth = $clog2(WbEntries);
+
+  typedef logic [WbIdxWidth-1:0]    wb_idx_t;
+  typedef logic [L2MshrEntries-1:0] req_vec_t;
+  typedef logic [WbEntries-1:0]     wb_vec_t;
+
+  typedef enum logic [2:0] {
+    ReqFree   = 3'd0,
+    ReqSend   = 3'd1,
+    ReqWait   = 3'd2,
+    ReqFill   = 3'd3,
+    ReqAck    = 3'd4,
+    ReqAckOut = 3'd5,
+    ReqDone   = 3'd6
+  } req_phase_e;
+
+  typedef enum logic [1:0] {
+    WbFree = 2'd0,
+    WbSend = 2'd1,
+    WbWait = 2'd2
+  } wb_phase_e;
+
+  typedef struct packed {
+    line_addr_t   line;
+    req_kind_e    req;
+    logic         tx;
+    epoch_t       epoch;
+    origin_e      origin;
+    l1_mshr_idx_t l1_idx;
+  } req_entry_t;
+
+  // Nacker identity kept until the conflict resolution unit takes it
+  typedef struct packed {
+    core_id_t core_id;
+    level_t   level;
+  } nacker_t;
+
+  // Fill under assembly from DAT flits
+  typedef enum logic [1:0] {
+    AsmEmpty    = 2'd0,
+    AsmHalf     = 2'd1,
+    AsmComplete = 2'd2
+  } asm_phase_e;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  req_phase_e req_phase_q      [L2MshrEntries];
+  req_entry_t req_entry_q      [L2MshrEntries];
+  level_t     req_sent_level_q [L2MshrEntries];
+  logic       req_nacked_q     [L2MshrEntries];
+  logic       req_cru_q        [L2MshrEntries];
+  nacker_t    req_nacker_q     [L2MshrEntries];
+  logic       req_block_q      [L2MshrEntries];
+  wb_idx_t    req_block_idx_q  [L2MshrEntries];
+
+  // The eight writeback lines are flops although they total 4,440 bits
+  // (8 x 555), over the flop limit. A snoop look-up and the REQ flit both
+  // read a whole line combinationally, which a RAM with a read latency
+  // would turn into a second pipeline stage on both paths.
+  wb_phase_e wb_phase_q [WbEntries];
+  wb_req_t   wb_entry_q [WbEntries];
+
+  // ===========================================================================
+  // Entry decode
+  // ===========================================================================
+
+  req_vec_t req_free;
+  req_vec_t req_send;
+  req_vec_t req_ack;
+  req_vec_t req_cru;
+  req_vec_t req_open;
+  req_vec_t req_match;
+  req_vec_t req_look;
+  req_vec_t req_dat_hit;
+  req_vec_t req_tx_current;
+  wb_vec_t  wb_free;
+  wb_vec_t  wb_send;
+  wb_vec_t  wb_match;
+  wb_vec_t  wb_look;
+  wb_vec_t  wb_dat_hit;
+  wb_vec_t  wb_alloc_hit;
+  logic     tx_open;
+
+  fab_hdr_t dat_hdr;
+
+  assign dat_hdr = fab_l2m_dat_i.hdr;
+  assign tx_open = tx_state_i.active;
+
+  always_comb begin
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      req_free[i]    = (req_phase_q[i] == ReqFree);
+      req_ack[i]     = (req_phase_q[i] == ReqAck);
+      req_cru[i]     = req_cru_q[i];
+      req_open[i]    = (req_phase_q[i] == ReqSend) || (req_phase_q[i] == ReqWait)
+                       || (req_phase_q[i] == ReqFill);
+      req_send[i]    = (req_phase_q[i] == ReqSend)
+                       && !(req_block_q[i] && (wb_phase_q[req_block_idx_q[i]] == WbSend));
+      req_match[i]   = !req_free[i] && (req_entry_q[i].line == l2p_l2m_match_line_i);
+      req_look[i]    = req_open[i] && (req_entry_q[i].line == snp_l2m_look_line_i);
+      req_dat_hit[i] = (req_phase_q[i] == ReqWait) && (req_entry_q[i].line == dat_hdr.addr);
+      req_tx_current[i] = req_open[i] && req_entry_q[i].tx
+                          && (req_entry_q[i].epoch == tx_state_i.epoch);
+    end
+    for (int k = 0; k < WbEntries; k++) begin
+      wb_free[k]      = (wb_phase_q[k] == WbFree);
+      wb_send[k]      = (wb_phase_q[k] == WbSend);
+      wb_match[k]     = !wb_free[k] && (wb_entry_q[k].line == l2p_l2m_match_line_i);
+      wb_look[k]      = !wb_free[k] && (wb_entry_q[k].line == snp_l2m_look_line_i);
+      wb_dat_hit[k]   = (wb_phase_q[k] == WbWait) && (wb_entry_q[k].line == dat_hdr.addr);
+      wb_alloc_hit[k] = wb_send[k] && (wb_entry_q[k].line == l2p_l2m_alloc_i.line);
+    end
+  end
+
+  function automatic l2_mshr_idx_t req_encode(req_vec_t onehot);
+    l2_mshr_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      if (onehot[i]) begin
+        idx |= l2_mshr_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic wb_idx_t wb_encode(wb_vec_t onehot);
+    wb_idx_t idx;
+    idx = '0;
+    for (int k = 0; k < WbEntries; k++) begin
+      if (onehot[k]) begin
+        idx |= wb_idx_t'(k);
+      end
+    end
+    return idx;
+  endfunction
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  req_vec_t     alloc_onehot;
+  logic         alloc_take;
+  logic         alloc_block;
+  wb_idx_t      alloc_block_idx;
+  logic         wb_same_cycle;
+
+  bft_fp_arb #(
+    .Num (L2MshrEntries)
+  ) u_alloc_pick (
+    .req_i (req_free),
+    .gnt_o (alloc_onehot)
+  );
+
+  assign l2m_l2p_alloc_ready_o = init_done_i && (req_free != '0);
+  assign alloc_take            = l2p_l2m_alloc_valid_i && l2m_l2p_alloc_ready_o;
+
+  wb_vec_t wb_onehot;
+  wb_idx_t wb_idx;
+  logic    wb_take;
+
+  bft_fp_arb #(
+    .Num (WbEntries)
+  ) u_wb_pick (
+    .req_i (wb_free),
+    .gnt_o (wb_onehot)
+  );
+
+  assign wb_idx             = wb_encode(wb_onehot);
+  assign l2m_l2p_wb_ready_o = init_done_i && (wb_free != '0);
+  assign wb_take            = l2p_l2m_wb_valid_i && l2m_l2p_wb_ready_o;
+
+  // A request must not overtake an unsent Put of its own line on REQ, or the
+  // home would see a request from the owner. The entry waits for that Put.
+  assign wb_same_cycle   = wb_take && (l2p_l2m_wb_i.line == l2p_l2m_alloc_i.line);
+  assign alloc_block     = wb_same_cycle || (wb_alloc_hit != '0);
+  assign alloc_block_idx = wb_same_cycle ? wb_idx : wb_encode(wb_alloc_hit);
+
+  // ===========================================================================
+  // REQ arbitration and output register
+  // ===========================================================================
+
+  logic         req_out_valid_q;
+  fab_flit_t    req_out_q;
+  logic         req_out_wb_q;
+  logic         req_out_last_q;
+  wb_idx_t      req_out_wb_idx_q;
+  logic         prefer_wb_q;
+
+  logic         req_out_take;
+  logic         req_out_free;
+  logic         put_second;
+  logic         load_req;
+  logic         load_wb;
+  req_vec_t     send_onehot;
+  wb_vec_t      put_onehot;
+  l2_mshr_idx_t send_idx;
+  wb_idx_t      put_idx;
+  level_t       send_level;
+  line_addr_t   send_line;
+  req_kind_e    send_req;
+  logic         send_tx;
+  wb_req_t      put_entry;
+  line_addr_t   second_line;
+  beat_t        second_beat;
+
+  assign req_out_take = req_out_valid_q && fab_l2m_req_ready_i;
+  assign req_out_free = !req_out_valid_q || fab_l2m_req_ready_i;
+
+  // Second flit of a PutM follows its first with nothing in between
+  assign put_second = req_out_take && req_out_wb_q && !req_out_last_q;
+
+  bft_rr_arb #(
+    .Num (L2MshrEntries)
+  ) u_send_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (req_send),
+    .advance_i (load_req),
+    .gnt_o     (send_onehot)
+  );
+
+  bft_rr_arb #(
+    .Num (WbEntries)
+  ) u_put_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (wb_send),
+    .advance_i (load_wb),
+    .gnt_o     (put_onehot)
+  );
+
+  // Requests and Puts take turns when both wait
+  always_comb begin
+    load_req = 1'b0;
+    load_wb  = 1'b0;
+    if (req_out_free && !put_second) begin
+      if ((wb_send != '0) && ((req_send == '0) || prefer_wb_q)) begin
+        load_wb = 1'b1;
+      end else if (req_send != '0) begin
+        load_req = 1'b1;
+      end
+    end
+  end
+
+  assign send_idx     = req_encode(send_onehot);
+  assign put_idx      = wb_encode(put_onehot);
+  assign send_line    = req_entry_q[send_idx].line;
+  assign send_req     = req_entry_q[send_idx].req;
+  assign send_tx      = req_entry_q[send_idx].tx;
+  assign put_entry    = wb_entry_q[put_idx];
+  assign second_line  = wb_entry_q[req_out_wb_idx_q].line;
+  assign second_beat  = wb_entry_q[req_out_wb_idx_q].data[BeatWidth+:BeatWidth];
+
+  // Level is stamped when the flit is loaded, so it stays stable under backpressure
+  assign send_level = (tx_state_i.active && tx_state_i.chain_policy && tx_state_i.level.valid)
+                      ? tx_state_i.level : '0;
+
+  fab_flit_t req_out_d;
+
+  always_comb begin
+    req_out_d              = '0;
+    req_out_d.hdr.core_id  = core_id_i;
+    if (put_second) begin
+      req_out_d.hdr.msg   = MsgPutM;
+      req_out_d.hdr.addr  = second_line;
+      req_out_d.hdr.beat  = 1'b1;
+      req_out_d.hdr.state = MesiM;
+      req_out_d.data      = second_beat;
+    end else if (load_wb) begin
+      req_out_d.hdr.msg   = put_entry.dirty ? MsgPutM : MsgPutE;
+      req_out_d.hdr.addr  = put_entry.line;
+      req_out_d.hdr.state = put_entry.dirty ? MesiM : MesiE;
+      req_out_d.data      = put_entry.dirty ? put_entry.data[0+:BeatWidth] : '0;
+    end else begin
+      unique case (send_req)
+        ReqGetX:    req_out_d.hdr.msg = MsgGetX;
+        ReqUpgrade: req_out_d.hdr.msg = MsgUpgrade;
+        default:    req_out_d.hdr.msg = MsgGetS;
+      endcase
+      req_out_d.hdr.addr  = send_line;
+      req_out_d.hdr.level = send_level;
+      req_out_d.hdr.tx    = send_tx;
+      req_out_d.hdr.state = MesiI;
+    end
+  end
+
+  logic req_out_load;
+
+  assign req_out_load = put_second || load_wb || load_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_out_valid_q  <= 1'b0;
+      req_out_wb_q     <= 1'b0;
+      req_out_last_q   <= 1'b0;
+      req_out_wb_idx_q <= '0;
+      prefer_wb_q      <= 1'b0;
+    end else begin
+      if (req_out_free) begin
+        req_out_valid_q <= req_out_load;
+      end
+      if (req_out_load) begin
+        req_out_wb_q     <= put_second || load_wb;
+        req_out_last_q   <= put_second || (load_wb && !put_entry.dirty) || load_req;
+        req_out_wb_idx_q <= put_second ? req_out_wb_idx_q : put_idx;
+      end
+      if (load_wb || load_req) begin
+        prefer_wb_q <= load_req;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_out_load) begin
+      req_out_q <= req_out_d;
+    end
+  end
+
+  assign l2m_fab_req_valid_o = req_out_valid_q;
+  assign l2m_fab_req_o       = req_out_q;
+
+  // ===========================================================================
+  // DAT intake and fill assembly
+  // ===========================================================================
+
+  asm_phase_e   asm_phase_q;
+  l2_fill_t     asm_q;
+  logic         fill_out_valid_q;
+  l2_fill_t     fill_out_q;
+
+  logic         dat_take;
+  logic         dat_is_data;
+  logic         dat_is_grant;
+  logic         dat_is_nack;
+  logic         dat_is_putack;
+  logic         dat_first;
+  l2_mshr_idx_t dat_idx;
+  req_entry_t   dat_entry;
+  logic         asm_move;
+  logic         fill_out_take;
+
+  // DAT stalls only while a finished fill waits here and another is assembled
+  assign l2m_fab_dat_ready_o = init_done_i
+                               && !((asm_phase_q == AsmComplete) && fill_out_valid_q);
+
+  assign dat_take      = fab_l2m_dat_valid_i && l2m_fab_dat_ready_o;
+  assign dat_is_data   = (dat_hdr.msg == MsgData);
+  assign dat_is_grant  = (dat_hdr.msg == MsgGrant);
+  assign dat_is_nack   = (dat_hdr.msg == MsgNack);
+  assign dat_is_putack = (dat_hdr.msg == MsgPutAck);
+  assign dat_first     = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && !dat_hdr.beat));
+  assign dat_idx       = req_encode(req_dat_hit);
+  assign dat_entry     = req_entry_q[dat_idx];
+
+  assign fill_out_take = fill_out_valid_q && l2p_l2m_fill_ready_i;
+  assign asm_move      = (asm_phase_q == AsmComplete) && (!fill_out_valid_q || l2p_l2m_fill_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_phase_q <= AsmEmpty;
+    end else if (dat_first) begin
+      asm_phase_q <= dat_is_data ? AsmHalf : AsmComplete;
+    end else if (dat_take && dat_is_data) begin
+      asm_phase_q <= AsmComplete;
+    end else if (asm_move) begin
+      asm_phase_q <= AsmEmpty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_first) begin
+      asm_q.idx    <= dat_idx;
+      asm_q.line   <= dat_entry.line;
+      asm_q.tx     <= dat_entry.tx;
+      asm_q.epoch  <= dat_entry.epoch;
+      asm_q.origin <= dat_entry.origin;
+      asm_q.l1_idx <= dat_entry.l1_idx;
+      if (dat_is_data) begin
+        asm_q.kind  <= L2FillData;
+        asm_q.state <= dat_hdr.state;
+      end else if (dat_is_grant) begin
+        asm_q.kind  <= L2FillGrant;
+        asm_q.state <= MesiM;
+      end else begin
+        asm_q.kind  <= L2FillNack;
+        asm_q.state <= MesiI;
+      end
+    end
+    if (dat_take && dat_is_data) begin
+      asm_q.data[(dat_hdr.beat ? BeatWidth : 0)+:BeatWidth] <= fab_l2m_dat_i.data;
+    end else if (dat_first) begin
+      asm_q.data <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_out_valid_q <= 1'b0;
+    end else if (asm_move || fill_out_take) begin
+      fill_out_valid_q <= asm_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (asm_move) begin
+      fill_out_q <= asm_q;
+    end
+  end
+
+  assign l2m_l2p_fill_valid_o = fill_out_valid_q;
+  assign l2m_l2p_fill_o       = fill_out_q;
+
+  // ===========================================================================
+  // CompAck output register
+  // ===========================================================================
+
+  logic         ack_out_valid_q;
+  l2_mshr_idx_t ack_out_idx_q;
+  line_addr_t   ack_out_line_q;
+  logic         ack_out_take;
+  logic         load_ack;
+  req_vec_t     ack_onehot;
+  l2_mshr_idx_t ack_idx;
+
+  assign ack_out_take = ack_out_valid_q && snp_l2m_compack_ready_i;
+  assign load_ack     = (req_ack != '0) && (!ack_out_valid_q || snp_l2m_compack_ready_i);
+
+  bft_rr_arb #(
+    .Num (L2MshrEntries)
+  ) u_ack_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (req_ack),
+    .advance_i (load_ack),
+    .gnt_o     (ack_onehot)
+  );
+
+  assign ack_idx = req_encode(ack_onehot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_out_valid_q <= 1'b0;
+      ack_out_idx_q   <= '0;
+    end else begin
+      if (load_ack || ack_out_take) begin
+        ack_out_valid_q <= load_ack;
+      end
+      if (load_ack) begin
+        ack_out_idx_q <= ack_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_ack) begin
+      ack_out_line_q <= req_entry_q[ack_idx].line;
+    end
+  end
+
+  assign l2m_snp_compack_valid_o = ack_out_valid_q;
+  assign l2m_snp_compack_o       = ack_out_line_q;
+
+  // ===========================================================================
+  // Nack report register
+  // ===========================================================================
+
+  logic         cru_out_valid_q;
+  nack_info_t   cru_out_q;
+  logic         load_cru;
+  req_vec_t     cru_onehot;
+  l2_mshr_idx_t cru_idx;
+  logic         dat_to_cru;
+
+  assign load_cru = (req_cru != '0) && (!cru_out_valid_q || cru_l2m_nack_ready_i);
+
+  bft_rr_arb #(
+    .Num (L2MshrEntries)
+  ) u_cru_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (req_cru),
+    .advance_i (load_cru),
+    .gnt_o     (cru_onehot)
+  );
+
+  assign cru_idx = req_encode(cru_onehot);
+
+  // Only Nacks of the running transaction reach the conflict resolution unit
+  assign dat_to_cru = dat_take && dat_is_nack && (dat_entry.origin == OriginL1) && dat_entry.tx
+                      && tx_open && (dat_entry.epoch == tx_state_i.epoch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cru_out_valid_q <= 1'b0;
+    end else if (load_cru || (cru_out_valid_q && cru_l2m_nack_ready_i)) begin
+      cru_out_valid_q <= load_cru;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_cru) begin
+      cru_out_q.nacker_id    <= req_nacker_q[cru_idx].core_id;
+      cru_out_q.nacker_level <= req_nacker_q[cru_idx].level;
+      cru_out_q.sent_level   <= req_sent_level_q[cru_idx];
+      cru_out_q.tx           <= 1'b1;
+    end
+  end
+
+  assign l2m_cru_nack_valid_o = cru_out_valid_q;
+  assign l2m_cru_nack_o       = cru_out_q;
+
+  // ===========================================================================
+  // Request entries
+  // ===========================================================================
+
+  for (genvar i = 0; i < L2MshrEntries; i++) begin : g_req
+    logic       alloc_here;
+    logic       send_here;
+    logic       dat_here;
+    logic       done_here;
+    logic       ack_here;
+    logic       ack_gone;
+    logic       phase_en;
+    req_phase_e phase_d;
+
+    assign alloc_here = alloc_take && alloc_onehot[i];
+    assign send_here  = load_req && send_onehot[i];
+    assign dat_here   = dat_first && req_dat_hit[i];
+    assign done_here  = l2p_l2m_fill_done_valid_i && (l2p_l2m_fill_done_i == l2_mshr_idx_t'(i))
+                        && (req_phase_q[i] == ReqFill);
+    assign ack_here   = load_ack && ack_onehot[i];
+    assign ack_gone   = ack_out_take && (ack_out_idx_q == l2_mshr_idx_t'(i));
+
+    // Phase sequence
+    always_comb begin
+      phase_en = 1'b1;
+      phase_d  = req_phase_q[i];
+      if (alloc_here) begin
+        phase_d = ReqSend;
+      end else if (send_here) begin
+        phase_d = ReqWait;
+      end else if (dat_here) begin
+        phase_d = ReqFill;
+      end else if (done_here) begin
+        phase_d = req_nacked_q[i] ? ReqDone : ReqAck;
+      end else if (ack_here) begin
+        phase_d = ReqAckOut;
+      end else if (ack_gone) begin
+        phase_d = ReqFree;
+      end else if ((req_phase_q[i] == ReqDone) && !req_cru_q[i]) begin
+        phase_d = ReqFree;
+      end else begin
+        phase_en = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_phase_q[i] <= ReqFree;
+        req_cru_q[i]   <= 1'b0;
+      end else begin
+        if (phase_en) begin
+          req_phase_q[i] <= phase_d;
+        end
+        if ((dat_here && dat_to_cru) || (load_cru && cru_onehot[i])) begin
+          req_cru_q[i] <= dat_here;
+        end
+      end
+    end
+
+    // Request fields
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        req_entry_q[i].line   <= l2p_l2m_alloc_i.line;
+        req_entry_q[i].req    <= l2p_l2m_alloc_i.req;
+        req_entry_q[i].tx     <= l2p_l2m_alloc_i.tx;
+        req_entry_q[i].epoch  <= l2p_l2m_alloc_i.epoch;
+        req_entry_q[i].origin <= l2p_l2m_alloc_i.origin;
+        req_entry_q[i].l1_idx <= l2p_l2m_alloc_i.l1_idx;
+        req_block_q[i]        <= alloc_block;
+        req_block_idx_q[i]    <= alloc_block_idx;
+      end
+      if (send_here) begin
+        req_sent_level_q[i] <= send_level;
+      end
+      if (dat_here) begin
+        req_nacked_q[i]         <= dat_is_nack;
+        req_nacker_q[i].core_id <= dat_hdr.core_id;
+        req_nacker_q[i].level   <= dat_hdr.level;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Writeback entries
+  // ===========================================================================
+
+  for (genvar k = 0; k < WbEntries; k++) begin : g_wb
+    logic wb_here;
+    logic put_here;
+    logic putack_here;
+
+    assign wb_here     = wb_take && wb_onehot[k];
+    assign put_here    = load_wb && put_onehot[k];
+    assign putack_here = dat_take && dat_is_putack && wb_dat_hit[k];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_phase_q[k] <= WbFree;
+      end else if (wb_here) begin
+        wb_phase_q[k] <= WbSend;
+      end else if (put_here) begin
+        wb_phase_q[k] <= WbWait;
+      end else if (putack_here) begin
+        wb_phase_q[k] <= WbFree;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wb_here) begin
+        wb_entry_q[k] <= l2p_l2m_wb_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Line match, snoop look-up and status
+  // ===========================================================================
+
+  logic [1:0] look_req;
+
+  always_comb begin
+    l2m_l2p_match_o.mshr_hit = (req_match != '0);
+    l2m_l2p_match_o.wb_hit   = (wb_match != '0);
+
+    look_req = '0;
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      look_req |= {2{req_look[i]}} & req_entry_q[i].req;
+    end
+
+    l2m_snp_look_o          = '0;
+    l2m_snp_look_o.mshr_hit = (req_look != '0);
+    l2m_snp_look_o.mshr_req = req_kind_e'(look_req);
+    l2m_snp_look_o.wb_hit   = (wb_look != '0);
+    for (int k = 0; k < WbEntries; k++) begin
+      l2m_snp_look_o.wb_dirty |= wb_look[k] && wb_entry_q[k].dirty;
+      l2m_snp_look_o.wb_data  |= {LineWidth{wb_look[k]}} & wb_entry_q[k].data;
+    end
+  end
+
+  assign l2m_ac_tx_pending_o = tx_open && (req_tx_current != '0);
+
+  // ===========================================================================
+  // Unused fields
+  // ===========================================================================
+
+  logic unused_fields;
+
+  assign unused_fields = ^{dat_hdr.tx, dat_entry.req, tx_state_i.stalled, tx_state_i.init_level};
+
 endmodule
