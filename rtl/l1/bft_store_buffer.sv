@@ -8,8 +8,11 @@ module bft_store_buffer
   input  logic                          clk_i,
   input  logic                          rst_ni,
   input  logic                          init_done_i,
+  // Only the active flag, the epoch and the abort pulse are used
+  /* verilator lint_off UNUSEDSIGNAL */
   input  tx_state_t                     tx_state_i,
   input  gang_t                         ac_gang_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Core store port
   input  logic                          core_sb_st_valid_i,
@@ -40,4 +43,375 @@ module bft_store_buffer
   output logic                          sb_ac_tx_empty_o,
   output logic                          sb_apb_dropped_o
 );
+
+  localparam int unsigned IdxWidth  = SbPtrWidth - 1;
+  localparam int unsigned WaitWidth = SbPtrWidth + 1;
+
+  typedef logic [IdxWidth-1:0]        sb_idx_t;
+  typedef logic [SbEntries-1:0]       sb_vec_t;
+  typedef logic signed [WaitWidth-1:0] miss_wait_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  // Entry payload, not reset
+  word_addr_t addr_q  [SbEntries];
+  byte_mask_t mask_q  [SbEntries];
+  word_t      data_q  [SbEntries];
+  logic       tx_q    [SbEntries];
+  epoch_t     epoch_q [SbEntries];
+
+  // Entry control
+  sb_vec_t    dead_q;
+  sb_vec_t    done_q;
+  sb_vec_t    sent_q;
+  sb_vec_t    own_sent_q;
+
+  // Pointers
+  sb_ptr_t    head_q;
+  sb_ptr_t    tail_q;
+  sb_ptr_t    send_q;
+
+  // Drain recovery
+  logic       fail_q;
+  sb_ptr_t    rewind_q;
+  miss_wait_t miss_wait_q;
+  logic       hold_q;
+
+  // Outputs
+  logic       own_valid_q;
+  own_req_t   own_q;
+  fwd_rsp_t   fwd_q [NumLoadPorts];
+  logic       dropped_q;
+
+  // ===========================================================================
+  // Occupancy and age
+  // ===========================================================================
+
+  sb_ptr_t count;
+  sb_idx_t head_idx;
+  sb_idx_t tail_idx;
+  sb_idx_t send_idx;
+  sb_idx_t position [SbEntries];
+  sb_vec_t occupied;
+  sb_vec_t live;
+
+  assign count    = tail_q - head_q;
+  assign head_idx = head_q[IdxWidth-1:0];
+  assign tail_idx = tail_q[IdxWidth-1:0];
+  assign send_idx = send_q[IdxWidth-1:0];
+
+  // Position counts from the head, so it orders the entries by age
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      position[entry] = sb_idx_t'(entry) - head_idx;
+      occupied[entry] = {1'b0, position[entry]} < count;
+      live[entry]     = occupied[entry] && !dead_q[entry] && !done_q[entry];
+    end
+  end
+
+  // ===========================================================================
+  // Store acceptance
+  // ===========================================================================
+
+  logic st_fire;
+  logic st_drop;
+  logic st_write;
+
+  assign sb_core_st_ready_o = init_done_i && (count != sb_ptr_t'(SbEntries));
+  assign st_fire            = core_sb_st_valid_i && sb_core_st_ready_o;
+
+  // A transactional store that arrives with the abort pulse belongs to the aborted
+  // transaction, so it is dropped like the entries already held.
+  assign st_drop  = st_fire && core_sb_st_i.tx &&
+                    (!tx_state_i.active || ac_gang_i.abort_clear);
+  assign st_write = st_fire && !st_drop;
+
+  always_ff @(posedge clk_i) begin
+    if (st_write) begin
+      addr_q[tail_idx]  <= core_sb_st_i.addr;
+      mask_q[tail_idx]  <= core_sb_st_i.mask;
+      data_q[tail_idx]  <= core_sb_st_i.data;
+      tx_q[tail_idx]    <= core_sb_st_i.tx;
+      epoch_q[tail_idx] <= tx_state_i.epoch;
+    end
+  end
+
+  // Only a counted drop outside a transaction raises the counter pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+    end else begin
+      dropped_q <= st_fire && core_sb_st_i.tx && !tx_state_i.active;
+    end
+  end
+
+  assign sb_apb_dropped_o = dropped_q;
+
+  // ===========================================================================
+  // Ownership requests
+  // ===========================================================================
+
+  sb_vec_t own_match;
+  logic    own_needed;
+  logic    own_load;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      own_match[entry] = occupied[entry] && own_sent_q[entry] &&
+                         (word_to_line(addr_q[entry]) == word_to_line(core_sb_st_i.addr));
+    end
+  end
+
+  // A request is skipped while the channel is busy, because it is only a prefetch
+  assign own_needed = st_write && (own_match == '0);
+  assign own_load   = own_needed && (!own_valid_q || l2_sb_own_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_valid_q <= 1'b0;
+    end else if (own_load) begin
+      own_valid_q <= 1'b1;
+    end else if (l2_sb_own_ready_i) begin
+      own_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (own_load) begin
+      own_q.line <= word_to_line(core_sb_st_i.addr);
+      own_q.tx   <= core_sb_st_i.tx;
+    end
+  end
+
+  assign sb_l2_own_valid_o = own_valid_q;
+  assign sb_l2_own_o       = own_q;
+
+  // ===========================================================================
+  // Drain
+  // ===========================================================================
+
+  logic       send_occupied;
+  logic       send_skip;
+  logic       drain_fire;
+  logic       rsp_fail;
+  logic       rsp_miss;
+  logic       resume;
+  logic       retire;
+  sb_idx_t    rsp_idx;
+
+  assign send_occupied = (send_q != tail_q);
+
+  // The entry on offer stays on offer until taken, even if an abort kills it meanwhile.
+  // The L1 then drops it by its epoch.
+  assign sb_l1_drain_valid_o = hold_q ||
+                               (init_done_i && !fail_q && send_occupied &&
+                                !dead_q[send_idx] && !done_q[send_idx]);
+  assign send_skip  = !hold_q && !fail_q && send_occupied &&
+                      (dead_q[send_idx] || done_q[send_idx]);
+  assign drain_fire = sb_l1_drain_valid_o && l1_sb_drain_ready_i;
+
+  always_comb begin
+    sb_l1_drain_o.addr  = addr_q[send_idx];
+    sb_l1_drain_o.mask  = mask_q[send_idx];
+    sb_l1_drain_o.data  = data_q[send_idx];
+    sb_l1_drain_o.tx    = tx_q[send_idx];
+    sb_l1_drain_o.epoch = epoch_q[send_idx];
+    sb_l1_drain_o.ptr   = send_q;
+  end
+
+  // Drain answers
+  assign rsp_idx  = l1_sb_drain_rsp_i.ptr[IdxWidth-1:0];
+  assign rsp_miss = l1_sb_drain_rsp_valid_i && (l1_sb_drain_rsp_i.status == DrainMiss);
+  assign rsp_fail = rsp_miss ||
+                    (l1_sb_drain_rsp_valid_i && (l1_sb_drain_rsp_i.status == DrainRetry));
+
+  // Resend only once every drain in flight has been answered and each miss has
+  // been woken, so no entry is ever in flight twice.
+  assign resume = fail_q && !hold_q && (sent_q == '0) && (miss_wait_q <= 0);
+
+  // The head moves by at most one entry per cycle, because a queued load waits
+  // for the head to reach the tail it recorded.
+  assign retire = (count != '0) &&
+                  (done_q[head_idx] || dead_q[head_idx]) &&
+                  !sent_q[head_idx] &&
+                  !(hold_q && (send_q == head_q)) &&
+                  !(fail_q && (rewind_q == head_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= sb_l1_drain_valid_o && !l1_sb_drain_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q   <= 1'b0;
+      rewind_q <= '0;
+    end else if (resume) begin
+      fail_q <= 1'b0;
+    end else if (rsp_fail && !fail_q) begin
+      fail_q   <= 1'b1;
+      rewind_q <= l1_sb_drain_rsp_i.ptr;
+    end
+  end
+
+  // Misses not yet woken; a wake may arrive ahead of its miss answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_wait_q <= '0;
+    end else if (rsp_miss != l1m_sb_wake_i) begin
+      miss_wait_q <= rsp_miss ? miss_wait_q + 1'b1 : miss_wait_q - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Pointers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (st_write) begin
+      tail_q <= tail_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (retire) begin
+      head_q <= head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_q <= '0;
+    end else if (resume) begin
+      send_q <= rewind_q;
+    end else if (drain_fire || send_skip) begin
+      send_q <= send_q + 1'b1;
+    end
+  end
+
+  assign sb_l1_tail_o = tail_q;
+  assign sb_l1_head_o = head_q;
+
+  // ===========================================================================
+  // Entry control bits
+  // ===========================================================================
+
+  sb_vec_t new_onehot;
+  sb_vec_t sent_onehot;
+  sb_vec_t rsp_onehot;
+  sb_vec_t tx_vec;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      new_onehot[entry]  = st_write && (tail_idx == sb_idx_t'(entry));
+      sent_onehot[entry] = drain_fire && (send_idx == sb_idx_t'(entry));
+      rsp_onehot[entry]  = l1_sb_drain_rsp_valid_i && (rsp_idx == sb_idx_t'(entry));
+      tx_vec[entry]      = tx_q[entry];
+    end
+  end
+
+  // Aborted transactional entries stay in order, marked dead, and are never written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else if (st_write || ac_gang_i.abort_clear) begin
+      dead_q <= (dead_q | ({SbEntries{ac_gang_i.abort_clear}} & occupied & tx_vec)) &
+                ~new_onehot;
+    end
+  end
+
+  // Done and dropped answers both free the entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else if (st_write || l1_sb_drain_rsp_valid_i) begin
+      done_q <= (done_q | (rsp_fail ? '0 : rsp_onehot)) & ~new_onehot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else if (drain_fire || l1_sb_drain_rsp_valid_i) begin
+      sent_q <= (sent_q & ~rsp_onehot) | sent_onehot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_sent_q <= '0;
+    end else if (st_write) begin
+      own_sent_q <= (own_sent_q & ~new_onehot) | (own_load ? new_onehot : '0);
+    end
+  end
+
+  assign sb_ac_tx_empty_o = ((live & tx_vec) == '0);
+
+  // ===========================================================================
+  // Forwarding
+  // ===========================================================================
+
+  // younger[entry][other]: other was stored after entry
+  sb_vec_t younger [SbEntries];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      for (int unsigned other = 0; other < SbEntries; other++) begin
+        younger[entry][other] = position[other] > position[entry];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_fwd
+    sb_ptr_t  distance;
+    sb_vec_t  window;
+    sb_vec_t  hit;
+    sb_vec_t  byte_hit [ByteMaskWidth];
+    fwd_rsp_t result;
+
+    // A recorded tail outside the occupied range is stale and forwards nothing
+    assign distance = l1_sb_fwd_i[port].tail - head_q;
+
+    always_comb begin
+      for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+        window[entry] = ({1'b0, position[entry]} < distance) && (distance <= count);
+        hit[entry]    = window[entry] && live[entry] && !l1_sb_fwd_i[port].no_older &&
+                        (addr_q[entry] == l1_sb_fwd_i[port].addr);
+      end
+    end
+
+    // Youngest older store per byte
+    always_comb begin
+      result = '0;
+      for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
+        for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+          byte_hit[lane][entry] = hit[entry] && mask_q[entry][lane];
+        end
+        result.mask[lane] = (byte_hit[lane] != '0);
+        for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+          if (byte_hit[lane][entry] && ((byte_hit[lane] & younger[entry]) == '0)) begin
+            result.data[lane*8 +: 8] = result.data[lane*8 +: 8] | data_q[entry][lane*8 +: 8];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (l1_sb_fwd_valid_i[port]) begin
+        fwd_q[port] <= result;
+      end
+    end
+
+    assign sb_l1_fwd_o[port] = fwd_q[port];
+  end
+
 endmodule
