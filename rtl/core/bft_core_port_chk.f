@@ -1,0 +1,1 @@
+rtl/core/bft_core_port_chk.sv
