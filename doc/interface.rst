@@ -1,0 +1,949 @@
+====================================
+Beaufort-HTM Interface Specification
+====================================
+
+1. Design
+=========
+
+Beaufort-HTM is the data-cache side of a best-effort hardware transactional
+memory for one core of a 64-core server processor. It contains a 64 KiB 8-way
+L1 data cache in four banks, a 1 MiB 16-way L2 that is inclusive of the L1,
+and the conflict resolution logic of the chain-level requester-stalls policy
+of "Acyclic Cost-Effective Requester-Stalls Hardware Transactional Memory"
+(Section III). The paper's lane is called a level here.
+
+Version management is lazy. Speculative stores are kept only in the L1 and
+are marked by a per-line write-set bit (W). Loads of a transaction mark their
+lines with a read-set bit (R). Conflicts are detected eagerly, when a forward
+or invalidation from the directory meets a line of the read or write set.
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``. Every port is synchronous to ``clk_i``. The neighbours of the
+block are the core, the directory home node of the fabric (called the home),
+and an APB master. This document specifies what is seen at the ports. It is
+the reference for the transaction-level model, the home node model and every
+check of the testbench.
+
+2. Parameters and Address Layout
+================================
+
+2.1 Parameters
+--------------
+
+The top level ``bft_top`` has the parameters below. Every other size is fixed
+in ``bft_pkg``.
+
+================ ======= ===================================================
+Parameter        Default Meaning
+================ ======= ===================================================
+``L1Sets``       128     L1 sets, a power of two, at least 4
+``L2Sets``       1024    L2 sets, a power of two and a multiple of ``L1Sets``
+``ApbAddrWidth`` 12      APB byte address width
+================ ======= ===================================================
+
+2.2 Build sizes
+---------------
+
+The block is built at three sizes. The line is 64 bytes in every build.
+
+============ ======== ======== ============= ============= ======================
+Build        L1Sets   L2Sets   L1 capacity   L2 capacity   Used by
+============ ======== ======== ============= ============= ======================
+Full         128      1024     64 KiB        1 MiB         synthesis and timing
+Layout       32       128      16 KiB        128 KiB       place and route
+Testbench    4        16       2 KiB         16 KiB        top-level tests
+============ ======== ======== ============= ============= ======================
+
+The fixed sizes are listed in the following table. They are the same in every
+build.
+
+=================================== =====
+Item                                Value
+=================================== =====
+L1 ways                             8
+L2 ways                             16
+L1 miss entries                     16
+L2 fabric request entries           32
+L2 writeback entries                8
+Store buffer entries                16
+Load queue entries per load port    4
+Maximum nesting depth               15
+Physical address width              48
+Core ID width                       6
+Chain level width (valid + value)   7
+=================================== =====
+
+2.3 Addresses and byte order
+----------------------------
+
+Addresses on the core ports are word addresses (``word_addr_t``, physical
+address bits [47:3]). Addresses on the fabric are line addresses
+(``line_addr_t``, physical address bits [47:6]). The word index inside a line
+is physical address bits [5:3], and the L1 bank of a word is physical address
+bits [4:3]. The L1 set index is the low ``log2(L1Sets)`` bits of the line
+address and the L2 set index is the low ``log2(L2Sets)`` bits, so every line
+of one L2 set maps to one L1 set.
+
+Byte order is little-endian everywhere. Bit 0 of a word is bit 0 of the byte
+at the lowest address. In a 512-bit line, word ``w`` occupies bits
+``[64*w+63:64*w]``. Byte mask bit ``i`` of a store selects byte ``i`` of the
+word, which is data bits ``[8*i+7:8*i]``.
+
+3. Ports
+========
+
+3.1 Port list
+-------------
+
+The ports of ``bft_top`` are listed below. Struct types are packed and defined
+in ``bft_pkg``. Arrays over the load ports are packed, port ``p`` in element
+``p``. The reset value applies while ``rst_ni`` is low and until the
+initialization of Section 11 is done. Payload outputs are undefined while the
+matching valid is low.
+
+============================ === ====== ===== ===========================================
+Port                         Dir Width  Reset Meaning
+============================ === ====== ===== ===========================================
+``clk_i``                    in  1            clock
+``rst_ni``                   in  1            asynchronous reset, active low
+``core_id_i``                in  6            this core's ID, stable while out of reset
+``core_ld_valid_i``          in  2            load request valid, per port
+``core_ld_ready_o``          out 2      0     load request ready, per port
+``core_ld_req_i``            in  2x50         ``ld_req_t`` per port
+``core_ld_rsp_valid_o``      out 2      0     load response valid, per port
+``core_ld_rsp_o``            out 2x69         ``ld_rsp_t`` per port
+``core_st_valid_i``          in  1            store request valid
+``core_st_ready_o``          out 1      0     store request ready
+``core_st_req_i``            in  118          ``st_req_t``
+``core_cmd_valid_i``         in  1            command valid
+``core_cmd_ready_o``         out 1      0     command ready
+``core_cmd_req_i``           in  10           ``cmd_req_t``
+``core_cmd_rsp_valid_o``     out 1      0     command response valid
+``core_cmd_rsp_o``           out 6            ``cmd_rsp_t``
+``core_restart_valid_o``     out 1      0     restart request after an abort
+``core_restart_ready_i``     in  1            restart accepted by the core
+``core_restart_o``           out 12           ``restart_t``
+``apb_psel_i``               in  1            APB select
+``apb_penable_i``            in  1            APB enable
+``apb_pwrite_i``             in  1            APB write
+``apb_paddr_i``              in  12           APB byte address
+``apb_pwdata_i``             in  32           APB write data
+``apb_pready_o``             out 1      0     APB ready
+``apb_prdata_o``             out 32     0     APB read data
+``apb_pslverr_o``            out 1      0     APB error
+``fab_req_valid_o``          out 1      0     REQ flit valid
+``fab_req_ready_i``          in  1            REQ flit ready
+``fab_req_o``                out 319          REQ flit, ``fab_flit_t``
+``fab_snp_valid_i``          in  1            SNP flit valid
+``fab_snp_ready_o``          out 1      0     SNP flit ready
+``fab_snp_i``                in  319          SNP flit, ``fab_flit_t``
+``fab_rsp_valid_o``          out 1      0     RSP flit valid
+``fab_rsp_ready_i``          in  1            RSP flit ready
+``fab_rsp_o``                out 319          RSP flit, ``fab_flit_t``
+``fab_dat_valid_i``          in  1            DAT flit valid
+``fab_dat_ready_o``          out 1      0     DAT flit ready
+``fab_dat_i``                in  319          DAT flit, ``fab_flit_t``
+============================ === ====== ===== ===========================================
+
+3.2 Handshakes
+--------------
+
+Every channel except the load responses, the command responses and APB is a
+valid/ready channel. A transfer takes place in a cycle in which valid and
+ready are both high. The source holds valid and the payload stable from the
+cycle it raises valid until the transfer, and never withdraws valid. This
+holds for the block and for its neighbours. The ready outputs of the block do
+not depend combinationally on the valid input of the same channel.
+
+The load responses and the command responses have no ready. A response is
+delivered in the one cycle its valid is high, and the core must take it.
+
+``core_id_i`` must be unique among the cores on one fabric and must not
+change while ``rst_ni`` is high.
+
+4. Core Interface
+=================
+
+4.1 Load channel
+----------------
+
+Each of the two load ports takes one request per cycle. The request fields
+are listed below, most significant first.
+
+========= ====== ======= ==================================================
+Field     Bits   Type    Meaning
+========= ====== ======= ==================================================
+``addr``  [49:5] 45 bits word address, physical address bits [47:3]
+``id``    [4:1]  4 bits  load ID chosen by the core
+``tx``    [0]    1 bit   transactional load
+========= ====== ======= ==================================================
+
+The response fields are listed below.
+
+========== ======= ======= ================================================
+Field      Bits    Type    Meaning
+========== ======= ======= ================================================
+``id``     [68:65] 4 bits  ID of the answered load
+``data``   [64:1]  64 bits the whole aligned word
+``status`` [0]     1 bit   ``LdOk`` (0) or ``LdAborted`` (1)
+========== ======= ======= ================================================
+
+Every accepted load is answered exactly once, on the response channel of the
+port that accepted it. Responses of one port may come in any order. The core
+must not reuse a load ID on a port until that ID has been answered on that
+port. The two ports use their IDs independently.
+
+A load that hits in the L1 is answered in the second cycle after its
+acceptance when the port's load queue was empty (accepted in cycle ``t``,
+``core_ld_rsp_valid_o`` high in cycle ``t+2``). The load queue of each port
+holds four loads, and ``core_ld_ready_o`` of a port is low while its queue is
+full.
+
+A response with ``LdOk`` carries the value of the word as seen by this core
+(Section 4.3). A response with ``LdAborted`` carries zero data. A load is
+answered ``LdAborted`` in these cases only:
+
+- a transactional load accepted while no transaction is active,
+- a transactional load whose transaction ends (commit or abort) before it is
+  answered,
+- a load of either kind that was merged into a miss of a transactional
+  request that was Nacked, when that transaction ends before the retry
+  (Section 8.4). The core must reissue a non-transactional load answered this
+  way.
+
+A transactional load answered ``LdOk`` adds its line to the read set. A load
+answered ``LdAborted`` changes nothing.
+
+4.2 Store channel
+-----------------
+
+The store port takes retired stores in program order, one per cycle. The
+fields are listed below.
+
+========= ======== ======= ==============================================
+Field     Bits     Type    Meaning
+========= ======== ======= ==============================================
+``addr``  [117:73] 45 bits word address, physical address bits [47:3]
+``mask``  [72:65]  8 bits  byte mask, bit ``i`` writes byte ``i``
+``data``  [64:1]   64 bits store data, byte ``i`` in bits ``[8*i+7:8*i]``
+``tx``    [0]      1 bit   transactional store
+========= ======== ======= ==============================================
+
+The mask must not be zero. The store buffer holds 16 stores, and
+``core_st_ready_o`` is low while it is full. Stores are not answered.
+
+A non-transactional store becomes visible to other cores after it is written
+into the L1. A transactional store becomes visible at the commit point of its
+transaction, and is discarded if the transaction aborts. A transactional store
+accepted while no transaction is active is dropped and counted in
+``DROPPED_STORES``. A non-transactional store that is written into a line
+whose W bit is set while the transaction is active is treated as a
+transactional store. It keeps the line in the write set and is discarded if
+the transaction aborts.
+
+4.3 Load and store ordering
+---------------------------
+
+Stores of this core become visible to other cores in program order. A load
+returns, for every byte, the value of the youngest store of this core that
+was accepted on the store port in an earlier cycle than the load and that
+writes that byte, if that store is still in the store buffer. Other bytes come
+from the coherent copy of the line. A store accepted in the same cycle as a
+load is younger than that load. A load inside a transaction sees the
+transaction's own speculative stores. Loads of one port and of the two ports
+are not ordered among themselves.
+
+4.4 Command channel
+-------------------
+
+The command channel carries BEGIN, COMMIT and ABORT. The request fields are
+listed below.
+
+======== ====== ====== ===================================================
+Field    Bits   Type   Meaning
+======== ====== ====== ===================================================
+``op``   [9:8]  2 bits ``CmdBegin`` (0), ``CmdCommit`` (1), ``CmdAbort`` (2)
+``code`` [7:0]  8 bits software abort code, used by ABORT only
+======== ====== ====== ===================================================
+
+The value 3 of ``op`` must not be sent. ``code`` should be zero for BEGIN and
+COMMIT and is ignored for them.
+
+The response fields are listed below.
+
+========== ===== ====== ======================================================
+Field      Bits  Type   Meaning
+========== ===== ====== ======================================================
+``status`` [5:4] 2 bits ``CmdOk`` (0), ``CmdAborted`` (1), ``CmdError`` (2)
+``depth``  [3:0] 4 bits nesting depth after the command
+========== ===== ====== ======================================================
+
+Every accepted command is answered exactly once, and responses come in the
+order of acceptance. The block may hold ``core_cmd_ready_o`` low while an
+earlier command is still unanswered. The action of each command depends on
+the nesting depth ``d`` at its acceptance, as listed in the following table.
+The restart window of the last row is defined in Section 5.3.
+
+================= ================== ============================ ======== =====
+Command           Condition          Action                       Status   Depth
+================= ================== ============================ ======== =====
+BEGIN             ``d = 0``          start a transaction          OK       1
+BEGIN             ``1 <= d <= 14``   count                        OK       d+1
+BEGIN             ``d = 15``         abort, ``CauseNesting``      ABORTED  0
+COMMIT            ``d = 0``          none                         ERROR    0
+COMMIT            ``d >= 2``         count                        OK       d-1
+COMMIT            ``d = 1``          commit, Section 5.2          OK       0
+COMMIT            ``d = 1``          aborted before commit point  ABORTED  0
+ABORT             ``d = 0``          none                         ERROR    0
+ABORT             ``d >= 1``         abort, ``CauseExplicit``     ABORTED  0
+BEGIN or COMMIT   restart window     none                         ABORTED  0
+================= ================== ============================ ======== =====
+
+A command that arrives while the transaction it belongs to has already been
+aborted by another cause finds depth 0, so it is answered as listed in the
+restart window row, or with ERROR for ABORT.
+
+4.5 Restart handshake
+---------------------
+
+After every abort the block raises ``core_restart_valid_o`` with the payload
+below and holds it until the transfer with ``core_restart_ready_i``.
+
+========= ====== ======= =================================================
+Field     Bits   Type    Meaning
+========= ====== ======= =================================================
+``cause`` [11:8] 4 bits  abort cause, Section 5.4
+``code``  [7:0]  8 bits  software code of an explicit abort, otherwise 0
+========= ====== ======= =================================================
+
+``core_restart_valid_o`` is raised once no fill of the aborted transaction is
+outstanding, no later than 24 cycles after the later of the abort point and
+the acceptance of the last DAT flit answering a request of the aborted
+transaction. Exactly one restart is raised per abort, and no restart is
+raised for a commit.
+
+5. Transactions
+===============
+
+5.1 Beginning a transaction
+---------------------------
+
+A BEGIN at depth 0 starts a transaction. The policy (``CTRL.policy``) and the
+initial level (``INIT_LEVEL``) are latched at that moment and hold for the
+whole transaction, so a register write takes effect at the next transaction.
+The transaction starts with no level. Nesting is flattened: inner BEGIN and
+COMMIT commands only count, and an abort always aborts the outermost
+transaction. Transactional loads and stores must be issued after the response
+to the outermost BEGIN. One accepted earlier is outside the transaction.
+
+5.2 Commit
+----------
+
+The outermost COMMIT is carried out once every transactional store of the
+transaction has been written into the L1 and no request of the transaction is
+outstanding in either cache. The cycle in which the commit is applied is the
+commit point. At the commit point every R and W bit and every tracked L2
+read-set line is cleared, the level is cleared, and the transaction ends, all
+in one cycle. Its stores are visible to other cores from then on.
+
+The core issues the outermost COMMIT after every transactional load of the
+transaction has been answered. A transactional load still unanswered at the
+commit point is answered ``LdAborted``.
+
+With no store or request of the transaction pending, the COMMIT response is
+given no later than 3 cycles after the COMMIT is accepted (accepted in cycle
+``t``, response by cycle ``t+3``), for any write-set size up to the whole L1.
+A conflict that aborts the transaction before the commit point makes the
+COMMIT response ABORTED (Section 8.6).
+
+5.3 Abort
+---------
+
+An abort ends the transaction at the abort point. In that cycle every line
+with W set is invalidated in the L1, every R and W bit and every tracked L2
+read-set line is cleared, every transactional store still in the store buffer
+is dropped, every miss waiting for a Nack retry is cancelled, and the level is
+cleared. Fills already on their way are installed without set bits. The abort
+point is not visible at the ports.
+
+The restart window lasts from the abort point to the transfer on the restart
+handshake. Inside the window the depth stays 0, every BEGIN and COMMIT is
+answered ABORTED with depth 0, and every ABORT is answered ERROR with depth 0.
+None of them has an effect. A transactional store accepted inside the window
+is dropped and counted. A BEGIN after the handshake starts a new transaction.
+
+5.4 Abort causes
+----------------
+
+The abort causes and their codes (``abort_cause_e``) are listed below. The code
+is reported on the restart handshake and in ``LAST_ABORT``, and each cause
+``c`` is counted in ``ABORTS_c``.
+
+==== ===================== ================================================================
+Code Name                  Abort taken when
+==== ===================== ================================================================
+0    ``CauseNone``         never reported, reset value of ``LAST_ABORT``
+1    ``CauseConflictTx``   a snoop conflict with a transactional requester is lost
+2    ``CauseConflictNtx``  a snoop conflict with a non-transactional requester
+3    ``CauseL1Capacity``   an L1 fill finds every way of its set with W set
+4    ``CauseL2Capacity``   the L2 must evict a tracked line, or an L1 line with R or W set
+5    ``CauseUnderflow``    a received Nack would take the level below 0
+6    ``CauseNackOrder``    a received Nack breaks the rank order (Section 8.4)
+7    ``CauseNesting``      BEGIN at depth 15
+8    ``CauseExplicit``     ABORT at depth 1 or more
+==== ===================== ================================================================
+
+Under the requester-wins policy every lost conflict with a transactional
+requester is reported as ``CauseConflictTx``.
+
+5.5 Accesses outside a transaction
+----------------------------------
+
+Every unit of work (load, store, miss, fill, victim) carries the transaction
+under which it was accepted. Only work of the transaction that is active when
+the work takes effect may set an R, W or tracked bit. A transactional load
+outside a transaction is answered ``LdAborted`` with zero data and a
+transactional store outside a transaction is dropped and counted. Neither
+sends a fabric request. Non-transactional loads and stores are served
+normally at every time, also inside a transaction, and they never set R or W.
+
+6. Fabric Interface
+===================
+
+6.1 Channels and messages
+-------------------------
+
+The fabric is a directory MESI protocol with a blocking home. It has four
+valid/ready channels of ``fab_flit_t`` flits, one flit per cycle each. The
+messages of each channel are listed below with their ``msg_e`` codes.
+
+======= ============= ==================================================================
+Channel Direction     Messages (code)
+======= ============= ==================================================================
+REQ     block to home GetS (1), GetX (2), Upgrade (3), PutM (4), PutE (5)
+SNP     home to block FwdGetS (6), FwdGetX (7), Inv (8)
+RSP     block to home Ack (9), AckData (10), Nack (11), CompAck (12)
+DAT     home to block Data (13), Grant (14), Nack (11), PutAck (15)
+======= ============= ==================================================================
+
+Code 0 (``MsgNone``) is never sent. Each channel is first-in first-out
+between one core and the home. There is no order between different channels.
+
+6.2 Flit format
+---------------
+
+A flit is a 63-bit header followed by a 256-bit data beat, 319 bits in all.
+The field positions inside ``fab_flit_t`` are listed below.
+
+=============== ========= ======== ===============================================
+Field           Bits      Type     Meaning
+=============== ========= ======== ===============================================
+``msg``         [318:315] 4 bits   message code, ``msg_e``
+``addr``        [314:273] 42 bits  line address, physical address bits [47:6]
+``core_id``     [272:267] 6 bits   core ID, see Section 6.3
+``level.valid`` [266]     1 bit    chain level valid
+``level.value`` [265:260] 6 bits   chain level value
+``tx``          [259]     1 bit    transactional requester
+``beat``        [258]     1 bit    data beat number
+``state``       [257:256] 2 bits   granted state, ``MesiS`` (1), ``MesiE`` (2), ``MesiM`` (3)
+``data``        [255:0]   256 bits data beat
+=============== ========= ======== ===============================================
+
+A level without the valid bit is sent as all zeros.
+
+6.3 Fields used by each message
+-------------------------------
+
+The table below gives the fields that each message uses. A field marked 0 is
+unused and is sent as zero. Own ID is the sender's ``core_id_i``, own level is
+the sender's level at the time the flit is sent, and requester means the
+values carried by the request that the home is serving.
+
+=========== ===== ======= ================= ================= ============ ==== ========= ========
+Message     Flits addr    core_id           level             tx           beat state     data
+=========== ===== ======= ================= ================= ============ ==== ========= ========
+GetS        1     line    own ID            own level         request tx   0    0         0
+GetX        1     line    own ID            own level         request tx   0    0         0
+Upgrade     1     line    own ID            own level         request tx   0    0         0
+PutM        2     line    own ID            0                 0            0, 1 0         line
+PutE        1     line    own ID            0                 0            0    0         0
+FwdGetS     1     line    requester ID      requester level   requester tx 0    0         0
+FwdGetX     1     line    requester ID      requester level   requester tx 0    0         0
+Inv         1     line    requester ID      requester level   requester tx 0    0         0
+Ack         1     line    own ID            0                 0            0    0         0
+AckData     2     line    own ID            0                 0            0, 1 0         line
+Nack (RSP)  1     line    own ID            own level         0            0    0         0
+CompAck     1     line    own ID            0                 0            0    0         0
+Data        2     line    0                 0                 0            0, 1 S, E or M line
+Grant       1     line    0                 0                 0            0    M         0
+Nack (DAT)  1     line    Nacker ID         Nacker level      0            0    0         0
+PutAck      1     line    0                 0                 0            0    0         0
+=========== ===== ======= ================= ================= ============ ==== ========= ========
+
+The level of a request is the requester's level when the flit is sent. It is
+all zeros when the requester has no level, under the requester-wins policy,
+and outside a transaction. The level of a Nack sent on RSP is the Nacker's
+level after its decision and always has the valid bit set.
+
+6.4 Data beats
+--------------
+
+A line travels as two flits of one message. Beat 0 (``beat`` = 0) holds line
+bytes 0 to 31 and beat 1 holds bytes 32 to 63, with data bit 0 being bit 0 of
+the lowest byte. Beat 0 is sent first. No other flit of the same channel is
+sent between the two beats of one message, although the source may leave idle
+cycles between them. This applies to PutM and AckData sent by the block and
+to Data sent by the home.
+
+6.5 Rules the block follows
+---------------------------
+
+The block obeys the following rules on the fabric.
+
+- It has at most one GetS, GetX or Upgrade outstanding per line, from the
+  cycle the request is sent until it has received a Nack or has sent the
+  CompAck for its Data or Grant.
+- It sends CompAck after every Data and Grant, once the line has been
+  installed, and never after a Nack.
+- It sends PutM for an evicted line held in M and PutE for one held in E. It
+  evicts lines held in S without a message. A writeback keeps its data until
+  PutAck, and a forward that meets it is answered from that data. A writeback
+  of a line is sent on REQ before any later request for that line.
+- It answers every SNP message exactly once on RSP, with Ack, AckData or Nack
+  as given in Section 6.6.
+- It accepts SNP and DAT flits without waiting for REQ. It accepts one SNP
+  flit per cycle and holds SNP only while its queue of data answers is full.
+  That queue drains through RSP only.
+- Answers without data (Ack and Nack) pass queued data answers at message
+  boundaries on RSP, so answers for different lines may leave in another
+  order than their SNP messages arrived. CompAck may be sent between answers
+  in any order.
+- A load or drain miss whose request is Nacked is retried after a backoff
+  delay, and the retry carries the level held when it is sent. The retry
+  leaves on REQ no earlier than ``BACKOFF_MIN`` cycles after the Nack is
+  accepted on DAT. With REQ ready and no other traffic, it leaves no later
+  than ``BACKOFF_MAX + 32`` cycles after the Nack. A Nacked ownership request
+  (Section 9) is not retried.
+
+6.6 Snoop answers
+-----------------
+
+The answer to each SNP message without a conflict is listed below. A conflict
+(Section 8.1) is decided first, and a Nack leaves the line unchanged. When the
+decision aborts this core, the line is answered after the abort as listed in
+the last two rows.
+
+================================== ====================== ==================================
+Case                               Answer                 Line afterwards
+================================== ====================== ==================================
+Inv, line held S or not held       Ack                    invalid in both caches
+Inv, Upgrade of the line pending   Ack                    kept without permission, Section 9
+FwdGetS, line held E or M          AckData, current line  S in both caches
+FwdGetX, line held E or M          AckData, current line  invalid in both caches
+Forward, line in writeback buffer  AckData, buffered line writeback continues
+Abort, line had W set              as above, L2 copy      as above
+Abort, any other line              as above, L1 data if M as above
+================================== ====================== ==================================
+
+The current line is the L1 copy when the L1 holds it in M, otherwise the L2
+copy. The L2 copy of a line with W set is the value before the transaction,
+because such a line is pushed to the L2 before its first transactional write.
+
+7. Home Node Model
+==================
+
+7.1 Directory state
+-------------------
+
+The testbench home keeps, for every line, the memory data, a set of sharers,
+an owner (a core or none), and a busy flag with a queue. A line has either
+sharers or an owner, never both. An owner may hold the line in E or M without
+telling the home. Memory starts with contents chosen by the test.
+
+The home is blocking. It serves one transaction per line at a time, from the
+first message it sends for it until the transaction ends. REQ messages for a
+busy line wait in a queue per line and are served in arrival order. Lines are
+independent. PutM and PutE join the same queue. The home accepts RSP flits
+without waiting for anything else, and may delay REQ acceptance and its own
+SNP and DAT flits by any number of cycles.
+
+In the rules below, requester is the core that sent the request and others
+are the sharers without the requester.
+
+7.2 Requests
+------------
+
+The home serves each request as listed below. Every SNP message carries the
+requester's ID, level and tx flag from the request.
+
+================================= ==================================================================
+Request and directory state       Home action
+================================= ==================================================================
+GetS, no owner, no others         Data E from memory. Owner becomes the requester, sharers cleared.
+GetS, no owner, others            Data S from memory. Requester added to the sharers.
+GetS, owner is another core       FwdGetS to the owner, then Section 7.3.
+GetX, no owner, no others         Data M from memory. Owner becomes the requester, sharers cleared.
+GetX, no owner, others            Inv to each of the others, then Section 7.3.
+GetX, owner is another core       FwdGetX to the owner, then Section 7.3.
+Upgrade, requester is a sharer    Inv to each of the others, then Section 7.3. With no others,
+                                  Grant at once. Owner becomes the requester, sharers cleared.
+Upgrade, requester not a sharer   Served exactly as GetX, with Data M.
+PutM, sender is the owner         Memory takes the data, owner cleared, PutAck.
+PutE, sender is the owner         Owner cleared, memory unchanged, PutAck.
+PutM or PutE, sender not owner    PutAck, data dropped, directory unchanged.
+================================= ==================================================================
+
+A Put is served in one step and ends at its PutAck. Every other transaction
+that sends Data or Grant ends when the requester's CompAck arrives. Until
+then the line stays busy.
+
+7.3 Answers and the Nack relay
+------------------------------
+
+The home waits for the answers of every SNP message it sent for the
+transaction and then acts as listed below.
+
+====================================== ==============================================================
+Answers                                Home action
+====================================== ==============================================================
+FwdGetS answered AckData               Memory takes the data. Sharers become the old owner and the
+                                       requester, owner cleared. Data S with that data.
+FwdGetX answered AckData               Memory takes the data. Owner becomes the requester. Data M with
+                                       that data.
+Every Inv answered Ack, for GetX       Owner becomes the requester, sharers cleared. Data M from
+                                       memory.
+Every Inv answered Ack, for Upgrade    Owner becomes the requester, sharers cleared. Grant.
+One or more Nack                       Relay one Nack on DAT, unblock the line, change nothing.
+====================================== ==============================================================
+
+When several Nacks answer one Inv round, the home relays the Nack of the
+lowest-ranked Nacker (Section 8.2), with that Nacker's ID and level. Sharers
+that answered Ack stay listed, and so do the Nackers. No CompAck follows a
+relayed Nack.
+
+7.4 Errors reported by the model
+--------------------------------
+
+The home model reports an error for every message that the state of its line
+does not expect. The list is complete for a correct block.
+
+- Any flit with an unused field not zero, a code of another channel or code
+  0, a beat sent out of order, or a second flit of another message between
+  the two beats of one message.
+- A GetS, GetX or Upgrade from a core that already has one for the same line
+  queued or in service.
+- A GetS, GetX or Upgrade from the current owner of the line.
+- An Ack, AckData or Nack for a line on which the home awaits no answer from
+  that core.
+- Ack in answer to a forward, or AckData in answer to Inv.
+- A Nack whose level has the valid bit clear.
+- A CompAck for a line that is not waiting for a CompAck from that core.
+
+8. Conflict Resolution
+======================
+
+8.1 Conflicts
+-------------
+
+A SNP message conflicts only while a transaction is active in the receiving
+core, in these cases:
+
+- Inv or FwdGetX meets a line with R or W set in the L1, or tracked in the L2,
+- FwdGetS meets a line with W set.
+
+A transactional load of the line that is inside the L1 pipeline counts as R
+set, and loads of the line still in a load queue wait for the decision. For a
+transactional load that is accepted but not yet answered when the SNP message
+arrives, whether it counts is free. The decision uses the level, the transaction state and the
+set bits of the cycle in which it is applied.
+
+8.2 Levels and rank
+-------------------
+
+Each core holds a level register L with a valid bit and a 6-bit value. L is
+cleared (no level) at reset, at every commit point and at every abort point.
+Levels from ``INIT_LEVEL`` (L_init, default 32) to 63 are staller levels and
+levels below L_init are stalled levels.
+
+The rank of a transaction is the pair (L, -core ID), compared
+lexicographically. No level ranks below every level, and between equal levels
+the lower core ID ranks higher.
+
+A transaction is stalled from the Nack of one of its load or drain misses
+until that miss is granted. The level of a stalled transaction never rises.
+
+8.3 Receiver decisions under the chain-level policy
+---------------------------------------------------
+
+When the receiver i detects a conflict with requester j, and j is
+transactional, the decision follows the six cases of the reference, listed
+below. c is the core ID. The receiver answers Nack with its level after the
+decision, or aborts with ``CauseConflictTx``.
+
+==== ============================= ============================================= =====================
+Case Condition                     Receiver i                                    Requester j on Nack
+==== ============================= ============================================= =====================
+1    neither has a level           c_i < c_j: L_i = L_init, Nack. Else abort.    takes L_init - 1
+2    L_i >= L_init, j no level     Nack                                          takes L_init - 1
+3    L_i < L_init, j no level      Nack                                          takes L_i - 1
+3b   i no level, j has a level     abort                                         none
+4    L_i = L_j >= L_init           c_i < c_j: L_i = L_i + 1 (saturates at 63),   keeps its level
+                                   Nack. Else abort.
+5    L_i = L_j < L_init            c_i < c_j: Nack. Else abort.                  aborts
+6    both levels, L_i != L_j       L_i > L_j: Nack. Else abort.                  keeps its level
+==== ============================= ============================================= =====================
+
+In case 4 a stalled receiver Nacks without raising its level. A
+non-transactional requester always wins, so the receiver aborts with
+``CauseConflictNtx`` whatever the levels. This is how a write to a fallback
+lock aborts every transaction that has read the lock.
+
+8.4 Requester rules
+-------------------
+
+When a Nack is relayed for a transactional load or drain miss of the active
+transaction, the requester applies the first matching row below. N is the
+Nacker's level from the Nack and L is the requester's current level.
+
+============================================ ===================================================
+Condition                                    Action
+============================================ ===================================================
+L has no level, N >= L_init                  L = L_init - 1, abort with ``CauseUnderflow`` if
+                                             L_init is 0
+L has no level, N < L_init                   L = N - 1, abort with ``CauseUnderflow`` if N is 0
+L = N and L < L_init                         abort with ``CauseNackOrder`` (equal-level loser)
+rank of L not below rank of the Nacker       abort with ``CauseNackOrder`` (stale level)
+otherwise                                    keep L
+============================================ ===================================================
+
+The stale-level row catches a request that left with an older level, for
+instance without a level, when the requester has since gained a level above
+the Nacker's. Unless the requester aborts, the miss keeps its entry, waits for
+the backoff delay and is sent again with the level held at that time. The
+transaction is stalled from the Nack until the retried miss is granted.
+
+A Nack that arrives when its transaction has ended changes nothing. Its miss
+is not retried. Loads merged into it are answered ``LdAborted`` and a store
+drain waiting on it is resent by the store buffer. A Nack of an ownership
+request (Section 9) changes nothing and the request is dropped.
+
+8.5 Requester-wins policy
+-------------------------
+
+With ``CTRL.policy`` at 0 at BEGIN, every conflict aborts the receiver (cause
+1 or 2 by requester), no Nack is sent and the requests carry no level. A Nack
+received under this policy, which can only come from a core running the
+chain-level policy, changes no level and the miss is retried after the
+backoff delay.
+
+8.6 Order of same-cycle events
+------------------------------
+
+The conflict resolution unit applies at most one event per cycle. When
+several are ready in one cycle they are applied in the fixed order below, and
+each later event sees the state left by the earlier ones.
+
+===== ================================================================
+Order Event
+===== ================================================================
+1     snoop decision
+2     received Nack
+3     abort of another cause (capacity, nesting, explicit)
+4     commit
+5     begin
+===== ================================================================
+
+So a snoop decision applied in the cycle of a commit acts on the still active
+transaction, and if it aborts it the COMMIT is answered ABORTED. A snoop
+decision applied after the commit point finds no active transaction and no
+conflict. A Nack applied after an abort of the same transaction changes
+nothing. A snoop decision in the cycle of a BEGIN finds no active
+transaction.
+
+9. Requests Meeting on One Line or Resource
+===========================================
+
+The outcome of every meeting of two requests on one line or resource is
+listed below. Where the order is free, each order gives a valid result, and
+the model must accept both.
+
+================================== ==========================================================================
+Meeting                            Outcome
+================================== ==========================================================================
+Load and fill of its line          A load that misses on a line with a fill in flight merges into the miss
+                                   and is answered from the fill data merged with the store buffer bytes. A
+                                   load issued after the install hits. Which of the two happens is free.
+Probe and load                     A probe (snoop or L2 eviction) locks the line from the read of its set
+                                   bits to its action. Loads of the line wait. A transactional load already
+                                   in the pipeline counts as R set. The load is answered either before the
+                                   probe, with its R counted, or after it.
+Probe and store drain              A drain past its permission check writes before the probe reads the
+                                   state, so the probe sees the store. A drain before its check waits and
+                                   checks again after the probe. No store is lost.
+Clean-copy push and snoop          The L2 accepts a push only if the line is still owned and in the L1 at
+                                   its update stage. A probe cancels a pending push. The store then checks
+                                   permission again, so it never writes a line another core holds.
+Commit and snoop decision          The order of Section 8.6 applies. Before the commit point the decision
+                                   may abort and the COMMIT is answered ABORTED. After it there is no
+                                   conflict and the answer carries the committed data.
+Ownership request and drain miss   A store entering the store buffer may send a write-permission prefetch
+                                   (ownership request) for its line. At most one fabric request per line is
+                                   outstanding. An ownership request that finds one may be dropped, and a
+                                   drain miss that finds one waits for it to end and then looks up the L2
+                                   again. Correctness never depends on the prefetch.
+Own request and forward            A forward or Inv that meets an outstanding request of this core for the
+                                   same line is answered from the state the line has in this core (Section
+                                   6.6). The request is served later by the home.
+L1 victim and probe                An L1 victim stays visible to probes until the L2 accepts it. The answer
+                                   carries the latest data whichever passes the L2 first.
+Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
+                                   answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
+                                   last such fill (Section 4.5).
+Abort and Nack retry pending       The retry is cancelled. Transactional loads of the entry are answered
+                                   ``LdAborted``.
+Nack to an Upgrade whose line was  The Inv was answered Ack and the data was kept without permission. A
+invalidated                        Grant makes it M, Data replaces it, and a Nack invalidates it before the
+                                   entry frees. Every retry then goes as GetX.
+Snoop and L1 fill of its line      The snoop waits until the fill has installed in the L1, outside the L2
+                                   pipeline, so the L1 eviction that the fill needs goes ahead. Snoops of
+                                   other lines are not held.
+Conflicting forward and queued     The answer of a conflicting forward passes queued non-conflicting data
+data answers                       answers at the next message boundary on RSP, and its data read has the
+                                   same priority, so the 8-cycle target of Section 12 holds.
+Nested BEGIN and abort             A BEGIN or COMMIT in the restart window is answered ABORTED with depth 0
+                                   and never starts a new transaction (Section 5.3).
+Two loads of one row               Two loads of the same bank row in one cycle share the read.
+Store and load in one cycle        The store is younger than the load (Section 4.3).
+================================== ==========================================================================
+
+10. APB Registers
+=================
+
+10.1 Access
+-----------
+
+The register block is an APB slave with a 12-bit byte address and 32-bit
+registers. Address bits [1:0] are ignored. Every transfer completes in its
+access phase, without wait states, once initialization is done.
+``apb_pready_o`` is low until then. A transfer to an address not in the map
+completes with ``apb_pslverr_o`` high and read data zero and has no effect. A
+write to a read-only register completes without error and has no effect.
+Reserved bits read as zero and ignore writes.
+
+10.2 Register map
+-----------------
+
+The registers are listed below. RW0C counters are cleared by any write, and
+the events of the clearing cycle are counted after the clear. Counters
+saturate at ``0xFFFFFFFF``.
+
+=============== ======================= ====== ========== ====================================================
+Offset          Name                    Access Reset      Fields
+=============== ======================= ====== ========== ====================================================
+``0x000``       ``CTRL``                RW     ``0x1``    [0] ``policy``: 0 requester-wins, 1 chain-level
+``0x004``       ``INIT_LEVEL``          RW     ``0x20``   [5:0] initial level L_init
+``0x008``       ``BACKOFF_MIN``         RW     ``0x4``    [15:0] shortest retry delay in cycles
+``0x00C``       ``BACKOFF_MAX``         RW     ``0x40``   [15:0] longest retry delay in cycles
+``0x010``       ``STATUS``              RO     ``0x0``    transaction status, Section 10.3
+``0x014``       ``LAST_ABORT``          RO     ``0x0``    [3:0] ``cause``, [15:8] ``code``
+``0x100``       ``COMMITS``             RW0C   ``0x0``    commit points
+``0x104``       ``ABORTS_1``            RW0C   ``0x0``    aborts with cause 1
+...             ...                     ...    ...        ...
+``0x120``       ``ABORTS_8``            RW0C   ``0x0``    aborts with cause 8 (``0x104 + 4*(c-1)``)
+``0x130``       ``NACKS_SENT``          RW0C   ``0x0``    Nacks sent on RSP
+``0x134``       ``NACKS_RECEIVED``      RW0C   ``0x0``    Nacks applied by the requester rules
+``0x138``       ``RETRIES``             RW0C   ``0x0``    misses sent again after a Nack
+``0x13C``       ``STALL_CYCLES``        RW0C   ``0x0``    cycles with a transaction active and stalled
+``0x140``       ``FUTILE_STALL_CYCLES`` RW0C   ``0x0``    stall cycles of transactions that aborted
+``0x144``       ``DROPPED_STORES``      RW0C   ``0x0``    transactional stores dropped outside a transaction
+=============== ======================= ====== ========== ====================================================
+
+Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
+
+10.3 Field notes
+----------------
+
+``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``. Each retry
+delay is drawn from a pseudo-random sequence within these bounds and sampled
+when the Nack arrives. ``CTRL`` and ``INIT_LEVEL`` are latched at BEGIN, while
+the backoff bounds apply to the next Nack.
+
+The fields of ``STATUS`` are listed below.
+
+======= =============== ==========================================
+Bits    Field           Meaning
+======= =============== ==========================================
+[0]     ``active``      a transaction is active
+[4:1]   ``depth``       nesting depth
+[5]     ``level_valid`` the level is valid
+[11:6]  ``level``       level value, zero when not valid
+[12]    ``stalled``     the transaction is stalled
+======= =============== ==========================================
+
+``LAST_ABORT`` holds the cause and software code of the latest abort, the code
+being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
+commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
+counts Nacks relayed for transactional load and drain misses and applied
+while their transaction is active. Nacks of ownership requests are not
+counted. ``FUTILE_STALL_CYCLES`` grows at the abort point by the stall cycles
+of the aborted transaction.
+
+11. Reset and Initialization
+============================
+
+``rst_ni`` resets the whole block, which is one clock domain. Its assertion
+acts at once. Its release is synchronized inside the block by two flops. A
+reset clears every line state, R, W and tracked bit, the level, the depth, the
+store buffer, every miss and writeback entry, every register and counter, and
+every pending response, handshake and restart. Dirty data held by the block
+is lost. RAM contents are not cleared, and the line state makes them unused.
+
+After the release the L2 clears its tags and state by a sweep of one L2 set
+per cycle. During reset and the sweep every ready output and
+``apb_pready_o`` is low and every valid output is low. Cycle 0 is the first
+cycle whose rising edge sees ``rst_ni`` high. Every port first accepts a
+transfer in a cycle between ``L2Sets + 2`` and N = ``L2Sets + 16``, and with
+its valid held from cycle 0 every port (load, store, command, SNP, DAT and an
+APB transfer) accepts by cycle N. The values are listed below.
+
+============ ======== ===================== =========
+Build        L2Sets   First possible cycle  Latest N
+============ ======== ===================== =========
+Full         1024     1026                  1040
+Layout       128      130                   144
+Testbench    16       18                    32
+============ ======== ===================== =========
+
+The core, the home and the APB master are not reset by ``rst_ni``. A reset
+drops every load, command and restart in flight without a response, every
+store in the store buffer, and every fabric request, writeback and SNP answer
+in progress, without a message. The neighbours must therefore be reset with
+the block. A testbench that resets one block alone must discard the flits in
+flight to and from that core and clear the home's record of that core: remove
+it from every sharer set and owner field, drop its queued requests, and end
+any transaction that waits on it as if it had answered Ack. Data of lines that
+the core held in M is then lost, so such a test does not check data across
+the reset.
+
+12. Performance Targets
+=======================
+
+The targets are measured by the top-level testbench ``tb_top`` at the
+testbench size, with the plusarg given in the following table.
+
+=============================== ================================================================== =========================
+Target                          Condition                                                          Test
+=============================== ================================================================== =========================
+Load throughput, 1.9 per cycle  4,096 loads on both ports to random words of lines resident in     ``+test=throughput``
+                                the L1, half of them transactional, divided by the cycles from the
+                                first acceptance to the last response
+Commit, 3 cycles                COMMIT acceptance to response, no store or miss pending, write     ``+test=commit_latency``
+                                sets from 0 lines to the whole L1
+Abort to restart, 24 cycles     later of the abort and the last DAT flit of the aborted            ``+test=abort_latency``
+                                transaction's fills, to ``core_restart_valid_o``
+Conflicting forward, 8 cycles   SNP acceptance to the first RSP flit of its answer, for a forward  ``+test=snoop_latency``
+                                that conflicts and hits in the L1, with one SNP per cycle, other
+                                forwards needing data answers, and ``fab_rsp_ready_i`` high
+Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
+                                one commit in every 4,000-cycle window
+=============================== ================================================================== =========================
