@@ -282,7 +282,8 @@ Every accepted command is answered exactly once, and responses come in the
 order of acceptance. The block may hold ``core_cmd_ready_o`` low while an
 earlier command is still unanswered. The action of each command depends on
 the nesting depth ``d`` at its acceptance, as listed in the following table.
-The restart window of the last row is defined in Section 5.3.
+The restart window of the last row is defined in Section 5.3, and the other
+rows apply outside it.
 
 ================= ================== ============================ ======== =====
 Command           Condition          Action                       Status   Depth
@@ -296,12 +297,11 @@ COMMIT            ``d = 1``          commit, Section 5.2          OK       0
 COMMIT            ``d = 1``          aborted before commit point  ABORTED  0
 ABORT             ``d = 0``          none                         ERROR    0
 ABORT             ``d >= 1``         abort, ``CauseExplicit``     ABORTED  0
-BEGIN or COMMIT   restart window     none                         ABORTED  0
+any               restart window     none                         ABORTED  0
 ================= ================== ============================ ======== =====
 
-A command that arrives while the transaction it belongs to has already been
-aborted by another cause finds depth 0, so it is answered as listed in the
-restart window row, or with ERROR for ABORT.
+A command that arrives after its transaction has been aborted by another
+cause falls in the restart window and is answered ABORTED with depth 0.
 
 4.5 Restart handshake
 ---------------------
@@ -367,9 +367,9 @@ cleared. Fills already on their way are installed without set bits. The abort
 point is not visible at the ports.
 
 The restart window lasts from the abort point to the transfer on the restart
-handshake. Inside the window the depth stays 0, every BEGIN and COMMIT is
-answered ABORTED with depth 0, and every ABORT is answered ERROR with depth 0.
-None of them has an effect. A transactional store accepted inside the window
+handshake. Inside the window the depth stays 0, and every BEGIN and COMMIT is
+answered ABORTED with depth 0, and so is every ABORT. None of them has an
+effect. A transactional store accepted inside the window
 is dropped and counted. A BEGIN after the handshake starts a new transaction.
 
 5.4 Abort causes
@@ -445,7 +445,7 @@ Field           Bits      Type     Meaning
 ``level.value`` [265:260] 6 bits   chain level value
 ``tx``          [259]     1 bit    transactional requester
 ``beat``        [258]     1 bit    data beat number
-``state``       [257:256] 2 bits   granted state, ``MesiS`` (1), ``MesiE`` (2), ``MesiM`` (3)
+``state``       [257:256] 2 bits   line state, ``MesiS`` (1), ``MesiE`` (2), ``MesiM`` (3)
 ``data``        [255:0]   256 bits data beat
 =============== ========= ======== ===============================================
 
@@ -465,8 +465,8 @@ Message     Flits addr    core_id           level             tx           beat 
 GetS        1     line    own ID            own level         request tx   0    0         0
 GetX        1     line    own ID            own level         request tx   0    0         0
 Upgrade     1     line    own ID            own level         request tx   0    0         0
-PutM        2     line    own ID            0                 0            0, 1 0         line
-PutE        1     line    own ID            0                 0            0    0         0
+PutM        2     line    own ID            0                 0            0, 1 M         line
+PutE        1     line    own ID            0                 0            0    E         0
 FwdGetS     1     line    requester ID      requester level   requester tx 0    0         0
 FwdGetX     1     line    requester ID      requester level   requester tx 0    0         0
 Inv         1     line    requester ID      requester level   requester tx 0    0         0
@@ -703,7 +703,8 @@ lock aborts every transaction that has read the lock.
 
 When a Nack is relayed for a transactional load or drain miss of the active
 transaction, the requester applies the first matching row below. N is the
-Nacker's level from the Nack and L is the requester's current level.
+Nacker's level from the Nack, S is the level that the Nacked request carried,
+and L is the requester's current level.
 
 ============================================ ===================================================
 Condition                                    Action
@@ -711,7 +712,7 @@ Condition                                    Action
 L has no level, N >= L_init                  L = L_init - 1, abort with ``CauseUnderflow`` if
                                              L_init is 0
 L has no level, N < L_init                   L = N - 1, abort with ``CauseUnderflow`` if N is 0
-L = N and L < L_init                         abort with ``CauseNackOrder`` (equal-level loser)
+L = N = S and L < L_init                     abort with ``CauseNackOrder`` (equal-level loser)
 rank of L not below rank of the Nacker       abort with ``CauseNackOrder`` (stale level)
 otherwise                                    keep L
 ============================================ ===================================================
@@ -823,19 +824,21 @@ Store and load in one cycle        The store is younger than the load (Section 4
 -----------
 
 The register block is an APB slave with a 12-bit byte address and 32-bit
-registers. Address bits [1:0] are ignored. Every transfer completes in its
+registers. Every transfer completes in its
 access phase, without wait states, once initialization is done.
-``apb_pready_o`` is low until then. A transfer to an address not in the map
-completes with ``apb_pslverr_o`` high and read data zero and has no effect. A
+``apb_pready_o`` is low until then. A transfer to an address not in the map,
+which includes every address with bits [1:0] not zero, completes with ``apb_pslverr_o`` high and read data zero and has no effect. A
 write to a read-only register completes without error and has no effect.
 Reserved bits read as zero and ignore writes.
 
 10.2 Register map
 -----------------
 
-The registers are listed below. RW0C counters are cleared by any write, and
-the events of the clearing cycle are counted after the clear. Counters
-saturate at ``0xFFFFFFFF``.
+The registers are listed below. RW0C counters are cleared by any write and
+saturate at ``0xFFFFFFFF``. A counter shows an event from the second cycle
+after it. A clearing write in cycle ``w`` removes the events of cycles up to
+``w-2``, and the events of cycles ``w-1`` and ``w`` are counted after the
+clear.
 
 =============== ======================= ====== ========== ====================================================
 Offset          Name                    Access Reset      Fields
@@ -863,7 +866,8 @@ Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
 10.3 Field notes
 ----------------
 
-``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``. Each retry
+``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``, while a
+read returns the value written. Each retry
 delay is drawn from a pseudo-random sequence within these bounds and sampled
 when the Nack arrives. ``CTRL`` and ``INIT_LEVEL`` are latched at BEGIN, while
 the backoff bounds apply to the next Nack.
