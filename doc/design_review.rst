@@ -1,0 +1,175 @@
+==========================
+Beaufort-HTM Design Review
+==========================
+
+1. Method
+=========
+
+The architecture was reviewed before any design work, by reviewers who had
+only the requirements and the architecture. They worked concrete cases
+through it step by step, with operations meeting on the same state, full
+queues, errors and resets in mid-operation, and they recomputed its budgets.
+Only faults that could be shown with a failing case were kept. The
+architecture was fixed for every finding (DR rows). The unit contracts derived
+from the fixed architecture were then reviewed the same way, and those
+findings were fixed in the contracts and in the Interface Specification (SR
+rows).
+
+Severity is high for a case that loses or corrupts data, breaks
+serializability or hangs, and medium for a missed performance target.
+
+2. Findings
+===========
+
+Every finding is listed in the following table with the test or run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Transaction T1 increments counter X and commits, so X stays M in the
+       L1 while the L2 holds the old value. T2 reads X, and a
+       non-transactional GetX aborts T2. The answer taken from the L2 copy
+       loses T1's increment.
+     - high
+     - Only a line with W set is answered from the L2 copy after a
+       snoop-caused abort. Every other line is answered as a forward without
+       conflict, with the L1 data when the L1 holds it in M.
+     - no test yet
+   * - DR-2
+     - A capacity abort invalidates eight W lines of one L1 set, and line B
+       refills way 0 and becomes M. The L2 still records A0 in way 0, so a
+       FwdGetX for A0 returns or destroys B's data.
+     - high
+     - Probes and snoops use their own L1 tag copy and act only after a tag
+       match. The L2 keeps only an L1-present hint, which may be stale.
+     - no test yet
+   * - DR-3
+     - A transactional store starts a clean-copy push of M line A. A FwdGetS
+       for A is served first and both levels go to S. The push then makes A
+       E and the store writes it while another core holds it S.
+     - high
+     - The L2 accepts a push only if the line is still owned and in the L1,
+       a probe cancels a pending push, and the store checks permission again
+       after the push.
+     - no test yet
+   * - DR-4
+     - COMMIT is accepted in cycle t and the bits clear in t+1. A
+       non-transactional FwdGetX for a W line resolves in t+1 and aborts, so
+       the core sees commit OK while its writes are discarded.
+     - high
+     - The commit point is the commit event in the conflict resolution
+       unit's fixed event order. A snoop decision before it makes the COMMIT
+       ABORTED, and one after it sees the transaction committed.
+     - no test yet
+   * - DR-5
+     - An R-set L1 victim goes to the L2 and a snoop aborts the transaction
+       one cycle later. The eviction then sets a tracked bit that nothing
+       clears, and the idle core Nacks every later GetX of the line, so the
+       requester hangs.
+     - high
+     - Victims carry their transaction's epoch and set a tracked bit only
+       while it is current. Conflicts exist only while a transaction is
+       active.
+     - no test yet
+   * - DR-6
+     - C sends an Upgrade for X, shared by C and D. B's GetX invalidates C,
+       which acknowledges, but D Nacks, so the home keeps C listed. C's
+       Upgrade is then granted without data and C writes a line it dropped.
+     - high
+     - An Inv that meets a pending Upgrade is acknowledged and the data is
+       kept in a transient state that serves no load. Grant makes it M and
+       Data replaces it.
+     - no test yet
+   * - DR-7
+     - A transactional load sets R in the same cycle that an Inv reads R
+       clear and invalidates the line, so the read leaves the read set. An
+       L2-hit fill in flight to the L1 is missed by an Inv the same way.
+     - high
+     - A probe is atomic against loads. Loads of the line wait from the set
+       bit read to the action, loads already in the pipeline count as R, and
+       a snoop waits for an L1 fill of its line in flight.
+     - no test yet
+   * - DR-8
+     - Every L2 request came from one of the 16 L1 miss entries, so at most
+       16 of the 32 L2 request entries could ever be used.
+     - high
+     - The store buffer sends ownership requests straight to the L2 and
+       writebacks have their own 8 entries, so 16 load or drain misses and 16
+       ownership requests fill the 32 entries.
+     - no test yet
+   * - DR-9
+     - Tracked bits in flops are 16,384 bits at full size, four times the
+       flop array limit, and in a RAM they cannot be cleared within the
+       3-cycle commit.
+     - high
+     - Tracked bits are kept in the L2 state RAM with one current flag per L2
+       set in flops (1,024 bits). Commit and abort clear the flags, and a
+       tracked bit counts only while its set's flag is set.
+     - no test yet
+   * - DR-10
+     - k FwdGetS messages answered with AckData are followed by a
+       conflicting FwdGetX. Answered in order, its Nack leaves after 5 + k
+       cycles, beyond 8 cycles for k of 4 or more.
+     - high
+     - Answers without data pass queued data answers at each RSP message
+       boundary. Answers for different lines may leave out of forward order.
+     - no test yet
+   * - DR-11
+     - With banks on address bits [4:3] and two in-order load ports, random
+       loads collide in a quarter of the cycles, which limits the rate to
+       1.75 loads per cycle, below the 1.9 target.
+     - high
+     - Each load port has a four-entry queue and a scheduler issues two
+       bank-disjoint loads per cycle from both queues. The target is measured
+       on random words of resident lines.
+     - no test yet
+   * - SR-1
+     - A probe takes a line between a store drain's permission check and its
+       bank write, so the write goes into a line the core no longer owns and
+       the store is lost.
+     - high
+     - Probes are atomic against the drain too. A drain past its permission
+       check writes before the probe reads the state, and a drain before it
+       waits and checks again.
+     - no test yet
+   * - SR-2
+     - An Upgrade's line is invalidated while it is outstanding and the
+       Upgrade is then Nacked. The data kept in the transient state stays
+       and a later Grant would make the stale copy M.
+     - high
+     - A Nack in the transient state invalidates the kept copy before the
+       request entry frees, and every retry goes as GetX.
+     - no test yet
+   * - SR-3
+     - A snoop waits in the L2 pipeline for an L1 fill of its line. The fill
+       needs an L1 eviction, which needs the L2 pipeline, so both wait
+       forever.
+     - high
+     - The waiting snoop is parked outside the L2 pipeline, which goes on
+       serving the eviction and other lines.
+     - no test yet
+   * - SR-4
+     - A nested BEGIN is held while an abort is applied. Once the depth is 0
+       it is accepted as the BEGIN of a new outer transaction, and the core's
+       later COMMIT commits work it believes aborted.
+     - high
+     - From the abort to the restart handshake every command is answered
+       ABORTED and the depth stays 0.
+     - no test yet
+   * - SR-5
+     - A conflicting forward whose answer needs data (the abort case) waits
+       behind queued data answers of earlier forwards and misses the 8-cycle
+       limit.
+     - medium
+     - The answer of a conflicting forward passes queued non-conflicting
+       data answers at the next message boundary, and its data read gets the
+       same priority.
+     - no test yet
