@@ -4,11 +4,17 @@
 
 module bft_l1_mshr
   import bft_pkg::*;
-(
+#(
+  parameter int unsigned Entries = L1MshrEntries,
+  parameter int unsigned LoadIds = 1 << LoadIdWidth
+) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
+  // Level and stall bits are the CRU's own business here
+  /* verilator lint_off UNUSEDSIGNAL */
   input  tx_state_t                     tx_state_i,
   input  gang_t                         ac_gang_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Miss hand-off from the L1 pipelines
   input  logic     [2:0]                l1_l1m_miss_valid_i,
@@ -22,10 +28,15 @@ module bft_l1_mshr
 
   // Fill beats as accepted by the L1 pipeline
   input  logic                          l2_l1_fill_fire_i,
+  // The L1 pipeline alone uses the line, state, way and install flag
+  /* verilator lint_off UNUSEDSIGNAL */
   input  fill_t                         l2_l1_fill_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [L1MshrEntries-1:0]      l1m_l1_tx_read_o,
   input  logic                          l1_l1m_fill_done_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  fill_done_t                    l1_l1m_fill_done_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Nack for an entry
   input  logic                          l2m_l1m_nack_valid_i,
@@ -47,4 +58,665 @@ module bft_l1_mshr
   output logic                          l1m_ac_fills_pending_o,
   output logic                          l1m_apb_retry_o
 );
+
+  localparam int unsigned NumHandoffs = 3;
+  localparam int unsigned IdWidth     = (LoadIds > 1) ? $clog2(LoadIds) : 1;
+  localparam int unsigned Slots       = NumLoadPorts * LoadIds;
+  localparam int unsigned SlotWidth   = $clog2(Slots);
+
+  typedef logic [Entries-1:0]     entry_vec_t;
+  typedef logic [Slots-1:0]       slot_vec_t;
+  typedef logic [SlotWidth-1:0]   slot_idx_t;
+
+  typedef enum logic [2:0] {
+    EntryFree    = 3'd0,
+    EntryPend    = 3'd1,
+    EntrySent    = 3'd2,
+    EntryFill    = 3'd3,
+    EntryBackoff = 3'd4,
+    EntrySettle  = 3'd5
+  } entry_state_e;
+
+  // Work of the current transaction
+  function automatic logic current(epoch_t epoch, logic tx_live, epoch_t tx_epoch);
+    return tx_live && (epoch == tx_epoch);
+  endfunction
+
+  // The abort pulse already counts as the end of the transaction
+  logic tx_live;
+
+  assign tx_live = tx_state_i.active && !ac_gang_i.abort_clear;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  entry_state_e state_q        [Entries];
+  line_addr_t   line_q         [Entries];
+  req_kind_e    req_q          [Entries];
+  backoff_t     count_q        [Entries];
+  logic         ntx_load_q     [Entries];
+  logic         tx_load_q      [Entries];
+  epoch_t       tx_epoch_q     [Entries];
+  logic         has_drain_q    [Entries];
+  logic         drain_tx_q     [Entries];
+  epoch_t       drain_epoch_q  [Entries];
+  logic         sent_tx_q      [Entries];
+  epoch_t       sent_epoch_q   [Entries];
+  logic         retried_q      [Entries];
+  entry_vec_t   nacked_q;
+
+  // ===========================================================================
+  // Per-entry conditions
+  // ===========================================================================
+
+  entry_vec_t busy;
+  entry_vec_t working;
+  entry_vec_t free_vec;
+  entry_vec_t live_tx;
+  entry_vec_t live_ntx;
+  entry_vec_t dying;
+  entry_vec_t beat_now;
+  entry_vec_t done_now;
+  entry_vec_t nack_now;
+  entry_vec_t load_ok;
+  entry_vec_t drain_ok;
+  logic       drain_held;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      busy[entry]     = (state_q[entry] != EntryFree);
+      working[entry]  = (state_q[entry] != EntryFree) && (state_q[entry] != EntrySettle);
+      free_vec[entry] = (state_q[entry] == EntryFree);
+
+      live_tx[entry]  = (tx_load_q[entry] &&
+                         current(tx_epoch_q[entry], tx_live, tx_state_i.epoch)) ||
+                        (has_drain_q[entry] && drain_tx_q[entry] &&
+                         current(drain_epoch_q[entry], tx_live, tx_state_i.epoch));
+      live_ntx[entry] = ntx_load_q[entry] || (has_drain_q[entry] && !drain_tx_q[entry]);
+
+      // Nothing left that needs the line, so the entry frees instead of sending
+      dying[entry]    = ((state_q[entry] == EntryPend) || (state_q[entry] == EntryBackoff)) &&
+                        !live_tx[entry] && !live_ntx[entry];
+
+      beat_now[entry] = l2_l1_fill_fire_i && (l2_l1_fill_i.idx == l1_mshr_idx_t'(entry));
+      done_now[entry] = l1_l1m_fill_done_valid_i &&
+                        (l1_l1m_fill_done_i.idx == l1_mshr_idx_t'(entry));
+      nack_now[entry] = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
+
+      // A load merges only before the first beat, so every word it needs is still to come
+      load_ok[entry]  = !dying[entry] &&
+                        ((state_q[entry] == EntryPend) || (state_q[entry] == EntryBackoff) ||
+                         ((state_q[entry] == EntrySent) && !beat_now[entry]));
+      drain_ok[entry] = working[entry] && !dying[entry] && (req_q[entry] != ReqGetS);
+    end
+  end
+
+  always_comb begin
+    drain_held = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      drain_held |= busy[entry] && has_drain_q[entry];
+    end
+  end
+
+  // ===========================================================================
+  // Miss hand-off
+  // ===========================================================================
+
+  entry_vec_t first_free;
+  entry_vec_t second_free;
+  entry_vec_t third_free;
+
+  bft_fp_arb #(
+    .Num (Entries)
+  ) u_first_free (
+    .req_i (free_vec),
+    .gnt_o (first_free)
+  );
+
+  bft_fp_arb #(
+    .Num (Entries)
+  ) u_second_free (
+    .req_i (free_vec & ~first_free),
+    .gnt_o (second_free)
+  );
+
+  bft_fp_arb #(
+    .Num (Entries)
+  ) u_third_free (
+    .req_i (free_vec & ~first_free & ~second_free),
+    .gnt_o (third_free)
+  );
+
+  entry_vec_t                   match  [NumHandoffs];
+  entry_vec_t                   alloc  [NumHandoffs];
+  entry_vec_t                   target [NumHandoffs];
+  logic       [NumHandoffs-1:0] is_load;
+  logic       [NumHandoffs-1:0] allocates;
+  logic       [NumHandoffs-1:0] ack;
+
+  // Hand-offs are taken in index order. A later one that names the line of an earlier
+  // allocation merges into it when both are loads and waits otherwise.
+  for (genvar handoff = 0; handoff < NumHandoffs; handoff++) begin : gen_handoff
+    line_addr_t line;
+    logic       hit;
+    logic       sibling_merge;
+    logic       sibling_block;
+    entry_vec_t sibling_target;
+    logic [1:0] alloc_count;
+    entry_vec_t free_pick;
+    logic       ack_hit;
+    logic       ack_alloc;
+
+    assign line             = l1_l1m_miss_i[handoff].line;
+    assign is_load[handoff] = (l1_l1m_miss_i[handoff].kind == MissLoad);
+
+    always_comb begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        match[handoff][entry] = busy[entry] && (line_q[entry] == line);
+      end
+    end
+
+    assign hit = (match[handoff] != '0);
+
+    always_comb begin
+      alloc_count    = '0;
+      sibling_merge  = 1'b0;
+      sibling_block  = 1'b0;
+      sibling_target = '0;
+      for (int earlier = 0; earlier < int'(handoff); earlier++) begin
+        alloc_count += 2'(allocates[earlier]);
+        if (allocates[earlier] && (l1_l1m_miss_i[earlier].line == line)) begin
+          if (is_load[earlier] && is_load[handoff]) begin
+            sibling_merge  = 1'b1;
+            sibling_target = alloc[earlier];
+          end else begin
+            sibling_block = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      unique case (alloc_count)
+        2'd0:    free_pick = first_free;
+        2'd1:    free_pick = second_free;
+        default: free_pick = third_free;
+      endcase
+    end
+
+    assign ack_hit   = is_load[handoff] ? ((match[handoff] & load_ok) != '0) :
+                                          (!drain_held && ((match[handoff] & drain_ok) != '0));
+    assign ack_alloc = !sibling_block && (free_pick != '0) && (is_load[handoff] || !drain_held);
+
+    assign alloc[handoff]     = free_pick;
+    assign allocates[handoff] = l1_l1m_miss_valid_i[handoff] && !hit && !sibling_merge &&
+                                ack_alloc;
+    assign ack[handoff]       = l1_l1m_miss_valid_i[handoff] &&
+                                (hit ? ack_hit : (sibling_merge || ack_alloc));
+    assign target[handoff]    = hit           ? match[handoff] :
+                                sibling_merge ? sibling_target : free_pick;
+  end
+
+  assign l1m_l1_miss_ack_o = ack;
+
+  // Per-entry effect of the hand-offs
+  entry_vec_t alloc_now;
+  entry_vec_t set_ntx;
+  entry_vec_t set_tx;
+  entry_vec_t set_drain;
+  epoch_t     set_tx_epoch [Entries];
+  miss_t      alloc_miss   [Entries];
+  logic       drain_tx;
+  epoch_t     drain_epoch;
+
+  always_comb begin
+    drain_tx    = 1'b0;
+    drain_epoch = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      alloc_now[entry]    = 1'b0;
+      set_ntx[entry]      = 1'b0;
+      set_tx[entry]       = 1'b0;
+      set_drain[entry]    = 1'b0;
+      set_tx_epoch[entry] = '0;
+      alloc_miss[entry]   = l1_l1m_miss_i[0];
+      for (int unsigned handoff = 0; handoff < NumHandoffs; handoff++) begin
+        if (ack[handoff] && target[handoff][entry]) begin
+          if (allocates[handoff]) begin
+            alloc_now[entry]  = 1'b1;
+            alloc_miss[entry] = l1_l1m_miss_i[handoff];
+          end
+          if (!is_load[handoff]) begin
+            set_drain[entry] = 1'b1;
+            drain_tx         = l1_l1m_miss_i[handoff].tx;
+            drain_epoch      = l1_l1m_miss_i[handoff].epoch;
+          end else if (!l1_l1m_miss_i[handoff].tx) begin
+            set_ntx[entry] = 1'b1;
+          end else if (current(l1_l1m_miss_i[handoff].epoch, tx_live, tx_state_i.epoch)) begin
+            set_tx[entry]       = 1'b1;
+            set_tx_epoch[entry] = l1_l1m_miss_i[handoff].epoch;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Request to the L2
+  // ===========================================================================
+
+  logic         req_valid_q;
+  l1_req_t      req_out_q;
+  logic         req_retry_q;
+  logic         req_load;
+  entry_vec_t   req_cand;
+  entry_vec_t   req_grant;
+  l1_mshr_idx_t req_idx;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      req_cand[entry] = (state_q[entry] == EntryPend) && !dying[entry];
+    end
+  end
+
+  assign req_load = (req_cand != '0) && (!req_valid_q || l2_l1m_req_ready_i);
+
+  bft_rr_arb #(
+    .Num (Entries)
+  ) u_req_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (req_cand),
+    .advance_i (req_load),
+    .gnt_o     (req_grant)
+  );
+
+  always_comb begin
+    req_idx = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (req_grant[entry]) begin
+        req_idx = l1_mshr_idx_t'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= 1'b1;
+    end else if (l2_l1m_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_out_q.line  <= line_q[req_idx];
+      req_out_q.req   <= req_q[req_idx];
+      req_out_q.tx    <= live_tx[req_idx];
+      req_out_q.epoch <= tx_state_i.epoch;
+      req_out_q.idx   <= req_idx;
+      req_retry_q     <= retried_q[req_idx];
+    end
+  end
+
+  assign l1m_l2_req_valid_o = req_valid_q;
+  assign l1m_l2_req_o       = req_out_q;
+  assign l1m_apb_retry_o    = req_valid_q && l2_l1m_req_ready_i && req_retry_q;
+
+  // ===========================================================================
+  // Entry transitions
+  // ===========================================================================
+
+  entry_vec_t release_now;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
+    logic sent_now;
+    logic short_delay;
+
+    assign sent_now    = req_load && req_grant[entry];
+    assign short_delay = (bo_l1m_delay_i == '0);
+
+    // Loads are released at the install, or at once when nothing needs the line
+    assign release_now[entry] = done_now[entry] || dying[entry] ||
+                                (nack_now[entry] && (state_q[entry] == EntrySent) &&
+                                 !live_tx[entry] && !live_ntx[entry]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[entry] <= EntryFree;
+      end else begin
+        unique case (state_q[entry])
+          EntryFree: begin
+            if (alloc_now[entry]) begin
+              state_q[entry] <= EntryPend;
+            end
+          end
+          EntryPend: begin
+            if (dying[entry]) begin
+              state_q[entry] <= EntryFree;
+            end else if (sent_now) begin
+              state_q[entry] <= EntrySent;
+            end
+          end
+          EntrySent: begin
+            if (nack_now[entry]) begin
+              if (live_tx[entry]) begin
+                state_q[entry] <= short_delay ? EntryPend : EntryBackoff;
+              end else if (live_ntx[entry]) begin
+                state_q[entry] <= EntryPend;
+              end else begin
+                state_q[entry] <= EntryFree;
+              end
+            end else if (beat_now[entry]) begin
+              state_q[entry] <= EntryFill;
+            end
+          end
+          EntryFill: begin
+            if (done_now[entry]) begin
+              state_q[entry] <= EntrySettle;
+            end
+          end
+          EntryBackoff: begin
+            // An ended transaction cancels the wait
+            if (dying[entry]) begin
+              state_q[entry] <= EntryFree;
+            end else if (!live_tx[entry] || (count_q[entry] == backoff_t'(1))) begin
+              state_q[entry] <= EntryPend;
+            end
+          end
+          // Held one cycle after the install, so a load that read the tags just
+          // before it is refused and replays as a hit instead of allocating again
+          EntrySettle: begin
+            state_q[entry] <= EntryFree;
+          end
+          default: begin
+            state_q[entry] <= EntryFree;
+          end
+        endcase
+      end
+    end
+
+    // Backoff count
+    always_ff @(posedge clk_i) begin
+      if (nack_now[entry]) begin
+        count_q[entry] <= bo_l1m_delay_i;
+      end else if (state_q[entry] == EntryBackoff) begin
+        count_q[entry] <= count_q[entry] - 1'b1;
+      end
+    end
+
+    // Stalled from a Nack of live transactional work until the first beat
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nacked_q[entry] <= 1'b0;
+      end else if (nack_now[entry]) begin
+        nacked_q[entry] <= live_tx[entry];
+      end else begin
+        nacked_q[entry] <= nacked_q[entry] && live_tx[entry] && !beat_now[entry];
+      end
+    end
+
+    // Work held by the entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ntx_load_q[entry]  <= 1'b0;
+        tx_load_q[entry]   <= 1'b0;
+        has_drain_q[entry] <= 1'b0;
+        retried_q[entry]   <= 1'b0;
+      end else begin
+        if (alloc_now[entry] || set_ntx[entry]) begin
+          ntx_load_q[entry] <= set_ntx[entry];
+        end
+        if (alloc_now[entry] || set_tx[entry]) begin
+          tx_load_q[entry] <= set_tx[entry];
+        end
+        if (alloc_now[entry] || set_drain[entry]) begin
+          has_drain_q[entry] <= set_drain[entry];
+        end
+        if (alloc_now[entry] || nack_now[entry]) begin
+          retried_q[entry] <= !alloc_now[entry];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_now[entry]) begin
+        line_q[entry] <= alloc_miss[entry].line;
+        req_q[entry]  <= alloc_miss[entry].req;
+      end
+      if (set_tx[entry]) begin
+        tx_epoch_q[entry] <= set_tx_epoch[entry];
+      end
+      if (set_drain[entry]) begin
+        drain_tx_q[entry]    <= drain_tx;
+        drain_epoch_q[entry] <= drain_epoch;
+      end
+      if (sent_now) begin
+        sent_tx_q[entry]    <= live_tx[entry];
+        sent_epoch_q[entry] <= tx_state_i.epoch;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Load table
+  // ===========================================================================
+
+  // One slot per port and load ID, so every load that can be outstanding has a place
+  slot_vec_t                   slot_valid_q;
+  slot_vec_t                   slot_ready_q;
+  l1_mshr_idx_t                slot_entry_q [Slots];
+  logic [WordIdxWidth-1:0]     slot_word_q  [Slots];
+  logic                        slot_tx_q    [Slots];
+  epoch_t                      slot_epoch_q [Slots];
+  word_t                       slot_data_q  [Slots];
+  byte_mask_t                  slot_mask_q  [Slots];
+
+  slot_vec_t  slot_write;
+  slot_vec_t  slot_answer;
+  miss_t      slot_miss    [Slots];
+  l1_mshr_idx_t slot_target [Slots];
+
+  function automatic l1_mshr_idx_t encode_entry(entry_vec_t onehot);
+    l1_mshr_idx_t index;
+    index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (onehot[entry]) begin
+        index = l1_mshr_idx_t'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic slot_idx_t slot_of(logic port, load_id_t id);
+    return slot_idx_t'((int'(port) * LoadIds) + int'(id[IdWidth-1:0]));
+  endfunction
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_write[slot]  = 1'b0;
+      slot_miss[slot]   = l1_l1m_miss_i[0];
+      slot_target[slot] = '0;
+      for (int unsigned handoff = 0; handoff < NumHandoffs; handoff++) begin
+        if (ack[handoff] && is_load[handoff] &&
+            (slot_of(l1_l1m_miss_i[handoff].port, l1_l1m_miss_i[handoff].id) ==
+             slot_idx_t'(slot))) begin
+          slot_write[slot]  = 1'b1;
+          slot_miss[slot]   = l1_l1m_miss_i[handoff];
+          slot_target[slot] = encode_entry(target[handoff]);
+        end
+      end
+    end
+  end
+
+  // Fill word of each slot's entry and beat
+  localparam int unsigned WordsPerBeat = BeatWidth / WordWidth;
+
+  word_t fill_word [WordsPerBeat];
+  word_t beat_word [Slots];
+  logic  slot_beat [Slots];
+
+  always_comb begin
+    for (int unsigned word = 0; word < WordsPerBeat; word++) begin
+      fill_word[word] = l2_l1_fill_i.data[word*WordWidth +: WordWidth];
+    end
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      beat_word[slot] = fill_word[slot_word_q[slot][1:0]];
+      slot_beat[slot] = l2_l1_fill_fire_i && slot_valid_q[slot] && !slot_ready_q[slot] &&
+                        (l2_l1_fill_i.idx == slot_entry_q[slot]) &&
+                        (l2_l1_fill_i.beat == slot_word_q[slot][WordIdxWidth-1]);
+    end
+  end
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot
+    logic released;
+
+    always_comb begin
+      released = 1'b0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (release_now[entry] && (slot_entry_q[slot] == l1_mshr_idx_t'(entry))) begin
+          released = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[slot] <= 1'b0;
+        slot_ready_q[slot] <= 1'b0;
+      end else if (slot_write[slot]) begin
+        slot_valid_q[slot] <= 1'b1;
+        slot_ready_q[slot] <= 1'b0;
+      end else if (slot_answer[slot]) begin
+        slot_valid_q[slot] <= 1'b0;
+        slot_ready_q[slot] <= 1'b0;
+      end else if (slot_valid_q[slot] && released) begin
+        slot_ready_q[slot] <= 1'b1;
+      end
+    end
+
+    // Forwarded bytes win over the fill
+    always_ff @(posedge clk_i) begin
+      if (slot_write[slot]) begin
+        slot_entry_q[slot] <= slot_target[slot];
+        slot_word_q[slot]  <= slot_miss[slot].word;
+        slot_tx_q[slot]    <= slot_miss[slot].tx;
+        slot_epoch_q[slot] <= slot_miss[slot].epoch;
+        slot_data_q[slot]  <= slot_miss[slot].fwd_data;
+        slot_mask_q[slot]  <= slot_miss[slot].fwd_mask;
+      end else if (slot_beat[slot]) begin
+        for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
+          if (!slot_mask_q[slot][lane]) begin
+            slot_data_q[slot][lane*8 +: 8] <= beat_word[slot][lane*8 +: 8];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Load answers
+  // ===========================================================================
+
+  logic    [NumLoadPorts-1:0] ans_valid_q;
+  ld_rsp_t                    ans_q [NumLoadPorts];
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_answer
+    logic [LoadIds-1:0] cand;
+    logic [LoadIds-1:0] grant;
+    logic               load;
+    slot_idx_t          pick;
+
+    always_comb begin
+      for (int unsigned id = 0; id < LoadIds; id++) begin
+        cand[id] = slot_valid_q[port*LoadIds+id] && slot_ready_q[port*LoadIds+id];
+      end
+    end
+
+    assign load = (cand != '0) && (!ans_valid_q[port] || l1_l1m_ans_ready_i[port]);
+
+    bft_rr_arb #(
+      .Num (LoadIds)
+    ) u_ans_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (cand),
+      .advance_i (load),
+      .gnt_o     (grant)
+    );
+
+    always_comb begin
+      pick = slot_idx_t'(port * LoadIds);
+      for (int unsigned id = 0; id < LoadIds; id++) begin
+        if (grant[id]) begin
+          pick = slot_idx_t'(port * LoadIds + id);
+        end
+      end
+    end
+
+    assign slot_answer[port*LoadIds +: LoadIds] = load ? grant : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ans_valid_q[port] <= 1'b0;
+      end else if (load) begin
+        ans_valid_q[port] <= 1'b1;
+      end else if (l1_l1m_ans_ready_i[port]) begin
+        ans_valid_q[port] <= 1'b0;
+      end
+    end
+
+    // A transactional load of an ended epoch is answered ABORTED with zero data
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        ans_q[port].id <= load_id_t'(pick - slot_idx_t'(port * LoadIds));
+        if (slot_tx_q[pick] && !current(slot_epoch_q[pick], tx_live, tx_state_i.epoch)) begin
+          ans_q[port].status <= LdAborted;
+          ans_q[port].data   <= '0;
+        end else begin
+          ans_q[port].status <= LdOk;
+          ans_q[port].data   <= slot_data_q[pick];
+        end
+      end
+    end
+
+    assign l1m_l1_ans_valid_o[port] = ans_valid_q[port];
+    assign l1m_l1_ans_o[port]       = ans_q[port];
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  logic wake;
+  logic tx_pending;
+  logic fills_pending;
+
+  always_comb begin
+    wake          = 1'b0;
+    tx_pending    = 1'b0;
+    fills_pending = 1'b0;
+    l1m_l1_tx_read_o = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      wake |= release_now[entry] && has_drain_q[entry];
+      tx_pending |= working[entry] && live_tx[entry];
+      fills_pending |= ((state_q[entry] == EntrySent) || (state_q[entry] == EntryFill)) &&
+                       sent_tx_q[entry] &&
+                       ((sent_epoch_q[entry] != tx_state_i.epoch) || ac_gang_i.abort_clear);
+      l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] &&
+                                current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);
+    end
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] &&
+                    current(slot_epoch_q[slot], tx_live, tx_state_i.epoch);
+    end
+  end
+
+  assign l1m_sb_wake_o          = wake;
+  assign l1m_cru_stalled_o      = (nacked_q != '0);
+  assign l1m_ac_tx_pending_o    = tx_pending;
+  assign l1m_ac_fills_pending_o = fills_pending;
+
 endmodule
