@@ -22,4 +22,156 @@ module bft_backoff
   output logic      bo_apb_futile_valid_o,
   output logic [CounterWidth-1:0] bo_apb_futile_cycles_o
 );
+
+  // ===========================================================================
+  // Random source
+  // ===========================================================================
+
+  // A 32-bit Galois LFSR advanced 16 steps a cycle. The wider state lets a
+  // 16-bit draw take the value zero, and the multi-step advance keeps draws of
+  // neighbouring cycles from being shifted copies of each other.
+  localparam int unsigned   RandomWidth = 32;
+  localparam int unsigned   RandomSteps = 16;
+  localparam logic [31:0]   RandomTaps  = 32'h8020_0003;
+  localparam logic [31:0]   RandomSeed  = 32'h1D87_2B41;
+
+  logic [RandomWidth-1:0] random_q;
+  logic [RandomWidth-1:0] random_d;
+
+  always_comb begin
+    random_d = random_q;
+    for (int unsigned step = 0; step < RandomSteps; step++) begin
+      random_d = random_d[0] ? ((random_d >> 1) ^ RandomTaps) : (random_d >> 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      random_q <= RandomSeed;
+    end else begin
+      random_q <= random_d;
+    end
+  end
+
+  // ===========================================================================
+  // Bounds
+  // ===========================================================================
+
+  backoff_t low_q;
+  backoff_t span_q;
+  backoff_t mask_q;
+  backoff_t span_d;
+  backoff_t mask_d;
+
+  always_comb begin
+    span_d = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max - cfg_i.backoff_min : '0;
+
+    // Smear the span down to the next power of two minus one
+    mask_d = span_d;
+    for (int unsigned shift = 1; shift < BackoffWidth; shift = shift * 2) begin
+      mask_d = mask_d | (mask_d >> shift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q  <= '0;
+      span_q <= '0;
+      mask_q <= '0;
+    end else begin
+      low_q  <= cfg_i.backoff_min;
+      span_q <= span_d;
+      mask_q <= mask_d;
+    end
+  end
+
+  // ===========================================================================
+  // Draw
+  // ===========================================================================
+
+  // A masked draw above the span is rejected and the previous offset kept. Each
+  // draw is accepted with probability at least one half, so the held offset is
+  // uniform over the span. After a bound change the held offset can lie above
+  // the new span for a few cycles, and it is folded back into range then.
+  backoff_t draw;
+  backoff_t offset_q;
+  backoff_t offset_fit;
+  backoff_t delay_q;
+  logic     draw_fits;
+
+  assign draw      = random_q[BackoffWidth-1:0] & mask_q;
+  assign draw_fits = (draw <= span_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+    end else if (draw_fits) begin
+      offset_q <= draw;
+    end
+  end
+
+  assign offset_fit = (offset_q <= span_q) ? offset_q : offset_q & (mask_q >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+    end else begin
+      delay_q <= low_q + offset_fit;
+    end
+  end
+
+  assign bo_l1m_delay_o = delay_q;
+
+  // ===========================================================================
+  // Stall and futile-stall counts
+  // ===========================================================================
+
+  localparam logic [CounterWidth-1:0] CountMax = '1;
+
+  logic                    stall_now;
+  logic                    stall_cycle_q;
+  logic [CounterWidth-1:0] stall_count_q;
+  logic [CounterWidth-1:0] stall_count_d;
+  logic                    futile_valid_q;
+  logic [CounterWidth-1:0] futile_cycles_q;
+
+  assign stall_now = tx_state_i.active && tx_state_i.stalled;
+
+  // Count of this transaction, including the cycle of its end
+  assign stall_count_d = (stall_now && (stall_count_q != CountMax)) ? stall_count_q + 1'b1
+                                                                    : stall_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_cycle_q <= 1'b0;
+      stall_count_q <= '0;
+    end else begin
+      stall_cycle_q <= stall_now;
+      stall_count_q <= cru_bo_end_valid_i ? '0 : stall_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      futile_valid_q  <= 1'b0;
+      futile_cycles_q <= '0;
+    end else begin
+      futile_valid_q <= cru_bo_end_valid_i && (cru_bo_end_i.kind == EndAbort);
+      if (cru_bo_end_valid_i) begin
+        futile_cycles_q <= stall_count_d;
+      end
+    end
+  end
+
+  assign bo_apb_stall_cycle_o   = stall_cycle_q;
+  assign bo_apb_futile_valid_o  = futile_valid_q;
+  assign bo_apb_futile_cycles_o = futile_cycles_q;
+
+  // Remaining fields are used elsewhere
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.chain_policy, cfg_i.init_level,
+                           tx_state_i.epoch, tx_state_i.level, tx_state_i.chain_policy,
+                           tx_state_i.init_level, cru_bo_end_i.cause,
+                           random_q[RandomWidth-1:BackoffWidth]};
+
 endmodule

@@ -1,0 +1,1 @@
+rtl/tx/bft_backoff_chk.sv

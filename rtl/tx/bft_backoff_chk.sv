@@ -1,0 +1,75 @@
+// =============================================================================
+// bft_backoff_chk.sv : assertions for the backoff unit
+// =============================================================================
+
+module bft_backoff_chk
+  import bft_pkg::*;
+(
+  input logic                    clk_i,
+  input logic                    rst_ni,
+  input cfg_t                    cfg_i,
+  input tx_state_t               tx_state_i,
+  input logic                    cru_bo_end_valid_i,
+  input tx_end_t                 cru_bo_end_i,
+  input backoff_t                bo_l1m_delay_o,
+  input logic                    bo_apb_stall_cycle_o,
+  input logic                    bo_apb_futile_valid_o,
+  input logic [CounterWidth-1:0] bo_apb_futile_cycles_o
+);
+
+  // ===========================================================================
+  // Bounds settle
+  // ===========================================================================
+
+  localparam int unsigned SettleCycles = 3;
+
+  backoff_t    high;
+  logic [1:0]  settle_q;
+  logic        bounds_changed;
+
+  assign high = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max : cfg_i.backoff_min;
+
+  backoff_t    last_min_q;
+  backoff_t    last_max_q;
+
+  assign bounds_changed = (cfg_i.backoff_min != last_min_q) || (cfg_i.backoff_max != last_max_q);
+
+  always_ff @(posedge clk_i) begin
+    last_min_q <= cfg_i.backoff_min;
+    last_max_q <= cfg_i.backoff_max;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (bounds_changed) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'(SettleCycles)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  delay_in_bounds : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (settle_q == 2'(SettleCycles)) && !bounds_changed |->
+      (bo_l1m_delay_o >= cfg_i.backoff_min) && (bo_l1m_delay_o <= high));
+
+  // ===========================================================================
+  // Counter pulses
+  // ===========================================================================
+
+  // The first cycle after reset has no meaningful past
+  stall_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> bo_apb_stall_cycle_o == $past(tx_state_i.active && tx_state_i.stalled));
+
+  futile_after_abort : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> bo_apb_futile_valid_o == $past(cru_bo_end_valid_i && (cru_bo_end_i.kind == EndAbort)));
+
+  end_while_active : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cru_bo_end_valid_i |-> tx_state_i.active);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{bo_apb_futile_cycles_o, cru_bo_end_i.cause};
+
+endmodule
+
+bind bft_backoff bft_backoff_chk u_bft_backoff_chk (.*);
