@@ -63,10 +63,12 @@ module bft_l1_mshr
   localparam int unsigned IdWidth     = (LoadIds > 1) ? $clog2(LoadIds) : 1;
   localparam int unsigned Slots       = NumLoadPorts * LoadIds;
   localparam int unsigned SlotWidth   = $clog2(Slots);
+  localparam int unsigned EntryWidth  = (Entries > 1) ? $clog2(Entries) : 1;
 
   typedef logic [Entries-1:0]     entry_vec_t;
   typedef logic [Slots-1:0]       slot_vec_t;
   typedef logic [SlotWidth-1:0]   slot_idx_t;
+  typedef logic [EntryWidth-1:0]  entry_idx_t;
 
   typedef enum logic [2:0] {
     EntryFree    = 3'd0,
@@ -311,7 +313,7 @@ module bft_l1_mshr
   logic         req_load;
   entry_vec_t   req_cand;
   entry_vec_t   req_grant;
-  l1_mshr_idx_t req_idx;
+  entry_idx_t   req_idx;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -335,7 +337,7 @@ module bft_l1_mshr
     req_idx = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (req_grant[entry]) begin
-        req_idx = l1_mshr_idx_t'(entry);
+        req_idx = entry_idx_t'(entry);
       end
     end
   end
@@ -356,7 +358,7 @@ module bft_l1_mshr
       req_out_q.req   <= req_q[req_idx];
       req_out_q.tx    <= live_tx[req_idx];
       req_out_q.epoch <= tx_state_i.epoch;
-      req_out_q.idx   <= req_idx;
+      req_out_q.idx   <= l1_mshr_idx_t'(req_idx);
       req_retry_q     <= retried_q[req_idx];
     end
   end
@@ -531,7 +533,9 @@ module bft_l1_mshr
   endfunction
 
   function automatic slot_idx_t slot_of(logic port, load_id_t id);
-    return slot_idx_t'((int'(port) * LoadIds) + int'(id[IdWidth-1:0]));
+    load_id_t low;
+    low = id & load_id_t'(LoadIds - 1);
+    return (port ? slot_idx_t'(LoadIds) : '0) + slot_idx_t'(low);
   endfunction
 
   always_comb begin
@@ -627,6 +631,7 @@ module bft_l1_mshr
     logic [LoadIds-1:0] cand;
     logic [LoadIds-1:0] grant;
     logic               load;
+    logic [IdWidth-1:0] pick_id;
     slot_idx_t          pick;
 
     always_comb begin
@@ -648,13 +653,15 @@ module bft_l1_mshr
     );
 
     always_comb begin
-      pick = slot_idx_t'(port * LoadIds);
+      pick_id = '0;
       for (int unsigned id = 0; id < LoadIds; id++) begin
         if (grant[id]) begin
-          pick = slot_idx_t'(port * LoadIds + id);
+          pick_id = IdWidth'(id);
         end
       end
     end
+
+    assign pick = slot_idx_t'(port * LoadIds) + slot_idx_t'(pick_id);
 
     assign slot_answer[port*LoadIds +: LoadIds] = load ? grant : '0;
 
@@ -671,7 +678,7 @@ module bft_l1_mshr
     // A transactional load of an ended epoch is answered ABORTED with zero data
     always_ff @(posedge clk_i) begin
       if (load) begin
-        ans_q[port].id <= load_id_t'(pick - slot_idx_t'(port * LoadIds));
+        ans_q[port].id <= load_id_t'(pick_id);
         if (slot_tx_q[pick] && !current(slot_epoch_q[pick], tx_live, tx_state_i.epoch)) begin
           ans_q[port].status <= LdAborted;
           ans_q[port].data   <= '0;
@@ -694,23 +701,28 @@ module bft_l1_mshr
   logic tx_pending;
   logic fills_pending;
 
+  // The commit and abort status leaves out the gang pulse, which the engine derives
+  // from it in the same cycle.
   always_comb begin
-    wake          = 1'b0;
-    tx_pending    = 1'b0;
-    fills_pending = 1'b0;
+    wake             = 1'b0;
+    tx_pending       = 1'b0;
+    fills_pending    = 1'b0;
     l1m_l1_tx_read_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       wake |= release_now[entry] && has_drain_q[entry];
-      tx_pending |= working[entry] && live_tx[entry];
+      tx_pending |= working[entry] &&
+                    ((tx_load_q[entry] &&
+                      current(tx_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)) ||
+                     (has_drain_q[entry] && drain_tx_q[entry] &&
+                      current(drain_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)));
       fills_pending |= ((state_q[entry] == EntrySent) || (state_q[entry] == EntryFill)) &&
-                       sent_tx_q[entry] &&
-                       ((sent_epoch_q[entry] != tx_state_i.epoch) || ac_gang_i.abort_clear);
+                       sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch);
       l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] &&
                                 current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);
     end
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] &&
-                    current(slot_epoch_q[slot], tx_live, tx_state_i.epoch);
+                    current(slot_epoch_q[slot], tx_state_i.active, tx_state_i.epoch);
     end
   end
 
