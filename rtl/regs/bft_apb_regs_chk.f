@@ -1,0 +1,1 @@
+rtl/regs/bft_apb_regs_chk.sv

@@ -1,0 +1,1 @@
+rtl/tx/bft_abort_commit_chk.sv

@@ -1,0 +1,1 @@
+rtl/tx/bft_cru_chk.sv
