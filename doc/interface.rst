@@ -353,6 +353,8 @@ commit point is answered ``LdAborted``.
 With no store or request of the transaction pending, the COMMIT response is
 given no later than 3 cycles after the COMMIT is accepted (accepted in cycle
 ``t``, response by cycle ``t+3``), for any write-set size up to the whole L1.
+The response follows the commit point by a fixed number of cycles, so the
+order of COMMIT responses with status OK across cores is the commit order.
 A conflict that aborts the transaction before the commit point makes the
 COMMIT response ABORTED (Section 8.6).
 
