@@ -1,0 +1,3 @@
+-f rtl/lib/bft_lib.f
+-f rtl/lib/bft_lib_chk.f
+dv/unit/lib/tb_lfsr.sv
