@@ -4,6 +4,7 @@
 
 module bft_l1_pipe
   import bft_pkg::*;
+  import bft_l1_pkg::*;
 #(
   parameter int unsigned L1Sets = L1SetsFull
 ) (
@@ -79,4 +80,759 @@ module bft_l1_pipe
   // Every way of a set holds a write-set line
   output logic                          l1_ac_capacity_o
 );
+
+  localparam int unsigned SetWidth    = (L1Sets > 1) ? $clog2(L1Sets) : 1;
+  localparam int unsigned TagWidth    = LineAddrWidth - SetWidth;
+  localparam int unsigned RowWidth    = SetWidth + 1;
+  localparam int unsigned NumLocks    = 4;
+  localparam int unsigned NumTagCopy  = 4;
+  localparam int unsigned NumReads    = 6;
+  localparam int unsigned BankWidth   = L1Ways * WordWidth;
+  localparam int unsigned BankMask    = L1Ways * ByteMaskWidth;
+
+  // Tag copies
+  localparam int unsigned CopyDrain   = 2;
+  localparam int unsigned CopyProbe   = 3;
+
+  // Line state read ports
+  localparam int unsigned ReadDrain   = 2;
+  localparam int unsigned ReadLook    = 3;
+  localparam int unsigned ReadFill    = 4;
+  localparam int unsigned ReadAct     = 5;
+
+  // Line read requesters, highest priority first
+  localparam int unsigned NumLineRd   = 3;
+  localparam int unsigned LineRdAct   = 0;
+  localparam int unsigned LineRdFill  = 1;
+  localparam int unsigned LineRdPush  = 2;
+
+  typedef logic [SetWidth-1:0]             set_t;
+  typedef logic [TagWidth-1:0]             tag_t;
+  typedef logic [L1Ways-1:0][TagWidth-1:0] tag_row_t;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  // Load queues and issue
+  logic        [NumLoadPorts-1:0][LoadCands-1:0]                cand_valid;
+  load_entry_t [NumLoadPorts-1:0][LoadCands-1:0]                cand_entry;
+  logic        [NumLoadPorts-1:0][LoadCands-1:0][LoadCands-1:0] cand_older;
+  logic        [NumLoadPorts-1:0]                               issue_hold;
+  logic        [NumLoadPorts-1:0]                               issue_valid;
+  logic        [NumLoadPorts-1:0][LoadCands-1:0]                issue_onehot;
+  load_slot_t  [NumLoadPorts-1:0]                               issue_slot;
+  load_entry_t [NumLoadPorts-1:0]                               issue_entry;
+  logic        [NumLoadPorts-1:0]                               retire_valid;
+  logic        [NumLoadPorts-1:0]                               replay_valid;
+
+  // Load stage L1
+  logic        [NumLoadPorts-1:0]                               l1_valid_q;
+  load_stage_t [NumLoadPorts-1:0]                               l1_entry_q;
+  load_slot_t  [NumLoadPorts-1:0]                               l1_slot_q;
+
+  // Arrays
+  logic        [NumTagCopy-1:0]                                 tag_rd_en;
+  set_t        [NumTagCopy-1:0]                                 tag_rd_set;
+  tag_row_t    [NumTagCopy-1:0]                                 tag_rd_data;
+  logic                                                         tag_wr_valid;
+  tag_t                                                         tag_wr_tag;
+  logic        [L1Banks-1:0]                                    bank_rd_en;
+  logic        [L1Banks-1:0][RowWidth-1:0]                      bank_rd_row;
+  bank_row_t   [L1Banks-1:0]                                    bank_rd_data;
+  logic        [L1Banks-1:0]                                    bank_wr_en;
+  logic        [L1Banks-1:0][RowWidth-1:0]                      bank_wr_row;
+  logic        [L1Banks-1:0][BankWidth-1:0]                     bank_wr_data;
+  logic        [L1Banks-1:0][BankMask-1:0]                      bank_wr_mask;
+
+  // Line state
+  set_t        [NumReads-1:0]                                   state_rd_set;
+  set_state_t  [NumReads-1:0]                                   state_rd;
+  plru_t                                                        fill_plru;
+  logic        [NumLoadPorts-1:0]                               load_hit_valid;
+  set_t        [NumLoadPorts-1:0]                               load_hit_set;
+  l1_way_t     [NumLoadPorts-1:0]                               load_hit_way;
+  logic        [NumLoadPorts-1:0]                               load_hit_read_set;
+
+  // Fill
+  logic        fill_tag_rd_en;
+  set_t        fill_set;
+  line_addr_t  fill_line;
+  l1_way_t     fill_way;
+  logic        fill_busy;
+  logic        fill_set_hold;
+  logic        fill_tag_busy;
+  logic        fill_line_locked;
+  way_mask_t   fill_ways_locked;
+  way_mask_t   fill_ways_busy;
+  logic        fill_bank_wr_valid;
+  logic        fill_bank_wr_half;
+  l1_way_t     fill_bank_wr_way;
+  beat_t       fill_bank_wr_data;
+  logic        leave_valid;
+  l1_way_t     leave_way;
+  logic        gone_valid;
+  logic        install_valid;
+  mesi_e       install_state;
+  logic        install_read_set;
+
+  // Drain
+  logic        drain_tag_rd_en;
+  set_t        drain_tag_rd_set;
+  set_t        d1_set;
+  line_addr_t  d1_line;
+  logic        d1_hold;
+  logic        drain_wr_valid;
+  set_t        drain_wr_set;
+  logic        drain_wr_half;
+  logic [1:0]  drain_wr_bank;
+  l1_way_t     drain_wr_way;
+  word_t       drain_wr_data;
+  byte_mask_t  drain_wr_mask;
+  logic        drain_wr_set_w;
+  logic        d2_busy;
+  set_t        d2_set;
+  l1_way_t     d2_way;
+  logic        push_busy;
+  set_t        push_set;
+  l1_way_t     push_way;
+  logic        clean_valid;
+
+  // Probe
+  logic        probe_tag_rd_en;
+  set_t        probe_tag_rd_set;
+  set_t        look_set;
+  line_addr_t  look_line;
+  logic        look_pending_read;
+  set_t        act_set;
+  logic        act_apply;
+  l1_way_t     act_way;
+  probe_action_e act_action;
+  logic        look_fire;
+  logic        [NumLocks-1:0] lock_valid;
+  line_addr_t  [NumLocks-1:0] lock_line;
+  logic        [NumLocks-1:0] lock_hit;
+  l1_way_t     [NumLocks-1:0] lock_way;
+
+  // Line reads
+  logic        [NumLineRd-1:0] line_rd_req;
+  logic        [NumLineRd-1:0] line_rd_gnt;
+  logic        [NumLineRd-1:0] line_rd_done;
+  set_t        [NumLineRd-1:0] line_rd_req_set;
+  l1_way_t     [NumLineRd-1:0] line_rd_req_way;
+  logic        line_rd_start;
+  logic        line_rd_idle;
+  logic        line_rd_second_q;
+  logic        line_rd_third_q;
+  set_t        line_rd_set_q;
+  l1_way_t     line_rd_way_q;
+  l1_way_t     line_rd_way2_q;
+  logic        [NumLineRd-1:0] line_rd_src_q;
+  logic        [NumLineRd-1:0] line_rd_src2_q;
+  set_t        line_rd_set;
+  l1_way_t     line_rd_way;
+  beat_t       line_rd_beat0_q;
+  beat_t       line_rd_beat1;
+  line_data_t  line_rd_data;
+
+  // ===========================================================================
+  // Load queues and scheduler
+  // ===========================================================================
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_ldq
+    bft_l1_ldq u_ldq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_i),
+      .tx_active_i        (tx_state_i.active),
+      .tx_epoch_i         (tx_state_i.epoch),
+      .core_l1_ld_valid_i (core_l1_ld_valid_i[port]),
+      .l1_core_ld_ready_o (l1_core_ld_ready_o[port]),
+      .core_l1_ld_i       (core_l1_ld_i[port]),
+      .sb_l1_tail_i       (sb_l1_tail_i),
+      .sb_l1_head_i       (sb_l1_head_i),
+      .cand_valid_o       (cand_valid[port]),
+      .cand_entry_o       (cand_entry[port]),
+      .cand_older_o       (cand_older[port]),
+      .issue_valid_i      (issue_valid[port]),
+      .issue_onehot_i     (issue_onehot[port]),
+      .issue_slot_o       (issue_slot[port]),
+      .issue_entry_o      (issue_entry[port]),
+      .retire_valid_i     (retire_valid[port]),
+      .retire_slot_i      (l1_slot_q[port]),
+      .replay_valid_i     (replay_valid[port]),
+      .replay_slot_i      (l1_slot_q[port])
+    );
+
+    // An MSHR answer that waits takes the response slot of the next cycle
+    assign issue_hold[port] = !init_done_i || line_rd_start || line_rd_second_q
+                              || (l1m_l1_ans_valid_i[port] && l1_valid_q[port]);
+  end
+
+  bft_l1_sched #(
+    .L1Sets (L1Sets)
+  ) u_sched (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cand_valid_i   (cand_valid),
+    .cand_entry_i   (cand_entry),
+    .cand_older_i   (cand_older),
+    .hold_i         (issue_hold),
+    .issue_valid_o  (issue_valid),
+    .issue_onehot_o (issue_onehot)
+  );
+
+  // ===========================================================================
+  // Stage L0: tag copies, banks, forwarding request
+  // ===========================================================================
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l0
+    assign tag_rd_en[port]  = issue_valid[port];
+    assign tag_rd_set[port] = issue_entry[port].req.addr[WordIdxWidth +: SetWidth];
+
+    assign l1_sb_fwd_valid_o[port]       = issue_valid[port];
+    assign l1_sb_fwd_o[port].addr        = issue_entry[port].req.addr;
+    assign l1_sb_fwd_o[port].tail        = issue_entry[port].tail;
+    assign l1_sb_fwd_o[port].no_older    = issue_entry[port].no_older;
+  end
+
+  assign tag_rd_en[CopyDrain]  = drain_tag_rd_en;
+  assign tag_rd_set[CopyDrain] = drain_tag_rd_set;
+  assign tag_rd_en[CopyProbe]  = fill_tag_rd_en || probe_tag_rd_en;
+  assign tag_rd_set[CopyProbe] = fill_tag_rd_en ? fill_set : probe_tag_rd_set;
+
+  for (genvar copy = 0; copy < NumTagCopy; copy++) begin : g_tag
+    bft_ram_1r1w #(
+      .Depth     (L1Sets),
+      .Width     (L1Ways * TagWidth),
+      .MaskWidth (L1Ways)
+    ) u_tag (
+      .clk_i     (clk_i),
+      .rd_en_i   (tag_rd_en[copy]),
+      .rd_addr_i (tag_rd_set[copy]),
+      .rd_data_o (tag_rd_data[copy]),
+      .wr_en_i   (tag_wr_valid),
+      .wr_addr_i (fill_set),
+      .wr_data_i ({L1Ways{tag_wr_tag}}),
+      .wr_mask_i (way_mask_t'(1) << fill_way)
+    );
+  end
+
+  // Bank read rows: a line read takes every bank, else each load its own bank
+  always_comb begin
+    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
+      bank_rd_en[bank]  = 1'b0;
+      bank_rd_row[bank] = '0;
+      if (line_rd_start || line_rd_second_q) begin
+        bank_rd_en[bank]  = 1'b1;
+        bank_rd_row[bank] = {line_rd_set, line_rd_second_q};
+      end else begin
+        for (int unsigned port = NumLoadPorts; port > 0; port--) begin
+          if (issue_valid[port-1]
+              && (issue_entry[port-1].req.addr[1:0] == 2'(bank))) begin
+            bank_rd_en[bank]  = 1'b1;
+            bank_rd_row[bank] = issue_entry[port-1].req.addr[2 +: RowWidth];
+          end
+        end
+      end
+    end
+  end
+
+  // Bank writes: the drain has the slot, a fill beat waits a cycle
+  always_comb begin
+    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
+      bank_wr_en[bank]   = 1'b0;
+      bank_wr_row[bank]  = {fill_set, fill_bank_wr_half};
+      bank_wr_data[bank] = {L1Ways{fill_bank_wr_data[bank*WordWidth +: WordWidth]}};
+      bank_wr_mask[bank] = BankMask'({ByteMaskWidth{1'b1}}) << (fill_bank_wr_way * ByteMaskWidth);
+      if (fill_bank_wr_valid) begin
+        bank_wr_en[bank] = 1'b1;
+      end
+      if (drain_wr_valid) begin
+        bank_wr_en[bank]   = (drain_wr_bank == 2'(bank));
+        bank_wr_row[bank]  = {drain_wr_set, drain_wr_half};
+        bank_wr_data[bank] = {L1Ways{drain_wr_data}};
+        bank_wr_mask[bank] = BankMask'(drain_wr_mask) << (drain_wr_way * ByteMaskWidth);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < L1Banks; bank++) begin : g_bank
+    bft_ram_1r1w #(
+      .Depth     (2 * L1Sets),
+      .Width     (BankWidth),
+      .MaskWidth (BankMask)
+    ) u_bank (
+      .clk_i     (clk_i),
+      .rd_en_i   (bank_rd_en[bank]),
+      .rd_addr_i (bank_rd_row[bank]),
+      .rd_data_o (bank_rd_data[bank]),
+      .wr_en_i   (bank_wr_en[bank]),
+      .wr_addr_i (bank_wr_row[bank]),
+      .wr_data_i (bank_wr_data[bank]),
+      .wr_mask_i (bank_wr_mask[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q <= '0;
+    end else begin
+      l1_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
+      if (issue_valid[port]) begin
+        l1_entry_q[port].req     <= issue_entry[port].req;
+        l1_entry_q[port].tx_live <= issue_entry[port].tx_live;
+        l1_entry_q[port].epoch   <= issue_entry[port].epoch;
+        l1_slot_q[port]  <= issue_slot[port];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage L1: way compare, merge, read set, miss hand-off
+  // ===========================================================================
+
+  logic       [NumLoadPorts-1:0] load_respond;
+  ld_rsp_t    [NumLoadPorts-1:0] load_rsp;
+  logic       [NumLoadPorts-1:0] l1_tx_pending;
+  line_addr_t [NumLoadPorts-1:0] l1_line;
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l1
+    load_stage_t load;
+    set_t        set;
+    way_mask_t   hit_ways;
+    logic        hit;
+    l1_way_t     hit_way;
+    word_t       line_word;
+    word_t       merged;
+    fwd_rsp_t    forward;
+    logic        aborted;
+    logic        full_forward;
+    logic        locked;
+    logic        wait_line;
+    logic        miss;
+
+    assign load                = l1_entry_q[port];
+    assign l1_line[port]       = word_to_line(load.req.addr);
+    assign set                 = l1_line[port][SetWidth-1:0];
+    assign state_rd_set[port]  = set;
+    assign forward             = sb_l1_fwd_i[port];
+
+    always_comb begin
+      for (int unsigned way = 0; way < L1Ways; way++) begin
+        hit_ways[way] = (state_rd[port][way].state != MesiI)
+                        && (tag_rd_data[port][way] == l1_line[port][LineAddrWidth-1:SetWidth]);
+      end
+      hit       = |hit_ways;
+      hit_way   = way_first(hit_ways);
+      line_word = bank_rd_data[load.req.addr[1:0]][hit_way];
+      for (int unsigned byte_index = 0; byte_index < ByteMaskWidth; byte_index++) begin
+        merged[byte_index*8 +: 8] = forward.mask[byte_index]
+                                    ? forward.data[byte_index*8 +: 8]
+                                    : line_word[byte_index*8 +: 8];
+      end
+      locked = 1'b0;
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        locked |= lock_valid[lock] && (lock_line[lock] == l1_line[port]);
+      end
+    end
+
+    // Transactional loads are answered LdAborted unless their transaction is still running
+    assign aborted      = load.req.tx && (!load.tx_live || !tx_state_i.active
+                                          || (load.epoch != tx_state_i.epoch)
+                                          || ac_gang_i.abort_clear);
+    assign full_forward = &forward.mask;
+    assign wait_line    = locked
+                          || (fill_busy && (fill_line == l1_line[port]))
+                          || (fill_set_hold && (fill_set == set))
+                          || (hit && state_rd[port][hit_way].leaving);
+    assign miss         = !aborted && !full_forward && !wait_line && !hit;
+
+    assign load_respond[port] = l1_valid_q[port]
+                                && (aborted || full_forward || (hit && !wait_line));
+    assign l1_l1m_miss_valid_o[port] = l1_valid_q[port] && miss;
+    assign retire_valid[port]  = load_respond[port]
+                                 || (l1_valid_q[port] && miss && l1m_l1_miss_ack_i[port]);
+    assign replay_valid[port]  = l1_valid_q[port] && !load_respond[port] && !retire_valid[port];
+
+    assign load_hit_valid[port]    = l1_valid_q[port] && !aborted && !full_forward
+                                     && hit && !wait_line;
+    assign load_hit_set[port]      = set;
+    assign load_hit_way[port]      = hit_way;
+    assign load_hit_read_set[port] = load.req.tx;
+
+    assign load_rsp[port].id     = load.req.id;
+    assign load_rsp[port].data   = aborted ? '0 : (full_forward ? forward.data : merged);
+    assign load_rsp[port].status = aborted ? LdAborted : LdOk;
+
+    always_comb begin
+      l1_l1m_miss_o[port]          = '0;
+      l1_l1m_miss_o[port].line     = l1_line[port];
+      l1_l1m_miss_o[port].word     = load.req.addr[WordIdxWidth-1:0];
+      l1_l1m_miss_o[port].kind     = MissLoad;
+      l1_l1m_miss_o[port].req      = ReqGetS;
+      l1_l1m_miss_o[port].port     = 1'(port);
+      l1_l1m_miss_o[port].id       = load.req.id;
+      l1_l1m_miss_o[port].tx       = load.req.tx;
+      l1_l1m_miss_o[port].epoch    = load.epoch;
+      l1_l1m_miss_o[port].fwd_data = forward.data;
+      l1_l1m_miss_o[port].fwd_mask = forward.mask;
+    end
+
+    assign l1_tx_pending[port] = l1_valid_q[port] && load.tx_live;
+  end
+
+  // ===========================================================================
+  // Stage L2: response register, MSHR answers
+  // ===========================================================================
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l2
+    logic ans_fire;
+
+    assign l1_l1m_ans_ready_o[port] = init_done_i && !l1_valid_q[port];
+    assign ans_fire                 = l1m_l1_ans_valid_i[port] && l1_l1m_ans_ready_o[port];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        l1_core_ld_valid_o[port] <= 1'b0;
+      end else begin
+        l1_core_ld_valid_o[port] <= load_respond[port] || ans_fire;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load_respond[port]) begin
+        l1_core_ld_o[port] <= load_rsp[port];
+      end else if (ans_fire) begin
+        l1_core_ld_o[port] <= l1m_l1_ans_i[port];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Line state
+  // ===========================================================================
+
+  assign state_rd_set[ReadDrain] = d1_set;
+  assign state_rd_set[ReadLook]  = look_set;
+  assign state_rd_set[ReadFill]  = fill_set;
+  assign state_rd_set[ReadAct]   = act_set;
+
+  bft_l1_state #(
+    .L1Sets   (L1Sets),
+    .NumReads (NumReads)
+  ) u_state (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .ac_gang_i           (ac_gang_i),
+    .rd_set_i            (state_rd_set),
+    .rd_state_o          (state_rd),
+    .plru_set_i          (fill_set),
+    .plru_o              (fill_plru),
+    .load_hit_valid_i    (load_hit_valid),
+    .load_hit_set_i      (load_hit_set),
+    .load_hit_way_i      (load_hit_way),
+    .load_hit_read_set_i (load_hit_read_set),
+    .drain_write_valid_i (drain_wr_valid),
+    .drain_write_set_i   (drain_wr_set),
+    .drain_write_way_i   (drain_wr_way),
+    .drain_write_set_w_i (drain_wr_set_w),
+    .leave_valid_i       (leave_valid),
+    .leave_set_i         (fill_set),
+    .leave_way_i         (leave_way),
+    .gone_valid_i        (gone_valid),
+    .gone_set_i          (fill_set),
+    .gone_way_i          (fill_way),
+    .install_valid_i     (install_valid),
+    .install_set_i       (fill_set),
+    .install_way_i       (fill_way),
+    .install_state_i     (install_state),
+    .install_read_set_i  (install_read_set),
+    .act_valid_i         (act_apply),
+    .act_set_i           (act_set),
+    .act_way_i           (act_way),
+    .act_action_i        (act_action),
+    .clean_valid_i       (clean_valid),
+    .clean_set_i         (push_set),
+    .clean_way_i         (push_way)
+  );
+
+  // ===========================================================================
+  // Fill and victim
+  // ===========================================================================
+
+  always_comb begin
+    fill_line_locked = 1'b0;
+    fill_ways_locked = '0;
+    fill_ways_busy   = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      fill_line_locked |= lock_valid[lock] && (lock_line[lock] == fill_line);
+      if (lock_hit[lock] && (lock_line[lock][SetWidth-1:0] == fill_set)) begin
+        fill_ways_locked[lock_way[lock]] = 1'b1;
+      end
+    end
+    if (d2_busy && (d2_set == fill_set)) begin
+      fill_ways_busy[d2_way] = 1'b1;
+    end
+    if (push_busy && (push_set == fill_set)) begin
+      fill_ways_busy[push_way] = 1'b1;
+    end
+  end
+
+  bft_l1_fill #(
+    .L1Sets (L1Sets)
+  ) u_fill (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .init_done_i              (init_done_i),
+    .tx_active_i              (tx_state_i.active),
+    .tx_epoch_i               (tx_state_i.epoch),
+    .abort_clear_i            (ac_gang_i.abort_clear),
+    .l2_l1_fill_valid_i       (l2_l1_fill_valid_i),
+    .l1_l2_fill_ready_o       (l1_l2_fill_ready_o),
+    .l2_l1_fill_i             (l2_l1_fill_i),
+    .l1m_l1_tx_read_i         (l1m_l1_tx_read_i),
+    .l1_l1m_fill_done_valid_o (l1_l1m_fill_done_valid_o),
+    .l1_l1m_fill_done_o       (l1_l1m_fill_done_o),
+    .tag_rd_en_o              (fill_tag_rd_en),
+    .fill_set_o               (fill_set),
+    .tag_rd_data_i            (tag_rd_data[CopyProbe]),
+    .set_state_i              (state_rd[ReadFill]),
+    .plru_i                   (fill_plru),
+    .line_locked_i            (fill_line_locked),
+    .ways_locked_i            (fill_ways_locked),
+    .ways_busy_i              (fill_ways_busy),
+    .line_rd_req_o            (line_rd_req[LineRdFill]),
+    .line_rd_way_o            (line_rd_req_way[LineRdFill]),
+    .line_rd_gnt_i            (line_rd_gnt[LineRdFill]),
+    .line_rd_done_i           (line_rd_done[LineRdFill]),
+    .line_rd_data_i           (line_rd_data),
+    .l1_l2_victim_valid_o     (l1_l2_victim_valid_o),
+    .l2_l1_victim_ready_i     (l2_l1_victim_ready_i),
+    .l1_l2_victim_o           (l1_l2_victim_o),
+    .bank_wr_stall_i          (drain_wr_valid),
+    .bank_wr_valid_o          (fill_bank_wr_valid),
+    .bank_wr_half_o           (fill_bank_wr_half),
+    .bank_wr_way_o            (fill_bank_wr_way),
+    .bank_wr_data_o           (fill_bank_wr_data),
+    .tag_wr_valid_o           (tag_wr_valid),
+    .tag_wr_tag_o             (tag_wr_tag),
+    .leave_valid_o            (leave_valid),
+    .leave_way_o              (leave_way),
+    .gone_valid_o             (gone_valid),
+    .install_valid_o          (install_valid),
+    .install_state_o          (install_state),
+    .install_read_set_o       (install_read_set),
+    .fill_way_o               (fill_way),
+    .fill_busy_o              (fill_busy),
+    .fill_line_o              (fill_line),
+    .fill_set_hold_o          (fill_set_hold),
+    .fill_tag_busy_o          (fill_tag_busy),
+    .l1_ac_capacity_o         (l1_ac_capacity_o)
+  );
+
+  assign line_rd_req_set[LineRdFill] = fill_set;
+
+  // ===========================================================================
+  // Store drain and push
+  // ===========================================================================
+
+  always_comb begin
+    d1_hold = (look_fire && (snp_l1_look_i.line == d1_line))
+              || (fill_busy && (fill_line == d1_line))
+              || (fill_set_hold && (fill_set == d1_set));
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      d1_hold |= lock_valid[lock] && (lock_line[lock] == d1_line);
+    end
+  end
+
+  bft_l1_drain #(
+    .L1Sets (L1Sets)
+  ) u_drain (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .init_done_i             (init_done_i),
+    .tx_active_i             (tx_state_i.active),
+    .tx_epoch_i              (tx_state_i.epoch),
+    .abort_clear_i           (ac_gang_i.abort_clear),
+    .sb_l1_drain_valid_i     (sb_l1_drain_valid_i),
+    .l1_sb_drain_ready_o     (l1_sb_drain_ready_o),
+    .sb_l1_drain_i           (sb_l1_drain_i),
+    .l1_sb_drain_rsp_valid_o (l1_sb_drain_rsp_valid_o),
+    .l1_sb_drain_rsp_o       (l1_sb_drain_rsp_o),
+    .sb_l1_tail_i            (sb_l1_tail_i),
+    .sb_l1_head_i            (sb_l1_head_i),
+    .tag_rd_en_o             (drain_tag_rd_en),
+    .tag_rd_set_o            (drain_tag_rd_set),
+    .tag_rd_data_i           (tag_rd_data[CopyDrain]),
+    .d1_set_o                (d1_set),
+    .d1_line_o               (d1_line),
+    .set_state_i             (state_rd[ReadDrain]),
+    .d1_hold_i               (d1_hold),
+    .miss_valid_o            (l1_l1m_miss_valid_o[2]),
+    .miss_o                  (l1_l1m_miss_o[2]),
+    .miss_ack_i              (l1m_l1_miss_ack_i[2]),
+    .bank_wr_valid_o         (drain_wr_valid),
+    .bank_wr_set_o           (drain_wr_set),
+    .bank_wr_half_o          (drain_wr_half),
+    .bank_wr_bank_o          (drain_wr_bank),
+    .bank_wr_way_o           (drain_wr_way),
+    .bank_wr_data_o          (drain_wr_data),
+    .bank_wr_mask_o          (drain_wr_mask),
+    .state_wr_set_w_o        (drain_wr_set_w),
+    .d2_busy_o               (d2_busy),
+    .d2_set_o                (d2_set),
+    .d2_way_o                (d2_way),
+    .push_busy_o             (push_busy),
+    .push_set_o              (push_set),
+    .push_way_o              (push_way),
+    .act_valid_i             (act_apply),
+    .act_set_i               (act_set),
+    .act_way_i               (act_way),
+    .line_rd_req_o           (line_rd_req[LineRdPush]),
+    .line_rd_gnt_i           (line_rd_gnt[LineRdPush]),
+    .line_rd_done_i          (line_rd_done[LineRdPush]),
+    .line_rd_data_i          (line_rd_data),
+    .l1_l2_push_valid_o      (l1_l2_push_valid_o),
+    .l2_l1_push_ready_i      (l2_l1_push_ready_i),
+    .l1_l2_push_o            (l1_l2_push_o),
+    .l2_l1_push_rsp_valid_i  (l2_l1_push_rsp_valid_i),
+    .l2_l1_push_rsp_i        (l2_l1_push_rsp_i),
+    .clean_valid_o           (clean_valid)
+  );
+
+  assign line_rd_req_set[LineRdPush] = push_set;
+  assign line_rd_req_way[LineRdPush] = push_way;
+
+  // ===========================================================================
+  // Probe port
+  // ===========================================================================
+
+  // Transactional loads of the looked line still in L0 or L1 count as read
+  always_comb begin
+    look_pending_read = 1'b0;
+    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
+      look_pending_read |= l1_tx_pending[port] && (l1_line[port] == look_line);
+      look_pending_read |= issue_valid[port] && issue_entry[port].tx_live
+                           && (word_to_line(issue_entry[port].req.addr) == look_line);
+    end
+  end
+
+  bft_l1_probe #(
+    .L1Sets (L1Sets)
+  ) u_probe (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_done_i         (init_done_i),
+    .snp_l1_look_valid_i (snp_l1_look_valid_i),
+    .l1_snp_look_ready_o (l1_snp_look_ready_o),
+    .snp_l1_look_i       (snp_l1_look_i),
+    .l1_snp_look_valid_o (l1_snp_look_valid_o),
+    .l1_snp_look_o       (l1_snp_look_o),
+    .snp_l1_act_valid_i  (snp_l1_act_valid_i),
+    .l1_snp_act_ready_o  (l1_snp_act_ready_o),
+    .snp_l1_act_i        (snp_l1_act_i),
+    .l1_snp_act_valid_o  (l1_snp_act_valid_o),
+    .l1_snp_act_o        (l1_snp_act_o),
+    .tag_busy_i          (fill_tag_busy),
+    .tag_rd_en_o         (probe_tag_rd_en),
+    .tag_rd_set_o        (probe_tag_rd_set),
+    .tag_rd_data_i       (tag_rd_data[CopyProbe]),
+    .look_set_o          (look_set),
+    .look_line_o         (look_line),
+    .look_state_i        (state_rd[ReadLook]),
+    .look_pending_read_i (look_pending_read),
+    .act_set_o           (act_set),
+    .act_state_i         (state_rd[ReadAct]),
+    .lock_valid_o        (lock_valid),
+    .lock_line_o         (lock_line),
+    .lock_hit_o          (lock_hit),
+    .lock_way_o          (lock_way),
+    .look_fire_o         (look_fire),
+    .act_apply_o         (act_apply),
+    .act_way_o           (act_way),
+    .act_action_o        (act_action),
+    .line_rd_idle_i      (line_rd_idle),
+    .line_rd_req_o       (line_rd_req[LineRdAct]),
+    .line_rd_way_o       (line_rd_req_way[LineRdAct]),
+    .line_rd_done_i      (line_rd_done[LineRdAct]),
+    .line_rd_data_i      (line_rd_data)
+  );
+
+  assign line_rd_req_set[LineRdAct] = act_set;
+
+  // ===========================================================================
+  // Line reads: two rows of all four banks, loads held off meanwhile
+  // ===========================================================================
+
+  assign line_rd_idle = !line_rd_second_q;
+
+  bft_fp_arb #(
+    .Num (NumLineRd)
+  ) u_line_rd_arb (
+    .req_i (line_rd_idle ? line_rd_req : '0),
+    .gnt_o (line_rd_gnt)
+  );
+
+  assign line_rd_start = |line_rd_gnt;
+
+  always_comb begin
+    line_rd_set = line_rd_set_q;
+    line_rd_way = line_rd_way_q;
+    for (int unsigned source = 0; source < NumLineRd; source++) begin
+      if (line_rd_gnt[source]) begin
+        line_rd_set = line_rd_req_set[source];
+        line_rd_way = line_rd_req_way[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_rd_second_q <= 1'b0;
+      line_rd_third_q  <= 1'b0;
+      line_rd_src_q    <= '0;
+      line_rd_src2_q   <= '0;
+    end else begin
+      line_rd_second_q <= line_rd_start;
+      line_rd_third_q  <= line_rd_second_q;
+      line_rd_src_q    <= line_rd_gnt;
+      line_rd_src2_q   <= line_rd_src_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_rd_start) begin
+      line_rd_set_q <= line_rd_set;
+      line_rd_way_q <= line_rd_way;
+    end
+    if (line_rd_second_q) begin
+      line_rd_way2_q <= line_rd_way_q;
+      for (int unsigned bank = 0; bank < L1Banks; bank++) begin
+        line_rd_beat0_q[bank*WordWidth +: WordWidth] <= bank_rd_data[bank][line_rd_way_q];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
+      line_rd_beat1[bank*WordWidth +: WordWidth] = bank_rd_data[bank][line_rd_way2_q];
+    end
+  end
+
+  assign line_rd_data = {line_rd_beat1, line_rd_beat0_q};
+
+  // Levels and policy belong to the conflict logic, not to the L1
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_tx_state;
+  assign unused_tx_state = ^{tx_state_i.level, tx_state_i.stalled, tx_state_i.chain_policy,
+                             tx_state_i.init_level};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign line_rd_done = line_rd_third_q ? line_rd_src2_q : '0;
+
 endmodule

@@ -1,0 +1,323 @@
+// =============================================================================
+// bft_l1_fill.sv : L1 fill install, way choice and victim hand-off
+// =============================================================================
+
+module bft_l1_fill
+  import bft_pkg::*;
+  import bft_l1_pkg::*;
+#(
+  parameter int unsigned L1Sets = L1SetsFull,
+  localparam int unsigned SetWidth = (L1Sets > 1) ? $clog2(L1Sets) : 1,
+  localparam int unsigned TagWidth = LineAddrWidth - SetWidth
+) (
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic                           init_done_i,
+  input  logic                           tx_active_i,
+  input  epoch_t                         tx_epoch_i,
+  input  logic                           abort_clear_i,
+
+  // Fill beats from the L2
+  input  logic                           l2_l1_fill_valid_i,
+  output logic                           l1_l2_fill_ready_o,
+  input  fill_t                          l2_l1_fill_i,
+  input  logic [L1MshrEntries-1:0]       l1m_l1_tx_read_i,
+  output logic                           l1_l1m_fill_done_valid_o,
+  output fill_done_t                     l1_l1m_fill_done_o,
+
+  // Tag look-up on the probe tag copy, data one cycle later
+  output logic                           tag_rd_en_o,
+  output logic [SetWidth-1:0]            fill_set_o,
+  input  logic [L1Ways-1:0][TagWidth-1:0] tag_rd_data_i,
+
+  // Line state of the fill set
+  input  set_state_t                     set_state_i,
+  input  plru_t                          plru_i,
+  input  logic                           line_locked_i,
+  input  way_mask_t                      ways_locked_i,
+  input  way_mask_t                      ways_busy_i,
+
+  // Victim line read
+  output logic                           line_rd_req_o,
+  output l1_way_t                        line_rd_way_o,
+  input  logic                           line_rd_gnt_i,
+  input  logic                           line_rd_done_i,
+  input  line_data_t                     line_rd_data_i,
+
+  // Victims to the L2
+  output logic                           l1_l2_victim_valid_o,
+  input  logic                           l2_l1_victim_ready_i,
+  output victim_t                        l1_l2_victim_o,
+
+  // Bank and tag writes
+  input  logic                           bank_wr_stall_i,
+  output logic                           bank_wr_valid_o,
+  output logic                           bank_wr_half_o,
+  output l1_way_t                        bank_wr_way_o,
+  output beat_t                          bank_wr_data_o,
+  output logic                           tag_wr_valid_o,
+  output logic [TagWidth-1:0]            tag_wr_tag_o,
+
+  // Line state updates
+  output logic                           leave_valid_o,
+  output l1_way_t                        leave_way_o,
+  output logic                           gone_valid_o,
+  output logic                           install_valid_o,
+  output mesi_e                          install_state_o,
+  output logic                           install_read_set_o,
+  output l1_way_t                        fill_way_o,
+
+  // Hazard view for loads, drains and probes
+  output logic                           fill_busy_o,
+  output line_addr_t                     fill_line_o,
+  output logic                           fill_set_hold_o,
+  output logic                           fill_tag_busy_o,
+
+  output logic                           l1_ac_capacity_o
+);
+
+  typedef enum logic [2:0] {
+    FillIdle       = 3'd0,
+    FillLookup     = 3'd1,
+    FillChoose     = 3'd2,
+    FillVictim     = 3'd3,
+    FillVictimRead = 3'd4,
+    FillVictimSend = 3'd5,
+    FillWrite      = 3'd6,
+    FillDone       = 3'd7
+  } fill_state_e;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  fill_state_e         state_q;
+  fill_state_e         state_d;
+  line_addr_t          line_q;
+  l1_mshr_idx_t        idx_q;
+  mesi_e               grant_q;
+  beat_t [BeatsPerLine-1:0] beat_q;
+  logic                beat1_have_q;
+  logic                half_q;
+  l1_way_t             way_q;
+  logic [TagWidth-1:0] victim_tag_q;
+  logic                victim_read_pending_q;
+  victim_t             victim_q;
+  logic                capacity_q;
+  logic                done_valid_q;
+
+  logic                beat_fire;
+  logic                tag_match_any;
+  l1_way_t             tag_match_way;
+  way_mask_t           tag_match;
+  way_mask_t           unusable;
+  way_mask_t           free_ways;
+  way_mask_t           evictable;
+  way_mask_t           evictable_clean;
+  way_mask_t           write_set_ways;
+  logic                all_write_set;
+  l1_way_t             victim_way;
+  logic                write_fire;
+
+  assign fill_set_o  = line_q[SetWidth-1:0];
+  assign fill_line_o = line_q;
+  assign fill_way_o  = way_q;
+
+  // ===========================================================================
+  // Beat intake
+  // ===========================================================================
+
+  assign l1_l2_fill_ready_o = init_done_i && ((state_q == FillIdle) || !beat1_have_q);
+  assign beat_fire          = l2_l1_fill_valid_i && l1_l2_fill_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      beat_q[l2_l1_fill_i.beat] <= l2_l1_fill_i.data;
+    end
+    if (beat_fire && (state_q == FillIdle)) begin
+      line_q  <= l2_l1_fill_i.line;
+      idx_q   <= l2_l1_fill_i.idx;
+      grant_q <= l2_l1_fill_i.state;
+    end
+  end
+
+  // ===========================================================================
+  // Way choice
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned way = 0; way < L1Ways; way++) begin
+      tag_match[way] = (set_state_i[way].state != MesiI)
+                       && (tag_rd_data_i[way] == line_q[LineAddrWidth-1:SetWidth]);
+      unusable[way]  = ways_locked_i[way] || ways_busy_i[way] || set_state_i[way].leaving;
+      free_ways[way] = (set_state_i[way].state == MesiI) && !unusable[way];
+      write_set_ways[way] = set_state_i[way].write_set;
+      evictable[way] = (set_state_i[way].state != MesiI) && !set_state_i[way].write_set
+                       && !unusable[way];
+      evictable_clean[way] = evictable[way] && !set_state_i[way].read_set;
+    end
+    tag_match_any = |tag_match;
+    tag_match_way = way_first(tag_match);
+    all_write_set = &write_set_ways;
+    victim_way    = plru_pick(plru_i, (evictable_clean != '0) ? evictable_clean : evictable);
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  assign write_fire = (state_q == FillWrite) && !bank_wr_stall_i && (!half_q || beat1_have_q);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      FillIdle: begin
+        if (beat_fire) begin
+          state_d = FillLookup;
+        end
+      end
+      FillLookup: begin
+        state_d = FillChoose;
+      end
+      FillChoose: begin
+        if (line_locked_i) begin
+          state_d = FillLookup;
+        end else if (tag_match_any) begin
+          state_d = set_state_i[tag_match_way].leaving ? FillLookup : FillWrite;
+        end else if (free_ways != '0) begin
+          state_d = FillWrite;
+        end else if (evictable != '0) begin
+          state_d = FillVictim;
+        end else begin
+          state_d = FillLookup;
+        end
+      end
+      FillVictim: begin
+        state_d = (set_state_i[way_q].state == MesiM) ? FillVictimRead : FillVictimSend;
+      end
+      FillVictimRead: begin
+        if (line_rd_done_i) begin
+          state_d = FillVictimSend;
+        end
+      end
+      FillVictimSend: begin
+        if (l2_l1_victim_ready_i) begin
+          state_d = FillWrite;
+        end
+      end
+      FillWrite: begin
+        if (write_fire && half_q) begin
+          state_d = FillDone;
+        end
+      end
+      FillDone: begin
+        state_d = FillIdle;
+      end
+      default: begin
+        state_d = FillIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q               <= FillIdle;
+      beat1_have_q          <= 1'b0;
+      half_q                <= 1'b0;
+      victim_read_pending_q <= 1'b0;
+      capacity_q            <= 1'b0;
+      done_valid_q          <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      done_valid_q <= (state_q == FillWrite) && (state_d == FillDone);
+
+      if (beat_fire && l2_l1_fill_i.beat) begin
+        beat1_have_q <= 1'b1;
+      end else if (state_q == FillDone) begin
+        beat1_have_q <= 1'b0;
+      end
+
+      if (state_q == FillChoose) begin
+        half_q <= 1'b0;
+      end else if (write_fire) begin
+        half_q <= 1'b1;
+      end
+
+      if ((state_q == FillVictim) && (state_d == FillVictimRead)) begin
+        victim_read_pending_q <= 1'b1;
+      end else if (line_rd_gnt_i) begin
+        victim_read_pending_q <= 1'b0;
+      end
+
+      // Held until an abort clears the write set of the set
+      if (abort_clear_i) begin
+        capacity_q <= 1'b0;
+      end else if (state_q == FillChoose) begin
+        capacity_q <= !line_locked_i && !tag_match_any && all_write_set;
+      end
+    end
+  end
+
+  // Way and victim payload
+  always_ff @(posedge clk_i) begin
+    if (state_q == FillChoose) begin
+      way_q        <= tag_match_any ? tag_match_way
+                    : (free_ways != '0) ? way_first(free_ways) : victim_way;
+      victim_tag_q <= tag_rd_data_i[victim_way];
+    end
+    if (state_q == FillVictim) begin
+      victim_q.line     <= {victim_tag_q, line_q[SetWidth-1:0]};
+      victim_q.state    <= set_state_i[way_q].state;
+      victim_q.read_set <= set_state_i[way_q].read_set;
+      victim_q.epoch    <= tx_epoch_i;
+      victim_q.data     <= '0;
+    end
+    if ((state_q == FillVictimRead) && line_rd_done_i) begin
+      victim_q.data <= line_rd_data_i;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign tag_rd_en_o   = (state_q == FillLookup);
+  assign line_rd_req_o = victim_read_pending_q;
+  assign line_rd_way_o = way_q;
+
+  assign l1_l2_victim_valid_o = (state_q == FillVictimSend);
+  assign l1_l2_victim_o       = victim_q;
+
+  assign leave_valid_o = (state_q == FillChoose) && (state_d == FillVictim);
+  assign leave_way_o   = victim_way;
+  assign gone_valid_o  = (state_q == FillVictimSend) && l2_l1_victim_ready_i;
+
+  assign bank_wr_valid_o = write_fire;
+  assign bank_wr_half_o  = half_q;
+  assign bank_wr_way_o   = way_q;
+  assign bank_wr_data_o  = beat_q[half_q];
+
+  assign tag_wr_valid_o     = write_fire && half_q;
+  assign tag_wr_tag_o       = line_q[LineAddrWidth-1:SetWidth];
+  assign install_valid_o    = write_fire && half_q;
+  assign install_state_o    = grant_q;
+  assign install_read_set_o = l1m_l1_tx_read_i[idx_q] && tx_active_i;
+
+  assign l1_l1m_fill_done_valid_o     = done_valid_q;
+  assign l1_l1m_fill_done_o.idx       = idx_q;
+  assign l1_l1m_fill_done_o.installed = 1'b1;
+  assign l1_l1m_fill_done_o.way       = way_q;
+
+  assign fill_busy_o     = (state_q != FillIdle);
+  assign fill_set_hold_o = (state_q == FillChoose) || (state_q == FillDone);
+  assign fill_tag_busy_o = (state_q == FillLookup) || (write_fire && half_q);
+
+  assign l1_ac_capacity_o = capacity_q;
+
+  // The L2 sends the L1 data fills only, never a grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_kind;
+  assign unused_kind = l2_l1_fill_i.kind;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

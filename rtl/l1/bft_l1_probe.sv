@@ -1,0 +1,235 @@
+// =============================================================================
+// bft_l1_probe.sv : probe look, line locks and probe action
+// =============================================================================
+
+module bft_l1_probe
+  import bft_pkg::*;
+  import bft_l1_pkg::*;
+#(
+  parameter int unsigned L1Sets = L1SetsFull,
+  localparam int unsigned SetWidth = (L1Sets > 1) ? $clog2(L1Sets) : 1,
+  localparam int unsigned TagWidth = LineAddrWidth - SetWidth,
+  localparam int unsigned NumLocks = 4
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            init_done_i,
+
+  // Look: lock the line, answer next cycle
+  input  logic                            snp_l1_look_valid_i,
+  output logic                            l1_snp_look_ready_o,
+  input  probe_look_t                     snp_l1_look_i,
+  output logic                            l1_snp_look_valid_o,
+  output probe_look_rsp_t                 l1_snp_look_o,
+
+  // Act: apply to the oldest lock and unlock
+  input  logic                            snp_l1_act_valid_i,
+  output logic                            l1_snp_act_ready_o,
+  input  probe_act_t                      snp_l1_act_i,
+  output logic                            l1_snp_act_valid_o,
+  output probe_act_rsp_t                  l1_snp_act_o,
+
+  // Probe tag copy, shared with the fill look-up
+  input  logic                            tag_busy_i,
+  output logic                            tag_rd_en_o,
+  output logic [SetWidth-1:0]             tag_rd_set_o,
+  input  logic [L1Ways-1:0][TagWidth-1:0] tag_rd_data_i,
+
+  // Line state of the looked line (look) and of the oldest lock (act)
+  output logic [SetWidth-1:0]             look_set_o,
+  output line_addr_t                      look_line_o,
+  input  set_state_t                      look_state_i,
+  input  logic                            look_pending_read_i,
+  output logic [SetWidth-1:0]             act_set_o,
+  input  set_state_t                      act_state_i,
+
+  // Locks seen by loads, drains and the fill
+  output logic [NumLocks-1:0]             lock_valid_o,
+  output line_addr_t [NumLocks-1:0]       lock_line_o,
+  output logic [NumLocks-1:0]             lock_hit_o,
+  output l1_way_t [NumLocks-1:0]          lock_way_o,
+  output logic                            look_fire_o,
+
+  // Action applied to the line state
+  output logic                            act_apply_o,
+  output l1_way_t                         act_way_o,
+  output probe_action_e                   act_action_o,
+
+  // Line read for dirty data
+  input  logic                            line_rd_idle_i,
+  output logic                            line_rd_req_o,
+  output l1_way_t                         line_rd_way_o,
+  input  logic                            line_rd_done_i,
+  input  line_data_t                      line_rd_data_i
+);
+
+  localparam int unsigned LockPtrWidth = $clog2(NumLocks);
+
+  typedef logic [LockPtrWidth-1:0] lock_ptr_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    logic       resolved;
+    logic       hit;
+    l1_way_t    way;
+  } lock_t;
+
+  // ===========================================================================
+  // Lock table
+  // ===========================================================================
+
+  logic [NumLocks-1:0]     valid_q;
+  lock_t [NumLocks-1:0]    lock_q;
+  lock_ptr_t               head_q;
+  lock_ptr_t               tail_q;
+  logic [LockPtrWidth:0]   count_q;
+
+  logic                    look_fire;
+  logic                    act_fire;
+  lock_t                   head;
+
+  logic                    look_valid_q;
+  lock_ptr_t               look_ptr_q;
+  probe_tag_t              look_tag_q;
+  line_addr_t              look_line_q;
+
+  assign head = lock_q[head_q];
+
+  assign l1_snp_look_ready_o = init_done_i && (count_q != (LockPtrWidth + 1)'(NumLocks))
+                               && !tag_busy_i;
+  assign look_fire           = snp_l1_look_valid_i && l1_snp_look_ready_o;
+  assign look_fire_o         = look_fire;
+  assign tag_rd_en_o         = look_fire;
+  assign tag_rd_set_o        = snp_l1_look_i.line[SetWidth-1:0];
+
+  // ===========================================================================
+  // Look answer
+  // ===========================================================================
+
+  way_mask_t  hit_ways;
+  logic       hit;
+  l1_way_t    hit_way;
+
+  assign look_set_o  = look_line_q[SetWidth-1:0];
+  assign look_line_o = look_line_q;
+
+  always_comb begin
+    for (int unsigned way = 0; way < L1Ways; way++) begin
+      hit_ways[way] = (look_state_i[way].state != MesiI)
+                      && (tag_rd_data_i[way] == look_line_q[LineAddrWidth-1:SetWidth]);
+    end
+    hit       = |hit_ways;
+    hit_way   = way_first(hit_ways);
+  end
+
+  assign l1_snp_look_valid_o     = look_valid_q;
+  assign l1_snp_look_o.tag       = look_tag_q;
+  assign l1_snp_look_o.hit       = hit;
+  assign l1_snp_look_o.way       = hit_way;
+  assign l1_snp_look_o.state     = hit ? look_state_i[hit_way].state : MesiI;
+  assign l1_snp_look_o.read_set  = (hit && look_state_i[hit_way].read_set) || look_pending_read_i;
+  assign l1_snp_look_o.write_set = hit && look_state_i[hit_way].write_set;
+
+  // ===========================================================================
+  // Act
+  // ===========================================================================
+
+  logic           rsp_pending_q;
+  logic           act_rsp_valid_q;
+  probe_act_rsp_t act_rsp_q;
+  mesi_e          act_mesi;
+  logic           act_dirty;
+
+  assign act_set_o = head.line[SetWidth-1:0];
+  assign act_mesi  = act_state_i[head.way].state;
+  assign act_dirty = head.hit && (act_mesi == MesiM) && snp_l1_act_i.read_data;
+
+  assign l1_snp_act_ready_o = init_done_i && valid_q[head_q] && head.resolved
+                              && !rsp_pending_q && line_rd_idle_i;
+  assign act_fire           = snp_l1_act_valid_i && l1_snp_act_ready_o;
+
+  assign act_apply_o   = act_fire && head.hit;
+  assign act_way_o     = head.way;
+  assign act_action_o  = snp_l1_act_i.action;
+  assign line_rd_req_o = act_fire && act_dirty;
+  assign line_rd_way_o = head.way;
+
+  assign l1_snp_act_valid_o = act_rsp_valid_q;
+  assign l1_snp_act_o       = act_rsp_q;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q         <= '0;
+      head_q          <= '0;
+      tail_q          <= '0;
+      count_q         <= '0;
+      look_valid_q    <= 1'b0;
+      rsp_pending_q   <= 1'b0;
+      act_rsp_valid_q <= 1'b0;
+    end else begin
+      look_valid_q <= look_fire;
+
+      if (look_fire) begin
+        valid_q[tail_q] <= 1'b1;
+        tail_q          <= tail_q + 1'b1;
+      end
+      if (act_fire) begin
+        valid_q[head_q] <= 1'b0;
+        head_q          <= head_q + 1'b1;
+      end
+      if (look_fire != act_fire) begin
+        count_q <= look_fire ? count_q + 1'b1 : count_q - 1'b1;
+      end
+
+      if (act_fire && act_dirty) begin
+        rsp_pending_q <= 1'b1;
+      end else if (line_rd_done_i) begin
+        rsp_pending_q <= 1'b0;
+      end
+
+      act_rsp_valid_q <= (act_fire && !act_dirty) || (rsp_pending_q && line_rd_done_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (look_fire) begin
+      lock_q[tail_q].line     <= snp_l1_look_i.line;
+      lock_q[tail_q].resolved <= 1'b0;
+      look_ptr_q              <= tail_q;
+      look_tag_q              <= snp_l1_look_i.tag;
+      look_line_q             <= snp_l1_look_i.line;
+    end
+    if (look_valid_q) begin
+      lock_q[look_ptr_q].resolved <= 1'b1;
+      lock_q[look_ptr_q].hit      <= hit;
+      lock_q[look_ptr_q].way      <= hit_way;
+    end
+    if (act_fire) begin
+      act_rsp_q.tag   <= snp_l1_act_i.tag;
+      act_rsp_q.dirty <= act_dirty;
+      act_rsp_q.data  <= '0;
+    end
+    if (rsp_pending_q && line_rd_done_i) begin
+      act_rsp_q.data <= line_rd_data_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      lock_valid_o[lock] = valid_q[lock];
+      lock_line_o[lock]  = lock_q[lock].line;
+      lock_hit_o[lock]   = valid_q[lock] && lock_q[lock].resolved && lock_q[lock].hit;
+      lock_way_o[lock]   = lock_q[lock].way;
+      // The look answered this cycle already keeps the fill off its way
+      if (look_valid_q && (look_ptr_q == lock_ptr_t'(lock))) begin
+        lock_hit_o[lock] = hit;
+        lock_way_o[lock] = hit_way;
+      end
+    end
+  end
+
+endmodule
