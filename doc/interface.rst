@@ -194,8 +194,10 @@ must not reuse a load ID on a port until that ID has been answered on that
 port. The two ports use their IDs independently.
 
 A load that hits in the L1 is answered in the second cycle after its
-acceptance when the port's load queue was empty (accepted in cycle ``t``,
-``core_ld_rsp_valid_o`` high in cycle ``t+2``). The load queue of each port
+acceptance (accepted in cycle ``t``, ``core_ld_rsp_valid_o`` high in cycle
+``t+2``) when the port's load queue was empty, no load of the other port
+needed another row of the same bank, and no miss answer was waiting for the
+port. The load queue of each port
 holds four loads, and ``core_ld_ready_o`` of a port is low while its queue is
 full.
 
@@ -205,11 +207,9 @@ answered ``LdAborted`` in these cases only:
 
 - a transactional load accepted while no transaction is active,
 - a transactional load whose transaction ends (commit or abort) before it is
-  answered,
-- a load of either kind that was merged into a miss of a transactional
-  request that was Nacked, when that transaction ends before the retry
-  (Section 8.4). The core must reissue a non-transactional load answered this
-  way.
+  answered.
+
+A non-transactional load is never answered ``LdAborted``.
 
 A transactional load answered ``LdOk`` adds its line to the read set. A load
 answered ``LdAborted`` changes nothing.
@@ -401,9 +401,10 @@ requester is reported as ``CauseConflictTx``.
 5.5 Accesses outside a transaction
 ----------------------------------
 
-Every unit of work (load, store, miss, fill, victim) carries the transaction
-under which it was accepted. Only work of the transaction that is active when
-the work takes effect may set an R, W or tracked bit. A transactional load
+Every unit of work (load, store, miss, fill, victim) carries the epoch under
+which it was accepted. The epoch advances by one at every commit point and
+every abort point. Only work whose epoch is the current one, while a
+transaction is active, may set an R, W or tracked bit. A transactional load
 outside a transaction is answered ``LdAborted`` with zero data and a
 transactional store outside a transaction is dropped and counted. Neither
 sends a fabric request. Non-transactional loads and stores are served
@@ -725,9 +726,10 @@ the Nacker's. Unless the requester aborts, the miss keeps its entry, waits for
 the backoff delay and is sent again with the level held at that time. The
 transaction is stalled from the Nack until the retried miss is granted.
 
-A Nack that arrives when its transaction has ended changes nothing. Its miss
-is not retried. Loads merged into it are answered ``LdAborted`` and a store
-drain waiting on it is resent by the store buffer. A Nack of an ownership
+A Nack that arrives when its transaction has ended changes no level. The miss
+is retried only while it holds a non-transactional load or the drain of a
+non-transactional store, and then goes without the transactional flag. Its
+transactional loads are answered ``LdAborted``. A Nack of an ownership
 request (Section 9) changes nothing and the request is dropped.
 
 8.5 Requester-wins policy
@@ -802,8 +804,8 @@ L1 victim and probe                An L1 victim stays visible to probes until th
 Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
                                    last such fill (Section 4.5).
-Abort and Nack retry pending       The retry is cancelled. Transactional loads of the entry are answered
-                                   ``LdAborted``.
+Abort and Nack retry pending       The retry is cancelled unless the entry holds a non-transactional load
+                                   or drain. Transactional loads of the entry are answered ``LdAborted``.
 Nack to an Upgrade whose line was  The Inv was answered Ack and the data was kept without permission. A
 invalidated                        Grant makes it M, Data replaces it, and a Nack invalidates it before the
                                    entry frees. Every retry then goes as GetX.
@@ -889,9 +891,9 @@ Bits    Field           Meaning
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
 commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
-counts Nacks relayed for transactional load and drain misses and applied
-while their transaction is active. Nacks of ownership requests are not
-counted. ``FUTILE_STALL_CYCLES`` grows at the abort point by the stall cycles
+counts the Nacks relayed for transactional load and drain misses of the
+active transaction, under either policy. Nacks of ownership requests and of
+ended transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point by the stall cycles
 of the aborted transaction.
 
 11. Reset and Initialization
