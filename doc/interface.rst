@@ -908,18 +908,18 @@ is lost. RAM contents are not cleared, and the line state makes them unused.
 
 After the release the L2 clears its tags and state by a sweep of one L2 set
 per cycle. During reset and the sweep every ready output and
-``apb_pready_o`` is low and every valid output is low. Cycle 0 is the first
-cycle whose rising edge sees ``rst_ni`` high. Every port first accepts a
-transfer in a cycle between ``L2Sets + 2`` and N = ``L2Sets + 16``, and with
+``apb_pready_o`` is low and every valid output is low. Cycle 0 begins
+with the first rising edge of ``clk_i`` at which ``rst_ni`` is high. Every port first accepts a
+transfer in a cycle between ``L2Sets + 1`` and N = ``L2Sets + 16``, and with
 its valid held from cycle 0 every port (load, store, command, SNP, DAT and an
 APB transfer) accepts by cycle N. The values are listed below.
 
 ============ ======== ===================== =========
 Build        L2Sets   First possible cycle  Latest N
 ============ ======== ===================== =========
-Full         1024     1026                  1040
-Layout       128      130                   144
-Testbench    16       18                    32
+Full         1024     1025                  1040
+Layout       128      129                   144
+Testbench    16       17                    32
 ============ ======== ===================== =========
 
 The core, the home and the APB master are not reset by ``rst_ni``. A reset
