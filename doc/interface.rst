@@ -197,9 +197,8 @@ A load that hits in the L1 is answered in the second cycle after its
 acceptance (accepted in cycle ``t``, ``core_ld_rsp_valid_o`` high in cycle
 ``t+2``) when the port's load queue was empty, no load of the other port
 needed another row of the same bank, and no miss answer was waiting for the
-port. The load queue of each port
-holds four loads, and ``core_ld_ready_o`` of a port is low while its queue is
-full.
+port. The load queue of each port holds four loads, and ``core_ld_ready_o``
+of a port is low while its queue is full.
 
 A response with ``LdOk`` carries the value of the word as seen by this core
 (Section 4.3). A response with ``LdAborted`` carries zero data. A load is
@@ -369,10 +368,9 @@ cleared. Fills already on their way are installed without set bits. The abort
 point is not visible at the ports.
 
 The restart window lasts from the abort point to the transfer on the restart
-handshake. Inside the window the depth stays 0, and every BEGIN and COMMIT is
-answered ABORTED with depth 0, and so is every ABORT. None of them has an
-effect. A transactional store accepted inside the window
-is dropped and counted. A BEGIN after the handshake starts a new transaction.
+handshake. Inside the window the depth stays 0, and every command is answered ABORTED
+with depth 0 and has no effect. A transactional store accepted inside the
+window is dropped and counted. A BEGIN after the handshake starts a new transaction.
 
 5.4 Abort causes
 ----------------
@@ -406,8 +404,8 @@ which it was accepted. The epoch advances by one at every commit point and
 every abort point. Only work whose epoch is the current one, while a
 transaction is active, may set an R, W or tracked bit. A transactional load
 outside a transaction is answered ``LdAborted`` with zero data and a
-transactional store outside a transaction is dropped and counted. Neither
-sends a fabric request. Non-transactional loads and stores are served
+transactional store outside a transaction is dropped and counted.
+Non-transactional loads and stores are served
 normally at every time, also inside a transaction, and they never set R or W.
 
 6. Fabric Interface
@@ -492,8 +490,8 @@ level after its decision and always has the valid bit set.
 --------------
 
 A line travels as two flits of one message. Beat 0 (``beat`` = 0) holds line
-bytes 0 to 31 and beat 1 holds bytes 32 to 63, with data bit 0 being bit 0 of
-the lowest byte. Beat 0 is sent first. No other flit of the same channel is
+bytes 0 to 31 and beat 1 holds bytes 32 to 63. Data bit 0 of a beat is bit 0
+of its lowest byte. Beat 0 is sent first. No other flit of the same channel is
 sent between the two beats of one message, although the source may leave idle
 cycles between them. This applies to PutM and AckData sent by the block and
 to Data sent by the home.
@@ -544,7 +542,8 @@ Inv, Upgrade of the line pending   Ack                    kept without permissio
 FwdGetS, line held E or M          AckData, current line  S in both caches
 FwdGetX, line held E or M          AckData, current line  invalid in both caches
 Forward, line in writeback buffer  AckData, buffered line writeback continues
-Abort, line had W set              as above, L2 copy      as above
+Abort, line had W set              as above, data from    as above
+                                   the L2 copy
 Abort, any other line              as above, L1 data if M as above
 ================================== ====================== ==================================
 
@@ -620,7 +619,9 @@ One or more Nack                       Relay one Nack on DAT, unblock the line, 
 ====================================== ==============================================================
 
 When several Nacks answer one Inv round, the home relays the Nack of the
-lowest-ranked Nacker (Section 8.2), with that Nacker's ID and level. Sharers
+lowest-ranked Nacker (Section 8.2), which is the lowest level and, among equal
+levels, the highest core ID. The relayed Nack carries that Nacker's ID and
+level. Sharers
 that answered Ack stay listed, and so do the Nackers. No CompAck follows a
 relayed Nack.
 
@@ -657,8 +658,8 @@ core, in these cases:
 A transactional load of the line that is inside the L1 pipeline counts as R
 set, and loads of the line still in a load queue wait for the decision. For a
 transactional load that is accepted but not yet answered when the SNP message
-arrives, whether it counts is free. The decision uses the level, the transaction state and the
-set bits of the cycle in which it is applied.
+arrives, whether it counts is free. The decision uses the level, the
+transaction state and the set bits of the cycle in which it is applied.
 
 8.2 Levels and rank
 -------------------
@@ -688,7 +689,8 @@ Case Condition                     Receiver i                                   
 ==== ============================= ============================================= =====================
 1    neither has a level           c_i < c_j: L_i = L_init, Nack. Else abort.    takes L_init - 1
 2    L_i >= L_init, j no level     Nack                                          takes L_init - 1
-3    L_i < L_init, j no level      Nack                                          takes L_i - 1
+3    L_i < L_init, j no level      Nack                                          takes L_i - 1, or
+                                                                                 aborts if L_i is 0
 3b   i no level, j has a level     abort                                         none
 4    L_i = L_j >= L_init           c_i < c_j: L_i = L_i + 1 (saturates at 63),   keeps its level
                                    Nack. Else abort.
