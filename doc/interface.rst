@@ -472,7 +472,7 @@ FwdGetS     1     line    requester ID      requester level   requester tx 0    
 FwdGetX     1     line    requester ID      requester level   requester tx 0    0         0
 Inv         1     line    requester ID      requester level   requester tx 0    0         0
 Ack         1     line    own ID            0                 0            0    0         0
-AckData     2     line    own ID            0                 0            0, 1 0         line
+AckData     2     line    own ID            0                 0            0, 1 M or E    line
 Nack (RSP)  1     line    own ID            own level         0            0    0         0
 CompAck     1     line    own ID            0                 0            0    0         0
 Data        2     line    0                 0                 0            0, 1 S, E or M line
@@ -484,7 +484,9 @@ PutAck      1     line    0                 0                 0            0    
 The level of a request is the requester's level when the flit is sent. It is
 all zeros when the requester has no level, under the requester-wins policy,
 and outside a transaction. The level of a Nack sent on RSP is the Nacker's
-level after its decision and always has the valid bit set.
+level after its decision and always has the valid bit set. The state of
+AckData is M when the line was dirty in the block and E when it was clean.
+The home takes the data in both cases.
 
 6.4 Data beats
 --------------
