@@ -515,8 +515,9 @@ The block obeys the following rules on the fabric.
 - It answers every SNP message exactly once on RSP, with Ack, AckData or Nack
   as given in Section 6.6.
 - It accepts SNP and DAT flits without waiting for REQ. It accepts one SNP
-  flit per cycle and holds SNP only while its queue of data answers is full.
-  That queue drains through RSP only.
+  flit per cycle, and holds SNP only while its answer queue is full, which
+  drains through RSP alone, or for a cycle in which an L2 eviction takes the
+  snoop path.
 - Answers without data (Ack and Nack) pass queued data answers at message
   boundaries on RSP, so answers for different lines may leave in another
   order than their SNP messages arrived. CompAck may be sent between answers
