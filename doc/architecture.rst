@@ -153,7 +153,7 @@ beats are then written, and tags and state with the last beat.
 3.5 Probe port
 --------------
 
-The snoop handler and the L2 eviction path use the probe port. A look locks
+The snoop handler uses the probe port for snoops and for L2 evictions. A look locks
 the line and returns, one cycle later, hit, way, state, R and W. R includes
 transactional loads of the line in stages L0 and L1. While a line is locked,
 loads of it wait in their queues and drains of it wait before D1, and a drain
@@ -262,8 +262,10 @@ leaves on REQ before any later request for its line.
 6. Snoop Handler
 ================
 
-The snoop handler accepts one SNP message per cycle. Its stages are listed
-below.
+The snoop handler accepts one SNP message per cycle. It also takes the L2
+evictions of lines present in the L1 and probes them out through the same
+stages, so an eviction and a snoop of one line are ordered in one place. The
+stages are listed below.
 
 ===== ==========================================================================
 Stage Work
@@ -280,8 +282,9 @@ S6    data beat 1
 A snoop whose line has an L1 fill in flight is parked outside the L2
 pipeline until the fill has installed. Answers without data, and answers of
 conflicting forwards, pass queued data answers at the next message boundary
-on RSP. SNP is held only while the data answer queue is full. CompAck from
-the L2 MSHRs is merged into RSP at message boundaries.
+on RSP. SNP is held while the answer queue is full and in a cycle in which
+an L2 eviction enters. CompAck from the L2 MSHRs is merged into RSP at message
+boundaries.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other
