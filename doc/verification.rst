@@ -213,8 +213,8 @@ At most one CRU event per cycle            CRU                      proved, abc 
 No other core reads a write-set line       snoop handler with a     planned
 before commit                              tiny L1 and L2
 No Nacked request is lost or duplicated    L1 MSHRs with backoff    planned
-An abort leaves no speculative data        abort and commit engine  planned
-visible                                    with the L1 state
+An abort leaves no speculative data        abort and commit engine  harness written, abc pdr
+visible                                    with a reduced L1
 ========================================== ======================== ===========================
 
 7. Protocol Models
@@ -248,7 +248,7 @@ Unit tests                      core port, backoff and CRU run on both simulator
 Reference model and home model  in progress
 Top-level tests                 not yet built
 Workload cases                  not yet generated
-Formal proofs                   CRU proved, three harnesses planned
+Formal proofs                   CRU proved, abort harness written, two planned
 Message model                   written, results not yet recorded
 Pipeline model                  planned
 Coverage                        not yet run
