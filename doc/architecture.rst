@@ -206,21 +206,22 @@ Stage Work
 ===== ==========================================================================
 P0    arbitration, tag and state read
 P1    tag compare, state, hint and tracked read, victim choice
-P2    state write, data RAM start, MSHR allocation, L1 probe request, response
-P3    data beat 0
-P4    data beat 1
+P2    state write, beat 0 data access, MSHR allocation, answers
+P3    beat 1 data access
 ===== ==========================================================================
 
 The arbitration order in P0 is snoop lookups first, then fabric fills, L1
-victims and pushes, then L1 misses and ownership requests. Fills to the L1
+victims and pushes, then L1 misses and ownership requests. At most one
+operation of a set is in P1 and P2 at a time. Fills to the L1
 leave through a fill queue outside the pipeline, so a stalled L1 fill never
 stalls the pipeline.
 
 5.2 State
 ---------
 
-Tags, state, the L1-present hint and the tracked bit are in 1R1W RAMs, and
-the data is in single-port RAMs with one 256-bit row per beat. After reset a
+Tags, state, the L1-present hint and the tracked bit are in 1R1W RAMs. The
+data is in two single-port RAMs, one for each beat, with one 256-bit row per
+line. Beat 0 is accessed in P2 and beat 1 in P3. After reset a
 sweep writes one set per cycle to clear the tags and state. The hint is set
 when the L1 takes a line and cleared when the L1 evicts it or a probe finds it
 absent. A hint left set by an abort costs only a probe.
@@ -235,7 +236,9 @@ becomes tracked only if its epoch is still current.
 -----------
 
 The L2 victim choice skips lines whose hint is set, tracked lines and lines
-with a request outstanding, then follows pseudo-LRU. If it must take a tracked
+with a request outstanding, then follows the recent-use bits. Each way has
+one bit that is set when the way is used, and the other bits of the set are
+cleared once every bit is set. If it must take a tracked
 line, or a line present in the L1 with a set bit, the transaction takes an L2
 capacity abort. A victim whose hint is set is first probed out of the L1. A
 victim in M or E goes to the writeback buffer, and a victim in S is dropped.
@@ -348,7 +351,7 @@ L1 tags                  1R1W       4        128 rows of 8 tags
 L1 state, R, W           flops      1        4 bits per line (1,024 lines)
 L1 pseudo-LRU            flops      1        7 bits per set
 L2 tags and state        1R1W       1        1,024 rows of 16 ways
-L2 data                  1RW        1        32,768 rows of 256 bits in all
+L2 data                  1RW        2        16,384 rows of 256 bits
 L2 current flags         flops      1        1,024 bits
 ======================== ========== ======== ======================================
 
