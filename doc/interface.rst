@@ -954,9 +954,10 @@ Commit, 3 cycles                COMMIT acceptance to response, no store or miss 
                                 sets from 0 lines to the whole L1
 Abort to restart, 24 cycles     later of the abort and the last DAT flit of the aborted            ``+test=abort_latency``
                                 transaction's fills, to ``core_restart_valid_o``
-Conflicting forward, 8 cycles   SNP acceptance to the first RSP flit of its answer, for a forward  ``+test=snoop_latency``
-                                that conflicts and hits in the L1, with one SNP per cycle, other
-                                forwards needing data answers, and ``fab_rsp_ready_i`` high
+Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of its answer valid by ``+test=snoop_latency``
+                                cycle ``t+8``, for a forward that conflicts and hits in the L1,
+                                with one SNP offered per cycle, other forwards needing data
+                                answers, and ``fab_rsp_ready_i`` high
 Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
                                 one commit in every 4,000-cycle window
 =============================== ================================================================== =========================
