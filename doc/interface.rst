@@ -330,9 +330,9 @@ raised for a commit.
 A BEGIN at depth 0 starts a transaction. The policy (``CTRL.policy``) and the
 initial level (``INIT_LEVEL``) are latched at that moment and hold for the
 whole transaction, so a register write takes effect at the next transaction.
-The transaction starts with no level. Nesting is flattened: inner BEGIN and
-COMMIT commands only count, and an abort always aborts the outermost
-transaction. Transactional loads and stores must be issued after the response
+The transaction starts with no level. Nesting is flattened. Inner BEGIN and
+COMMIT commands only change the depth, and an abort always aborts the
+outermost transaction. Transactional loads and stores must be issued after the response
 to the outermost BEGIN. One accepted earlier is outside the transaction.
 
 5.2 Commit
