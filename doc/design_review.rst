@@ -68,7 +68,7 @@ covers it.
      - The commit point is the commit event in the conflict resolution
        unit's fixed event order. A snoop decision before it makes the COMMIT
        ABORTED, and one after it sees the transaction committed.
-     - no test yet
+     - ``abort_commit_seed1`` (unit)
    * - DR-5
      - An R-set L1 victim goes to the L2 and a snoop aborts the transaction
        one cycle later. The eviction then sets a tracked bit that nothing
@@ -163,7 +163,7 @@ covers it.
      - high
      - From the abort to the restart handshake every command is answered
        ABORTED and the depth stays 0.
-     - no test yet
+     - ``core_port_random`` (unit)
    * - SR-5
      - A conflicting forward whose answer needs data (the abort case) waits
        behind queued data answers of earlier forwards and misses the 8-cycle
