@@ -86,9 +86,18 @@ Test                        Unit           Checks
 ``core_port_random``        core port      random commands against a model of the command
                                            table, restart window and handshake, seed 1
 ``core_port_seed7``         core port      the same with seed 7
+``abort_commit_seed1``      abort and      commit latency, commit against a snoop decision,
+                            commit         abort with fills, nesting, capacity, random, seed 1
+``abort_commit_seed5``      abort and      the same with seed 5
+                            commit
+``cru_smoke``               CRU            the six cases and the requester rules, directed
 ``backoff_bounds_counters`` backoff        retry delay within the bounds, stall and futile
                                            counts
-``cru_smoke``               CRU            the six cases and the requester rules, directed
+``fifo_random``             library        FIFO order, full and empty, random backpressure
+``arb_random``              library        arbiter grants and fairness
+``lfsr_period``             library        LFSR period
+``rst_sync_timing``         library        reset synchronizer assertion and release timing
+``ram_views``               library        RAM wrapper read and write behaviour
 L2 MSHR test                L2 MSHRs       request and writeback entries, REQ and DAT
                                            (planned)
 L1 pipeline tests           L1 pipeline    load queues, bank conflicts, forwarding, drains,
@@ -244,7 +253,7 @@ The state of each part of the plan is listed below.
 =============================== ==================================================
 Part                            State
 =============================== ==================================================
-Unit tests                      core port, backoff and CRU run on both simulators
+Unit tests                      core port, abort and commit, CRU, backoff and library
 Reference model and home model  in progress
 Top-level tests                 not yet built
 Workload cases                  not yet generated
