@@ -321,6 +321,14 @@ the acceptance of the last DAT flit answering a request of the aborted
 transaction. Exactly one restart is raised per abort, and no restart is
 raised for a commit.
 
+The abort point is not visible at the ports, so the test measures from the
+port event that caused the abort. These are the acceptance of the ABORT or
+BEGIN command, of the SNP flit whose conflict was lost, or of the DAT flit
+of the Nack that aborted the requester. With no other event pending and no
+fill of the snooped line in flight, the abort point is at most 6 cycles after
+that event, so the restart must be raised within 30 cycles of the later of
+that event and the last DAT flit.
+
 5. Transactions
 ===============
 
@@ -952,8 +960,9 @@ Load throughput, 1.9 per cycle  4,096 loads on both ports to random words of lin
                                 first acceptance to the last response
 Commit, 3 cycles                COMMIT acceptance to response, no store or miss pending, write     ``+test=commit_latency``
                                 sets from 0 lines to the whole L1
-Abort to restart, 24 cycles     later of the abort and the last DAT flit of the aborted            ``+test=abort_latency``
-                                transaction's fills, to ``core_restart_valid_o``
+Abort to restart, 24 cycles     later of the abort point and the last DAT flit of the aborted      ``+test=abort_latency``
+                                transaction's fills, to ``core_restart_valid_o``, measured as
+                                given in Section 4.5
 Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of its answer valid by ``+test=snoop_latency``
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data
