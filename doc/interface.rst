@@ -651,7 +651,9 @@ does not expect. The list is complete for a correct block.
 - An Ack, AckData or Nack for a line on which the home awaits no answer from
   that core.
 - Ack in answer to a forward, or AckData in answer to Inv.
-- A Nack whose level has the valid bit clear.
+- A Nack whose level has the valid bit clear, a Nack answering a SNP
+  message of a non-transactional request, or a Nack from a core whose
+  transaction runs under the requester-wins policy.
 - A CompAck for a line that is not waiting for a CompAck from that core.
 
 8. Conflict Resolution
