@@ -174,7 +174,9 @@ loads, wakes the store buffer if it held a drain, and frees.
 
 A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
 at the Nack, and sends its request again with the level held at that time. An
-entry whose transaction has ended is not retried. The entry also reports
+entry whose transaction has ended answers its transactional loads as aborted
+and is retried only for the non-transactional loads or drain it still
+holds. The entry also reports
 whether any entry of the current transaction is outstanding, whether any fill
 of an ended transaction is still due, and whether the transaction is stalled.
 
