@@ -821,17 +821,28 @@ Abort and arriving fill            The fill is installed without set bits. Its t
                                    last such fill (Section 4.5).
 Abort and Nack retry pending       The retry is cancelled unless the entry holds a non-transactional load
                                    or drain. Transactional loads of the entry are answered ``LdAborted``.
-Nack to an Upgrade whose line was  The Inv was answered Ack and the data was kept without permission. A
-invalidated                        Grant makes it M, Data replaces it, and a Nack invalidates it before the
+Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kept without permission. A
+                                   Grant makes it M, Data replaces it, and a Nack invalidates it before the
                                    entry frees. Every retry then goes as GetX.
 Snoop and L1 fill of its line      The snoop waits until the fill has installed in the L1, outside the L2
                                    pipeline, so the L1 eviction that the fill needs goes ahead. Snoops of
                                    other lines are not held.
-Conflicting forward and queued     The answer of a conflicting forward passes queued non-conflicting data
-data answers                       answers at the next message boundary on RSP, and its data read has the
+Conflict answer and data answers   The answer of a conflicting forward passes queued non-conflicting data
+                                   answers at the next message boundary on RSP, and its data read has the
                                    same priority, so the 8-cycle target of Section 12 holds.
 Nested BEGIN and abort             A BEGIN or COMMIT in the restart window is answered ABORTED with depth 0
                                    and never starts a new transaction (Section 5.3).
+Load miss and drain miss of a line A drain that meets a GetS miss of its line either waits for it to end or
+                                   is merged and upgraded after the fill. Either way one request per line is
+                                   outstanding, and which of the two happens is free.
+Read-set victim and tx end         The L2 marks an L1 victim with R set as a tracked line only if its epoch
+                                   is still the current one, so a victim that reaches the L2 after a commit
+                                   or abort tracks nothing.
+L1 capacity abort and its fill     The fill that found all eight ways with W set waits until the abort has
+                                   invalidated them and is then installed without set bits.
+Restart transfer and a command     A command accepted in the cycle of the restart transfer is still inside
+                                   the restart window.
+Two SNP messages for one line      Never sent, because the home is blocking.
 Two loads of one row               Two loads of the same bank row in one cycle share the read.
 Store and load in one cycle        The store is younger than the load (Section 4.3).
 ================================== ==========================================================================

@@ -212,19 +212,16 @@ The properties below are proved by SymbiYosys on reduced controllers and
 each is also written as concurrent SVA in the bound checker module of its
 unit, so simulation checks it too. A bounded proof states its depth.
 
-========================================== ======================== ===========================
-Property                                   Harness                  Status
-========================================== ======================== ===========================
-Every Nack edge points from lower to       CRU                      proved, abc pdr
-higher rank
-A stalled transaction's level never rises  CRU                      proved, abc pdr
-At most one CRU event per cycle            CRU                      proved, abc pdr
-No other core reads a write-set line       snoop handler with a     planned
-before commit                              tiny L1 and L2
-No Nacked request is lost or duplicated    L1 MSHRs with backoff    planned
-An abort leaves no speculative data        abort and commit engine  harness written, abc pdr
-visible                                    with a reduced L1
-========================================== ======================== ===========================
+============================================ =========================== ==========================
+Property                                     Harness                     Status
+============================================ =========================== ==========================
+Nack edges point from lower to higher rank   CRU                         proved, abc pdr
+A stalled level never rises                  CRU                         proved, abc pdr
+At most one CRU event per cycle              CRU                         proved, abc pdr
+No core reads a write-set line before commit snoop handler, tiny caches  planned
+No Nacked request is lost or duplicated      L1 MSHRs with backoff       planned
+An abort leaves no speculative data visible  abort engine, reduced L1    harness written, abc pdr
+============================================ =========================== ==========================
 
 7. Protocol Models
 ==================
