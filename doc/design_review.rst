@@ -10,10 +10,9 @@ only the requirements and the architecture. They worked concrete cases
 through it step by step, with operations meeting on the same state, full
 queues, errors and resets in mid-operation, and they recomputed its budgets.
 Only faults that could be shown with a failing case were kept. The
-architecture was fixed for every finding (DR rows). The unit contracts derived
-from the fixed architecture were then reviewed the same way, and those
-findings were fixed in the contracts and in the Interface Specification (SR
-rows).
+architecture was fixed for every finding (DR rows). A second review, of the unit
+contracts derived from the fixed architecture, found the cases of the SR rows,
+which were fixed in the contracts and in the Interface Specification.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
