@@ -177,7 +177,7 @@ module bft_abort_commit
   always_comb begin
     abort_load    = 1'b0;
     abort_cause_d = cp_ac_abort_i.cause;
-    abort_code_d  = cp_ac_abort_i.code;
+    abort_code_d  = (cp_ac_abort_i.cause == CauseExplicit) ? cp_ac_abort_i.code : '0;
     if (!abort_valid_q && tx_state_i.active && !cru_ac_end_valid_i) begin
       if (core_abort_take) begin
         abort_load = 1'b1;

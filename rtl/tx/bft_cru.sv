@@ -154,6 +154,7 @@ module bft_cru
   level_t                sent_level;
   logic                  case5_loser;
   logic                  nack_applies;
+  logic                  nack_levels;
   logic [LevelWidth-1:0] nack_base;
   logic                  nack_abort;
   abort_cause_e          nack_cause;
@@ -162,13 +163,17 @@ module bft_cru
   assign nacker_level = l2m_cru_nack_i.nacker_level;
   assign sent_level   = l2m_cru_nack_i.sent_level;
 
-  // Nacks of non-transactional requests, of ended transactions and under
-  // requester-wins only stall the MSHR entry
-  assign nack_applies = active_q && policy_q && l2m_cru_nack_i.tx;
+  // Nacks of ended transactions change nothing; under requester-wins a Nack
+  // stalls the miss but takes no level
+  assign nack_applies = active_q && l2m_cru_nack_i.tx;
+  assign nack_levels  = nack_applies && policy_q;
 
+  // The value of a Nack level without its valid bit counts as zero
   always_comb begin
     nack_base = init_level_q;
-    if (nacker_level.value < init_level_q) begin
+    if (!nacker_level.valid) begin
+      nack_base = '0;
+    end else if (nacker_level.value < init_level_q) begin
       nack_base = nacker_level.value;
     end
   end
@@ -184,7 +189,7 @@ module bft_cru
     nack_cause     = CauseNackOrder;
     nack_new_level = level_q;
 
-    if (!level_q.valid && nacker_level.valid) begin
+    if (!level_q.valid) begin
       // Enter one level below min(Nacker level, initial level)
       if (nack_base == '0) begin
         nack_abort = 1'b1;
@@ -223,7 +228,7 @@ module bft_cru
         level_d  = decide_level;
         level_en = 1'b1;
       end
-    end else if (nack_fire && nack_applies) begin
+    end else if (nack_fire && nack_levels) begin
       if (nack_abort) begin
         end_valid = 1'b1;
         end_info  = '{kind: EndAbort, cause: nack_cause};
@@ -251,7 +256,7 @@ module bft_cru
   logic nack_wait_set;
 
   assign begin_apply   = begin_fire && !active_q;
-  assign nack_wait_set = nack_fire && nack_applies && !nack_abort;
+  assign nack_wait_set = nack_fire && nack_applies && !(nack_levels && nack_abort);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,7 +337,7 @@ module bft_cru
   end
 
   assign cru_apb_nack_sent_o     = decide_fire && decide_nack;
-  assign cru_apb_nack_received_o = nack_fire;
+  assign cru_apb_nack_received_o = nack_fire && nack_applies;
 
   // Backoff bounds are used by the backoff unit
   logic unused_cfg;

@@ -41,6 +41,9 @@ module bft_cru_chk
   assign nack_applies = nack_fire && tx_state_o.active && tx_state_o.chain_policy
                      && l2m_cru_nack_i.tx;
 
+  requester_wins_nack_keeps_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_fire && !tx_state_o.chain_policy |-> !cru_ac_end_valid_o);
+
   // ===========================================================================
   // Event order
   // ===========================================================================

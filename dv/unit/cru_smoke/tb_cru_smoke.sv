@@ -181,7 +181,7 @@ module tb_cru_smoke;
       check(!tx_state.active, {what, ": not aborted"});
     end else begin
       check(tx_state.active && tx_state.level == lvl(exp_level), {what, ": level after"});
-      check(tx_state.stalled == (exp_level >= 0), {what, ": stall after Nack"});
+      check(tx_state.stalled, {what, ": not stalled after Nack"});
     end
   endtask
 
@@ -241,6 +241,9 @@ module tb_cru_smoke;
 
     start_tx(1'b1, 32);
     nack(1, 0, -1, 1, CauseUnderflow, 0, "underflow");
+
+    start_tx(1'b1, 32);
+    nack(1, -1, -1, 1, CauseUnderflow, 0, "Nack without a level underflows");
 
     start_tx(1'b1, 0);
     decide(1, 9, -1, 1, 0, CauseNone, 0, "case 1 at initial level 0");

@@ -1,0 +1,7 @@
+-f rtl/pkg/bft_pkg.f
+-f rtl/lib/bft_lib.f
+-f rtl/tx/bft_cru.f
+-f rtl/tx/bft_cru_chk.f
+-f rtl/tx/bft_abort_commit.f
+-f rtl/tx/bft_abort_commit_chk.f
+dv/unit/abort_commit/tb_abort_commit.sv
