@@ -1,0 +1,226 @@
+// =============================================================================
+// bft_l2_mshr_chk.sv : assertions for the L2 MSHRs
+// =============================================================================
+
+module bft_l2_mshr_chk
+  import bft_pkg::*;
+(
+  input logic                     clk_i,
+  input logic                     rst_ni,
+  input logic                     init_done_i,
+
+  input logic                     l2m_fab_req_valid_o,
+  input logic                     fab_l2m_req_ready_i,
+  input fab_flit_t                l2m_fab_req_o,
+  input logic                     fab_l2m_dat_valid_i,
+  input logic                     l2m_fab_dat_ready_o,
+  input fab_flit_t                fab_l2m_dat_i,
+
+  input logic                     l2p_l2m_alloc_valid_i,
+  input logic                     l2m_l2p_alloc_ready_o,
+  input l2_alloc_t                l2p_l2m_alloc_i,
+  input logic                     l2m_l2p_fill_valid_o,
+  input logic                     l2p_l2m_fill_ready_i,
+  input l2_fill_t                 l2m_l2p_fill_o,
+  input logic                     l2p_l2m_fill_done_valid_i,
+  input l2_mshr_idx_t             l2p_l2m_fill_done_i,
+  input logic                     l2p_l2m_wb_valid_i,
+  input logic                     l2m_l2p_wb_ready_o,
+  input wb_req_t                  l2p_l2m_wb_i,
+
+  input logic                     l2m_snp_compack_valid_o,
+  input logic                     snp_l2m_compack_ready_i,
+  input line_addr_t               l2m_snp_compack_o,
+  input logic                     l2m_cru_nack_valid_o,
+  input logic                     cru_l2m_nack_ready_i,
+  input nack_info_t               l2m_cru_nack_o,
+  input logic                     l2m_ac_tx_pending_o,
+
+  // Internal decode of the unit
+  input logic [L2MshrEntries-1:0] alloc_onehot,
+  input logic [WbEntries-1:0]     wb_onehot,
+  input logic [L2MshrEntries-1:0] req_free,
+  input logic [WbEntries-1:0]     wb_free,
+  input logic [L2MshrEntries-1:0] req_dat_hit,
+  input logic [WbEntries-1:0]     wb_dat_hit,
+  input logic [L2MshrIdxWidth-1:0] ack_out_idx_q
+);
+
+  // ===========================================================================
+  // Handshake events
+  // ===========================================================================
+
+  logic req_take;
+  logic dat_take;
+  logic alloc_take;
+  logic wb_take;
+  logic fill_take;
+  logic ack_take;
+  logic dat_response;
+  logic dat_putack;
+
+  assign req_take     = l2m_fab_req_valid_o && fab_l2m_req_ready_i;
+  assign dat_take     = fab_l2m_dat_valid_i && l2m_fab_dat_ready_o;
+  assign alloc_take   = l2p_l2m_alloc_valid_i && l2m_l2p_alloc_ready_o;
+  assign wb_take      = l2p_l2m_wb_valid_i && l2m_l2p_wb_ready_o;
+  assign fill_take    = l2m_l2p_fill_valid_o && l2p_l2m_fill_ready_i;
+  assign ack_take     = l2m_snp_compack_valid_o && snp_l2m_compack_ready_i;
+  assign dat_putack   = dat_take && (fab_l2m_dat_i.hdr.msg == MsgPutAck);
+  assign dat_response = dat_take && ((fab_l2m_dat_i.hdr.msg == MsgGrant)
+                                     || (fab_l2m_dat_i.hdr.msg == MsgNack)
+                                     || ((fab_l2m_dat_i.hdr.msg == MsgData)
+                                         && !fab_l2m_dat_i.hdr.beat));
+
+  // ===========================================================================
+  // Shadow of entry lines and owed CompAcks
+  // ===========================================================================
+
+  line_addr_t                 req_line_q [L2MshrEntries];
+  line_addr_t                 wb_line_q  [WbEntries];
+  logic [L2MshrEntries-1:0]   granted_q;
+  logic [L2MshrEntries-1:0]   handed_q;
+  logic [L2MshrEntries-1:0]   owed_q;
+  logic [L2MshrEntries-1:0]   alloc_same_line;
+  logic [WbEntries-1:0]       wb_same_line;
+  logic [L2MshrIdxWidth-1:0]  dat_idx;
+
+  always_comb begin
+    dat_idx = '0;
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      alloc_same_line[i] = !req_free[i] && (req_line_q[i] == l2p_l2m_alloc_i.line);
+      if (req_dat_hit[i]) begin
+        dat_idx = L2MshrIdxWidth'(i);
+      end
+    end
+    for (int k = 0; k < WbEntries; k++) begin
+      wb_same_line[k] = !wb_free[k] && (wb_line_q[k] == l2p_l2m_wb_i.line);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      if (alloc_take && alloc_onehot[i]) begin
+        req_line_q[i] <= l2p_l2m_alloc_i.line;
+      end
+    end
+    for (int k = 0; k < WbEntries; k++) begin
+      if (wb_take && wb_onehot[k]) begin
+        wb_line_q[k] <= l2p_l2m_wb_i.line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+      handed_q  <= '0;
+      owed_q    <= '0;
+    end else begin
+      if (dat_response) begin
+        granted_q[dat_idx] <= (fab_l2m_dat_i.hdr.msg != MsgNack);
+      end
+      if (fill_take) begin
+        handed_q[l2m_l2p_fill_o.idx] <= 1'b1;
+      end
+      if (l2p_l2m_fill_done_valid_i) begin
+        handed_q[l2p_l2m_fill_done_i] <= 1'b0;
+        owed_q[l2p_l2m_fill_done_i]   <= granted_q[l2p_l2m_fill_done_i];
+      end
+      if (ack_take) begin
+        owed_q[ack_out_idx_q] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Channel handshakes
+  // ===========================================================================
+
+  req_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_fab_req_valid_o && !fab_l2m_req_ready_i
+    |=> l2m_fab_req_valid_o && $stable(l2m_fab_req_o));
+
+  dat_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fab_l2m_dat_valid_i && !l2m_fab_dat_ready_o
+    |=> fab_l2m_dat_valid_i && $stable(fab_l2m_dat_i));
+
+  alloc_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2p_l2m_alloc_valid_i && !l2m_l2p_alloc_ready_o
+    |=> l2p_l2m_alloc_valid_i && $stable(l2p_l2m_alloc_i));
+
+  wb_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2p_l2m_wb_valid_i && !l2m_l2p_wb_ready_o
+    |=> l2p_l2m_wb_valid_i && $stable(l2p_l2m_wb_i));
+
+  fill_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_l2p_fill_valid_o && !l2p_l2m_fill_ready_i
+    |=> l2m_l2p_fill_valid_o && $stable(l2m_l2p_fill_o));
+
+  compack_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_snp_compack_valid_o && !snp_l2m_compack_ready_i
+    |=> l2m_snp_compack_valid_o && $stable(l2m_snp_compack_o));
+
+  cru_nack_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_cru_nack_valid_o && !cru_l2m_nack_ready_i
+    |=> l2m_cru_nack_valid_o && $stable(l2m_cru_nack_o));
+
+  ready_after_init : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_done_i |-> !l2m_l2p_alloc_ready_o && !l2m_l2p_wb_ready_o && !l2m_fab_dat_ready_o);
+
+  // DAT waits only on the pipeline, never on REQ
+  dat_stall_on_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_done_i && !l2m_fab_dat_ready_o |-> l2m_l2p_fill_valid_o);
+
+  status_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({l2m_fab_req_valid_o, l2m_fab_dat_ready_o, l2m_l2p_fill_valid_o,
+                 l2m_snp_compack_valid_o, l2m_cru_nack_valid_o, l2m_ac_tx_pending_o}));
+
+  // ===========================================================================
+  // Message framing
+  // ===========================================================================
+
+  // PutM beats leave back to back with nothing between them
+  putm_adjacent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_take && (l2m_fab_req_o.hdr.msg == MsgPutM) && !l2m_fab_req_o.hdr.beat
+    |=> l2m_fab_req_valid_o && (l2m_fab_req_o.hdr.msg == MsgPutM) && l2m_fab_req_o.hdr.beat
+        && (l2m_fab_req_o.hdr.addr == $past(l2m_fab_req_o.hdr.addr)));
+
+  req_second_beat_putm : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_fab_req_valid_o && l2m_fab_req_o.hdr.beat |-> (l2m_fab_req_o.hdr.msg == MsgPutM));
+
+  data_adjacent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_take && (fab_l2m_dat_i.hdr.msg == MsgData) && !fab_l2m_dat_i.hdr.beat
+    |=> fab_l2m_dat_valid_i && (fab_l2m_dat_i.hdr.msg == MsgData) && fab_l2m_dat_i.hdr.beat
+        && (fab_l2m_dat_i.hdr.addr == $past(fab_l2m_dat_i.hdr.addr)));
+
+  // ===========================================================================
+  // Entry invariants
+  // ===========================================================================
+
+  one_entry_per_line : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_take |-> (alloc_same_line == '0));
+
+  one_writeback_per_line : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_take |-> (wb_same_line == '0));
+
+  response_matches_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_response |-> $onehot(req_dat_hit));
+
+  putack_matches_writeback : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_putack |-> $onehot(wb_dat_hit));
+
+  fill_done_after_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2p_l2m_fill_done_valid_i |-> handed_q[l2p_l2m_fill_done_i]);
+
+  compack_owed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_take |-> owed_q[ack_out_idx_q] && (req_line_q[ack_out_idx_q] == l2m_snp_compack_o));
+
+  no_compack_left : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_take |-> ((owed_q & alloc_onehot) == '0));
+
+  fill_kind_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_l2p_fill_valid_o |-> (l2m_l2p_fill_o.kind != 2'd3));
+
+endmodule
+
+bind bft_l2_mshr bft_l2_mshr_chk u_bft_l2_mshr_chk (.*);
