@@ -1,0 +1,4 @@
+-f rtl/pkg/bft_pkg.f
+-f rtl/lib/bft_lib.f
+-f rtl/l1/bft_l1_pipe.f
+dv/unit/l1_pipe/tb_l1_pipe.sv
