@@ -1,3 +1,4 @@
+-f rtl/pkg/bft_pkg.f
 -f rtl/lib/bft_lib.f
 -f rtl/lib/bft_lib_chk.f
 dv/unit/lib/tb_arb.sv

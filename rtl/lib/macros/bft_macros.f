@@ -1,0 +1,12 @@
+rtl/lib/macros/bft_fakeram_model.sv
+rtl/lib/macros/bft_fakeregfile_model.sv
+rtl/lib/macros/fakeram7_128x64.sv
+rtl/lib/macros/fakeram7_2048x39.sv
+rtl/lib/macros/fakeram7_256x256.sv
+rtl/lib/macros/fakeram7_256x32.sv
+rtl/lib/macros/fakeram7_64x256.sv
+rtl/lib/macros/fakeram_256x128.sv
+rtl/lib/macros/fakeram_256x64.sv
+rtl/lib/macros/fakeregfile_128x64.sv
+rtl/lib/macros/fakeregfile_32x46.sv
+rtl/lib/macros/fakeregfile_64x64.sv
