@@ -854,12 +854,12 @@ Store and load in one cycle        The store is younger than the load (Section 4
 -----------
 
 The register block is an APB slave with a 12-bit byte address and 32-bit
-registers. Every transfer completes in its
-access phase, without wait states, once initialization is done.
-``apb_pready_o`` is low until then. A transfer to an address not in the map,
-which includes every address with bits [1:0] not zero, completes with ``apb_pslverr_o`` high and read data zero and has no effect. A
-write to a read-only register completes without error and has no effect.
-Reserved bits read as zero and ignore writes.
+registers. Every transfer completes in its access phase, without wait states,
+once initialization is done. ``apb_pready_o`` is low until then. A transfer to
+an address not in the map, which includes every address with bits [1:0] not
+zero, completes with ``apb_pslverr_o`` high and read data zero and has no
+effect. A write to a read-only register completes without error and has no
+effect. Reserved bits read as zero and ignore writes.
 
 10.2 Register map
 -----------------
@@ -897,10 +897,10 @@ Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
 ----------------
 
 ``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``, while a
-read returns the value written. Each retry
-delay is drawn from a pseudo-random sequence within these bounds and sampled
-when the Nack arrives. ``CTRL`` and ``INIT_LEVEL`` are latched at BEGIN, while
-the backoff bounds apply to the next Nack.
+read returns the value written. Each retry delay is drawn from a pseudo-random
+sequence within these bounds and sampled when the Nack arrives. ``CTRL`` and
+``INIT_LEVEL`` are latched at BEGIN, while the backoff bounds apply to the
+next Nack.
 
 The fields of ``STATUS`` are listed below.
 
@@ -917,10 +917,10 @@ Bits    Field           Meaning
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
 commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
-counts the Nacks relayed for transactional load and drain misses of the
-active transaction, under either policy. Nacks of ownership requests and of
-ended transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point by the stall cycles
-of the aborted transaction.
+counts the Nacks relayed for transactional load and drain misses of the active
+transaction, under either policy. Nacks of ownership requests and of ended
+transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point
+by the stall cycles of the aborted transaction.
 
 11. Reset and Initialization
 ============================
@@ -933,9 +933,9 @@ every pending response, handshake and restart. Dirty data held by the block
 is lost. RAM contents are not cleared, and the line state makes them unused.
 
 After the release the L2 clears its tags and state by a sweep of one L2 set
-per cycle. During reset and the sweep every ready output and
-``apb_pready_o`` is low and every valid output is low. Cycle 0 begins
-with the first rising edge of ``clk_i`` at which ``rst_ni`` is high. Every port first accepts a
+per cycle. During reset and the sweep every ready output and ``apb_pready_o``
+is low and every valid output is low. Cycle 0 begins with the first rising
+edge of ``clk_i`` at which ``rst_ni`` is high. Every port first accepts a
 transfer in a cycle between ``L2Sets + 1`` and N = ``L2Sets + 16``, and with
 its valid held from cycle 0 every port (load, store, command, SNP, DAT and an
 APB transfer) accepts by cycle N. The values are listed below.
@@ -972,7 +972,7 @@ Load throughput, 1.9 per cycle  4,096 loads on both ports to random words of lin
                                 the L1, half of them transactional, divided by the cycles from the
                                 first acceptance to the last response
 Commit, 3 cycles                COMMIT acceptance to response, no store or miss pending, write     ``+test=commit_latency``
-                                sets from 0 lines to the whole L1
+                                sets from 0 lines to the whole L1 (32 lines at this size)
 Abort to restart, 24 cycles     later of the abort point and the last DAT flit of the aborted      ``+test=abort_latency``
                                 transaction's fills, to ``core_restart_valid_o``, measured as
                                 given in Section 4.5
