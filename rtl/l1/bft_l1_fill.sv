@@ -15,7 +15,7 @@ module bft_l1_fill
   input  logic                           init_done_i,
   input  logic                           tx_active_i,
   input  epoch_t                         tx_epoch_i,
-  input  logic                           abort_clear_i,
+  input  logic                           gang_clear_i,
 
   // Fill beats from the L2
   input  logic                           l2_l1_fill_valid_i,
@@ -249,8 +249,8 @@ module bft_l1_fill
         victim_read_pending_q <= 1'b0;
       end
 
-      // Held until an abort clears the write set of the set
-      if (abort_clear_i) begin
+      // Held until the write set is cleared
+      if (gang_clear_i) begin
         capacity_q <= 1'b0;
       end else if (state_q == FillChoose) begin
         capacity_q <= !line_locked_i && !tag_match_any && all_write_set;

@@ -592,7 +592,7 @@ module bft_l1_pipe
     .init_done_i              (init_done_i),
     .tx_active_i              (tx_state_i.active),
     .tx_epoch_i               (tx_state_i.epoch),
-    .abort_clear_i            (ac_gang_i.abort_clear),
+    .gang_clear_i             (ac_gang_i.commit_clear || ac_gang_i.abort_clear),
     .l2_l1_fill_valid_i       (l2_l1_fill_valid_i),
     .l1_l2_fill_ready_o       (l1_l2_fill_ready_o),
     .l2_l1_fill_i             (l2_l1_fill_i),

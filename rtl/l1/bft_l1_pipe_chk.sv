@@ -1,0 +1,350 @@
+// =============================================================================
+// bft_l1_pipe_chk.sv : assertions for the L1 pipeline
+// =============================================================================
+
+module bft_l1_pipe_chk
+  import bft_pkg::*;
+#(
+  parameter int unsigned L1Sets = L1SetsFull,
+  localparam int unsigned SetWidth = (L1Sets > 1) ? $clog2(L1Sets) : 1,
+  localparam int unsigned TagWidth = LineAddrWidth - SetWidth
+) (
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input tx_state_t                      tx_state_i,
+  input gang_t                          ac_gang_i,
+
+  // Core load ports
+  input logic     [NumLoadPorts-1:0]    core_l1_ld_valid_i,
+  input logic     [NumLoadPorts-1:0]    l1_core_ld_ready_o,
+  input ld_req_t  [NumLoadPorts-1:0]    core_l1_ld_i,
+  input logic     [NumLoadPorts-1:0]    l1_core_ld_valid_o,
+  input ld_rsp_t  [NumLoadPorts-1:0]    l1_core_ld_o,
+
+  // Drain
+  input logic                           sb_l1_drain_valid_i,
+  input logic                           l1_sb_drain_ready_o,
+  input drain_req_t                     sb_l1_drain_i,
+  input logic                           l1_sb_drain_rsp_valid_o,
+  input drain_rsp_t                     l1_sb_drain_rsp_o,
+
+  // Fill, victim, push
+  input logic                           l2_l1_fill_valid_i,
+  input logic                           l1_l2_fill_ready_o,
+  input fill_t                          l2_l1_fill_i,
+  input logic                           l1_l2_victim_valid_o,
+  input logic                           l2_l1_victim_ready_i,
+  input victim_t                        l1_l2_victim_o,
+  input logic                           l1_l2_push_valid_o,
+  input logic                           l2_l1_push_ready_i,
+  input push_t                          l1_l2_push_o,
+
+  // Probe port
+  input logic                           snp_l1_look_valid_i,
+  input logic                           l1_snp_look_ready_o,
+  input probe_look_t                    snp_l1_look_i,
+  input logic                           l1_snp_look_valid_o,
+  input probe_look_rsp_t                l1_snp_look_o,
+  input logic                           snp_l1_act_valid_i,
+  input logic                           l1_snp_act_ready_o,
+  input probe_act_t                     snp_l1_act_i,
+  input logic                           l1_snp_act_valid_o,
+  input probe_act_rsp_t                 l1_snp_act_o,
+  input logic                           l1_ac_capacity_o,
+
+  // Line state and tag writes inside the pipeline
+  input mesi_e [L1Sets-1:0][L1Ways-1:0] state_q,
+  input logic  [L1Sets-1:0][L1Ways-1:0] read_set_q,
+  input logic  [L1Sets-1:0][L1Ways-1:0] write_set_q,
+  input logic  [L1Sets-1:0][L1Ways-1:0] leaving_q,
+  input logic                           leave_valid,
+  input logic                           gone_valid,
+  input logic [SetWidth-1:0]            fill_set,
+  input l1_way_t                        leave_way,
+  input l1_way_t                        fill_way,
+  input logic                           tag_wr_valid,
+  input logic [TagWidth-1:0]            tag_wr_tag
+);
+
+  localparam int unsigned NumIds = 1 << LoadIdWidth;
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  victim_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_l2_victim_valid_o && !l2_l1_victim_ready_i |=>
+      l1_l2_victim_valid_o && $stable(l1_l2_victim_o));
+
+  push_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_l2_push_valid_o && !l2_l1_push_ready_i |=> l1_l2_push_valid_o && $stable(l1_l2_push_o));
+
+  // Neighbours: held requests and ordered fill beats
+  fill_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1_fill_valid_i && !l1_l2_fill_ready_o |=>
+      l2_l1_fill_valid_i && $stable(l2_l1_fill_i));
+
+  look_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_look_valid_i && !l1_snp_look_ready_o |=>
+      snp_l1_look_valid_i && $stable(snp_l1_look_i));
+
+  act_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_act_valid_i && !l1_snp_act_ready_o |=> snp_l1_act_valid_i && $stable(snp_l1_act_i));
+
+  drain_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_l1_drain_valid_i && !l1_sb_drain_ready_o |=>
+      sb_l1_drain_valid_i && $stable(sb_l1_drain_i));
+
+  // ===========================================================================
+  // One answer per accepted load
+  // ===========================================================================
+
+  logic [NumLoadPorts-1:0][NumIds-1:0] load_open_q;
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_port
+    logic accept;
+    assign accept = core_l1_ld_valid_i[port] && l1_core_ld_ready_o[port];
+
+    load_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      core_l1_ld_valid_i[port] && !l1_core_ld_ready_o[port] |=>
+        core_l1_ld_valid_i[port] && $stable(core_l1_ld_i[port]));
+
+    load_id_free : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> !load_open_q[port][core_l1_ld_i[port].id]);
+
+    answer_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1_core_ld_valid_o[port] |-> load_open_q[port][l1_core_ld_o[port].id]);
+
+    aborted_no_data : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1_core_ld_valid_o[port] && (l1_core_ld_o[port].status == LdAborted) |->
+        (l1_core_ld_o[port].data == '0));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        load_open_q[port] <= '0;
+      end else begin
+        if (l1_core_ld_valid_o[port]) begin
+          load_open_q[port][l1_core_ld_o[port].id] <= 1'b0;
+        end
+        if (accept) begin
+          load_open_q[port][core_l1_ld_i[port].id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Drain answers in order
+  // ===========================================================================
+
+  localparam int unsigned DrainSlots = 4;
+
+  sb_ptr_t [DrainSlots-1:0] drain_ptr_q;
+  logic [1:0]               drain_rd_q;
+  logic [1:0]               drain_wr_q;
+  logic [2:0]               drain_count_q;
+  logic                     drain_accept;
+
+  assign drain_accept = sb_l1_drain_valid_i && l1_sb_drain_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_rd_q    <= '0;
+      drain_wr_q    <= '0;
+      drain_count_q <= '0;
+    end else begin
+      if (drain_accept) begin
+        drain_ptr_q[drain_wr_q] <= sb_l1_drain_i.ptr;
+        drain_wr_q              <= drain_wr_q + 1'b1;
+      end
+      if (l1_sb_drain_rsp_valid_o) begin
+        drain_rd_q <= drain_rd_q + 1'b1;
+      end
+      drain_count_q <= drain_count_q + 3'(drain_accept) - 3'(l1_sb_drain_rsp_valid_o);
+    end
+  end
+
+  drain_answer_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_sb_drain_rsp_valid_o |->
+      (drain_count_q != '0) && (l1_sb_drain_rsp_o.ptr == drain_ptr_q[drain_rd_q]));
+
+  drain_answer_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_count_q <= 3'd3);
+
+  // ===========================================================================
+  // Line state invariants
+  // ===========================================================================
+
+  logic [TagWidth-1:0] tag_shadow_q [L1Sets][L1Ways];
+  logic                set_bits_outside;
+  logic                write_not_modified;
+  logic                duplicate_tag;
+
+  always_ff @(posedge clk_i) begin
+    if (tag_wr_valid) begin
+      tag_shadow_q[fill_set][fill_way] <= tag_wr_tag;
+    end
+  end
+
+  always_comb begin
+    set_bits_outside   = 1'b0;
+    write_not_modified = 1'b0;
+    duplicate_tag      = 1'b0;
+    for (int unsigned set = 0; set < L1Sets; set++) begin
+      for (int unsigned way = 0; way < L1Ways; way++) begin
+        set_bits_outside   |= read_set_q[set][way] || write_set_q[set][way];
+        write_not_modified |= write_set_q[set][way] && (state_q[set][way] != MesiM);
+        for (int unsigned other = way + 1; other < L1Ways; other++) begin
+          duplicate_tag |= (state_q[set][way] != MesiI) && (state_q[set][other] != MesiI)
+                           && (tag_shadow_q[set][way] == tag_shadow_q[set][other]);
+        end
+      end
+    end
+  end
+
+  no_set_bits_outside_tx : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !tx_state_i.active |-> !set_bits_outside);
+
+  write_set_is_modified : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !write_not_modified);
+
+  one_way_per_line : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !duplicate_tag);
+
+  // ===========================================================================
+  // Victims and capacity
+  // ===========================================================================
+
+  leave_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    leave_valid |-> !leaving_q[fill_set][leave_way] && !write_set_q[fill_set][leave_way]
+                    && (state_q[fill_set][leave_way] != MesiI));
+
+  gone_was_leaving : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gone_valid |-> leaving_q[fill_set][fill_way]);
+
+  capacity_all_write_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_ac_capacity_o |-> (write_set_q[fill_set] == '1));
+
+  // ===========================================================================
+  // Probe lock order
+  // ===========================================================================
+
+  localparam int unsigned NumLocks = 4;
+
+  probe_tag_t [NumLocks-1:0] look_tag_q;
+  logic [1:0]                look_rd_q;
+  logic [1:0]                look_wr_q;
+  logic [2:0]                look_count_q;
+  logic                      look_answer_due_q;
+  logic                      look_fire;
+  logic                      act_fire;
+
+  assign look_fire = snp_l1_look_valid_i && l1_snp_look_ready_o;
+  assign act_fire  = snp_l1_act_valid_i && l1_snp_act_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_rd_q         <= '0;
+      look_wr_q         <= '0;
+      look_count_q      <= '0;
+      look_answer_due_q <= 1'b0;
+    end else begin
+      look_answer_due_q <= look_fire;
+      if (look_fire) begin
+        look_tag_q[look_wr_q] <= snp_l1_look_i.tag;
+        look_wr_q             <= look_wr_q + 1'b1;
+      end
+      if (act_fire) begin
+        look_rd_q <= look_rd_q + 1'b1;
+      end
+      look_count_q <= look_count_q + 3'(look_fire) - 3'(act_fire);
+    end
+  end
+
+  look_answer_next_cycle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_snp_look_valid_o == look_answer_due_q);
+
+  locks_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    look_count_q <= 3'(NumLocks));
+
+  act_in_look_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    act_fire |-> (look_count_q != '0) && (snp_l1_act_i.tag == look_tag_q[look_rd_q]));
+
+  act_data_only_dirty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_snp_act_valid_o && !l1_snp_act_o.dirty |-> (l1_snp_act_o.data == '0));
+
+  look_write_set_is_modified : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_snp_look_valid_o && l1_snp_look_o.write_set |-> (l1_snp_look_o.state == MesiM));
+
+  // Fill beats of one line arrive in order
+  logic         beat_open_q;
+  l1_mshr_idx_t beat_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open_q <= 1'b0;
+    end else if (l2_l1_fill_valid_i && l1_l2_fill_ready_o) begin
+      beat_open_q <= !l2_l1_fill_i.beat;
+      beat_idx_q  <= l2_l1_fill_i.idx;
+    end
+  end
+
+  fill_beats_paired : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1_fill_valid_i && l1_l2_fill_ready_o |->
+      (l2_l1_fill_i.beat == beat_open_q) && (!beat_open_q || (l2_l1_fill_i.idx == beat_idx_q)));
+
+  logic unused_inputs;
+  assign unused_inputs = ^{tx_state_i, l1_snp_look_o.tag, l1_snp_look_o.hit, l1_snp_look_o.way,
+                           l1_snp_look_o.read_set, l1_snp_act_o.tag, l2_l1_fill_i.data};
+
+endmodule
+
+bind bft_l1_pipe bft_l1_pipe_chk #(
+  .L1Sets (L1Sets)
+) u_bft_l1_pipe_chk (
+  .clk_i                   (clk_i),
+  .rst_ni                  (rst_ni),
+  .tx_state_i              (tx_state_i),
+  .ac_gang_i               (ac_gang_i),
+  .core_l1_ld_valid_i      (core_l1_ld_valid_i),
+  .l1_core_ld_ready_o      (l1_core_ld_ready_o),
+  .core_l1_ld_i            (core_l1_ld_i),
+  .l1_core_ld_valid_o      (l1_core_ld_valid_o),
+  .l1_core_ld_o            (l1_core_ld_o),
+  .sb_l1_drain_valid_i     (sb_l1_drain_valid_i),
+  .l1_sb_drain_ready_o     (l1_sb_drain_ready_o),
+  .sb_l1_drain_i           (sb_l1_drain_i),
+  .l1_sb_drain_rsp_valid_o (l1_sb_drain_rsp_valid_o),
+  .l1_sb_drain_rsp_o       (l1_sb_drain_rsp_o),
+  .l2_l1_fill_valid_i      (l2_l1_fill_valid_i),
+  .l1_l2_fill_ready_o      (l1_l2_fill_ready_o),
+  .l2_l1_fill_i            (l2_l1_fill_i),
+  .l1_l2_victim_valid_o    (l1_l2_victim_valid_o),
+  .l2_l1_victim_ready_i    (l2_l1_victim_ready_i),
+  .l1_l2_victim_o          (l1_l2_victim_o),
+  .l1_l2_push_valid_o      (l1_l2_push_valid_o),
+  .l2_l1_push_ready_i      (l2_l1_push_ready_i),
+  .l1_l2_push_o            (l1_l2_push_o),
+  .snp_l1_look_valid_i     (snp_l1_look_valid_i),
+  .l1_snp_look_ready_o     (l1_snp_look_ready_o),
+  .snp_l1_look_i           (snp_l1_look_i),
+  .l1_snp_look_valid_o     (l1_snp_look_valid_o),
+  .l1_snp_look_o           (l1_snp_look_o),
+  .snp_l1_act_valid_i      (snp_l1_act_valid_i),
+  .l1_snp_act_ready_o      (l1_snp_act_ready_o),
+  .snp_l1_act_i            (snp_l1_act_i),
+  .l1_snp_act_valid_o      (l1_snp_act_valid_o),
+  .l1_snp_act_o            (l1_snp_act_o),
+  .l1_ac_capacity_o        (l1_ac_capacity_o),
+  .state_q                 (u_state.state_q),
+  .read_set_q              (u_state.read_set_q),
+  .write_set_q             (u_state.write_set_q),
+  .leaving_q               (u_state.leaving_q),
+  .leave_valid             (leave_valid),
+  .gone_valid              (gone_valid),
+  .fill_set                (fill_set),
+  .leave_way               (leave_way),
+  .fill_way                (fill_way),
+  .tag_wr_valid            (tag_wr_valid),
+  .tag_wr_tag              (tag_wr_tag)
+);
