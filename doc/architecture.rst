@@ -94,8 +94,9 @@ ports, so a drain never takes a load's slot.
 
 The tags are held in four 1R1W copies, one for each load pipeline, one for the
 drain and one for probes, all written together by a fill. The line state (I,
-S, E or M, relative to the L2), R and W of every line are flops, so commit and abort act on all lines in one cycle. Replacement uses
-tree pseudo-LRU in flops.
+S, E or M, relative to the L2), R and W of every line are flops, so commit and
+abort act on all lines in one cycle. Replacement uses tree pseudo-LRU in
+flops.
 
 3.2 Load pipelines
 ------------------
@@ -153,14 +154,14 @@ beats are then written, and tags and state with the last beat.
 3.5 Probe port
 --------------
 
-The snoop handler uses the probe port for snoops and for L2 evictions. A look locks
-the line and returns, one cycle later, hit, way, state, R and W. R includes
-transactional loads of the line in stages L0 and L1. While a line is locked,
-loads of it wait in their queues and drains of it wait before D1, and a drain
-already past D1 finishes before the look reads the state. An act, in look
-order, applies no change, an invalidation or a downgrade to the state at act
-time, returns the data when the line is M, and unlocks. Up to four lines can
-be locked at once.
+The snoop handler uses the probe port for snoops and for L2 evictions. A look
+locks the line and returns, one cycle later, hit, way, state, R and W. R
+includes transactional loads of the line in stages L0 and L1. While a line is
+locked, loads of it wait in their queues and drains of it wait before D1, and
+a drain already past D1 finishes before the look reads the state. An act, in
+look order, applies no change, an invalidation or a downgrade to the state at
+act time, returns the data when the line is M, and unlocks. Up to four lines
+can be locked at once.
 
 3.6 L1 MSHRs
 ------------
