@@ -933,12 +933,13 @@ every pending response, handshake and restart. Dirty data held by the block
 is lost. RAM contents are not cleared, and the line state makes them unused.
 
 After the release the L2 clears its tags and state by a sweep of one L2 set
-per cycle. During reset and the sweep every ready output and ``apb_pready_o``
-is low and every valid output is low. Cycle 0 begins with the first rising
-edge of ``clk_i`` at which ``rst_ni`` is high. Every port first accepts a
-transfer in a cycle between ``L2Sets + 1`` and N = ``L2Sets + 16``, and with
-its valid held from cycle 0 every port (load, store, command, SNP, DAT and an
-APB transfer) accepts by cycle N. The values are listed below.
+per cycle, which takes ``L2Sets`` cycles. During reset and the sweep every
+ready output and ``apb_pready_o`` is low and every valid output is low. Cycle
+0 begins with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
+Every port first accepts a transfer in a cycle between ``L2Sets + 1`` and N =
+``L2Sets + 16``, and with its valid held from cycle 0 every port (load, store,
+command, SNP, DAT and an APB transfer) accepts by cycle N. The values are
+listed below.
 
 ============ ======== ===================== =========
 Build        L2Sets   First possible cycle  Latest N
