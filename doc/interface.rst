@@ -938,7 +938,8 @@ ready output and ``apb_pready_o`` is low and every valid output is low. Cycle
 0 begins with the first rising edge of ``clk_i`` at which ``rst_ni`` is high.
 Every port first accepts a transfer in a cycle between ``L2Sets + 1`` and N =
 ``L2Sets + 16``, and with its valid held from cycle 0 every port (load, store,
-command, SNP, DAT and an APB transfer) accepts by cycle N. The values are
+command, SNP and an APB transfer) accepts by cycle N. ``fab_dat_ready_o`` is
+high by cycle N as well, although no DAT flit is due then. The values are
 listed below.
 
 ============ ======== ===================== =========
