@@ -1,1 +1,4 @@
+rtl/pkg/bft_l2_pkg.sv
+rtl/l2/bft_l2_victim_sel.sv
+rtl/l2/bft_l2_fill_queue.sv
 rtl/l2/bft_l2_pipe.sv

@@ -4,46 +4,830 @@
 
 module bft_snoop
   import bft_pkg::*;
+  import bft_l2_pkg::*;
 (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  logic            init_done_i,
-  input  core_id_t        core_id_i,
-  input  tx_state_t       tx_state_i,
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        init_done_i,
+  input  core_id_t                    core_id_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the active flag and the epoch are needed here
+  input  tx_state_t                   tx_state_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fabric SNP and RSP
-  input  logic            fab_snp_valid_i,
-  output logic            snp_fab_ready_o,
-  input  fab_flit_t       fab_snp_i,
-  output logic            snp_fab_rsp_valid_o,
-  input  logic            fab_snp_rsp_ready_i,
-  output fab_flit_t       snp_fab_rsp_o,
+  input  logic                        fab_snp_valid_i,
+  output logic                        snp_fab_ready_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // SNP flits carry no data
+  input  fab_flit_t                   fab_snp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                        snp_fab_rsp_valid_o,
+  input  logic                        fab_snp_rsp_ready_i,
+  output fab_flit_t                   snp_fab_rsp_o,
 
   // L1 probe port
-  output logic            snp_l1_look_valid_o,
-  input  logic            l1_snp_look_ready_i,
-  output probe_look_t     snp_l1_look_o,
-  input  logic            l1_snp_look_valid_i,
-  input  probe_look_rsp_t l1_snp_look_i,
-  output logic            snp_l1_act_valid_o,
-  input  logic            l1_snp_act_ready_i,
-  output probe_act_t      snp_l1_act_o,
-  input  logic            l1_snp_act_valid_i,
-  input  probe_act_rsp_t  l1_snp_act_i,
+  output logic                        snp_l1_look_valid_o,
+  input  logic                        l1_snp_look_ready_i,
+  output probe_look_t                 snp_l1_look_o,
+  input  logic                        l1_snp_look_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The way and state of the L1 copy are the L1's own business
+  input  probe_look_rsp_t             l1_snp_look_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                        snp_l1_act_valid_o,
+  input  logic                        l1_snp_act_ready_i,
+  output probe_act_t                  snp_l1_act_o,
+  input  logic                        l1_snp_act_valid_i,
+  input  probe_act_rsp_t              l1_snp_act_i,
 
   // Conflict decision
-  output logic            snp_cru_decide_valid_o,
-  input  logic            cru_snp_decide_ready_i,
-  output decide_req_t     snp_cru_decide_o,
-  input  decide_rsp_t     cru_snp_decide_i,
+  output logic                        snp_cru_decide_valid_o,
+  input  logic                        cru_snp_decide_ready_i,
+  output decide_req_t                 snp_cru_decide_o,
+  input  decide_rsp_t                 cru_snp_decide_i,
 
   // L2 MSHR look-up and CompAck
-  output line_addr_t      snp_l2m_look_line_o,
-  input  l2m_look_rsp_t   l2m_snp_look_i,
-  input  logic            l2m_snp_compack_valid_i,
-  output logic            snp_l2m_compack_ready_o,
-  input  line_addr_t      l2m_snp_compack_i
+  output line_addr_t                  snp_l2m_look_line_o,
+  input  l2m_look_rsp_t               l2m_snp_look_i,
+  input  logic                        l2m_snp_compack_valid_i,
+  output logic                        snp_l2m_compack_ready_o,
+  input  line_addr_t                  l2m_snp_compack_i,
 
-  // L2 pipeline connection follows
+  // L2 pipeline passes and line locks
+  output logic                        snp_l2p_pass_valid_o,
+  input  logic                        l2p_snp_pass_ready_i,
+  output snp_pass_t                   snp_l2p_pass_o,
+  output line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
+  input  logic                        l2p_snp_look_valid_i,
+  input  snp_look_t                   l2p_snp_look_i,
+  input  logic [1:0]                  l2p_snp_beat_valid_i,
+  input  snp_beat_t [1:0]             l2p_snp_beat_i,
+  input  line_mark_t [BusyLines-1:0]  l2p_snp_busy_i,
+
+  // Inclusion victim probes for the L2 pipeline
+  input  logic                        l2p_snp_evict_valid_i,
+  output logic                        snp_l2p_evict_ready_o,
+  input  line_addr_t                  l2p_snp_evict_i,
+  output logic                        snp_l2p_evict_done_o,
+  output logic                        snp_l2p_capacity_o
 );
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    KindFwdGetS = 2'd0,
+    KindFwdGetX = 2'd1,
+    KindInv     = 2'd2,
+    KindEvict   = 2'd3
+  } kind_e;
+
+  typedef struct packed {
+    kind_e      kind;
+    line_addr_t line;
+    core_id_t   core_id;
+    logic       tx;
+    level_t     level;
+    snp_slot_t  slot;
+  } request_t;
+
+  typedef struct packed {
+    logic  hit;
+    mesi_e state;
+    logic  hint;
+    logic  tracked;
+  } l2_result_t;
+
+  typedef struct packed {
+    logic hit;
+    logic read_set;
+    logic write_set;
+  } l1_result_t;
+
+  localparam int unsigned RspSources = SnpEntries + 1;
+
+  logic [SnpEntries-1:0]  valid_q;
+  request_t               req_q [SnpEntries];
+  logic [SnpEntries-1:0]  after_q [SnpEntries];
+  epoch_t                 epoch_q [SnpEntries];
+  l2_result_t             l2_q [SnpEntries];
+  l1_result_t             l1_q [SnpEntries];
+  logic [SnpEntries-1:0]  issued_q;
+  logic [SnpEntries-1:0]  locked_q;
+  logic [SnpEntries-1:0]  l2_done_q;
+  logic [SnpEntries-1:0]  l1_done_q;
+  logic [SnpEntries-1:0]  decided_q;
+  logic [SnpEntries-1:0]  abort_wait_q;
+  logic [SnpEntries-1:0]  nack_q;
+  logic [SnpEntries-1:0]  conflict_q;
+  logic [SnpEntries-1:0]  capacity_q;
+  logic [SnpEntries-1:0]  act_done_q;
+  logic [SnpEntries-1:0]  dirty_q;
+  logic [SnpEntries-1:0]  wb_hit_q;
+  logic [SnpEntries-1:0]  wb_dirty_q;
+  logic [SnpEntries-1:0]  upgrade_q;
+  logic [SnpEntries-1:0]  update_q;
+  logic [SnpEntries-1:0]  answer_q;
+  logic [SnpEntries-1:0]  answer_data_q;
+  logic [SnpEntries-1:0]  answered_q;
+  logic [1:0]             beats_q [SnpEntries];
+  level_t                 nack_level_q [SnpEntries];
+  epoch_t                 abort_epoch_q [SnpEntries];
+  logic [SnpDataSlots-1:0] slot_busy_q;
+  beat_t                  slot_data_q [SnpDataSlots][BeatsPerLine];
+
+  // ===========================================================================
+  // S0: accept one SNP flit or one inclusion probe per cycle
+  // ===========================================================================
+
+  logic [SnpEntries-1:0]   free_entry;
+  logic [SnpEntries-1:0]   new_entry;
+  logic [SnpDataSlots-1:0] new_slot;
+  snp_slot_t               new_slot_idx;
+  logic                    room;
+  logic                    snp_take;
+  logic                    evict_take;
+  logic                    accept;
+  request_t                new_req;
+  logic [SnpEntries-1:0]   finish;
+
+  bft_fp_arb #(
+    .Num (SnpEntries)
+  ) u_entry_arb (
+    .req_i (~valid_q),
+    .gnt_o (free_entry)
+  );
+
+  bft_fp_arb #(
+    .Num (SnpDataSlots)
+  ) u_slot_arb (
+    .req_i (~slot_busy_q),
+    .gnt_o (new_slot)
+  );
+
+  always_comb begin
+    new_slot_idx = '0;
+    for (int slot = SnpDataSlots - 1; slot >= 0; slot--) begin
+      if (new_slot[slot]) begin
+        new_slot_idx = snp_slot_t'(slot);
+      end
+    end
+  end
+
+  // Inclusion probes go first; SNP is held only while no answer slot is free
+  assign room                  = init_done_i && (valid_q != '1) && (slot_busy_q != '1);
+  assign snp_l2p_evict_ready_o = room;
+  assign snp_fab_ready_o       = room && !l2p_snp_evict_valid_i;
+  assign evict_take            = l2p_snp_evict_valid_i && room;
+  assign snp_take              = fab_snp_valid_i && snp_fab_ready_o;
+  assign accept                = evict_take || snp_take;
+  assign new_entry             = accept ? free_entry : '0;
+
+  always_comb begin
+    new_req         = '0;
+    new_req.slot    = new_slot_idx;
+    if (evict_take) begin
+      new_req.kind = KindEvict;
+      new_req.line = l2p_snp_evict_i;
+    end else begin
+      new_req.line    = fab_snp_i.hdr.addr;
+      new_req.core_id = fab_snp_i.hdr.core_id;
+      new_req.tx      = fab_snp_i.hdr.tx;
+      new_req.level   = fab_snp_i.hdr.level;
+      unique case (fab_snp_i.hdr.msg)
+        MsgFwdGetS: new_req.kind = KindFwdGetS;
+        MsgFwdGetX: new_req.kind = KindFwdGetX;
+        default:    new_req.kind = KindInv;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // S1: lookup pass into the L2 pipeline, update passes first
+  // ===========================================================================
+
+  logic [SnpEntries-1:0] busy_line;
+  logic [SnpEntries-1:0] lookup_ready;
+  logic [SnpEntries-1:0] lookup_pick;
+  logic [SnpEntries-1:0] update_ready;
+  logic [SnpEntries-1:0] update_pick;
+  logic [SnpEntries-1:0] lookup_fire;
+  logic [SnpEntries-1:0] update_fire;
+  logic                  pass_fire;
+  snp_idx_t              lookup_idx;
+  snp_idx_t              update_idx;
+
+  // A line with an L1 fill on its way waits here, with no claim on the pipeline
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      busy_line[entry] = 1'b0;
+      for (int mark = 0; mark < BusyLines; mark++) begin
+        busy_line[entry] |= l2p_snp_busy_i[mark].valid
+                         && (l2p_snp_busy_i[mark].line == req_q[entry].line);
+      end
+      lookup_ready[entry] = valid_q[entry] && !issued_q[entry] && (after_q[entry] == '0)
+                         && !busy_line[entry];
+      update_ready[entry] = update_q[entry];
+    end
+  end
+
+  bft_rr_arb #(
+    .Num (SnpEntries)
+  ) u_lookup_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (lookup_ready),
+    .advance_i (lookup_fire != '0),
+    .gnt_o     (lookup_pick)
+  );
+
+  bft_fp_arb #(
+    .Num (SnpEntries)
+  ) u_update_arb (
+    .req_i (update_ready),
+    .gnt_o (update_pick)
+  );
+
+  always_comb begin
+    lookup_idx = '0;
+    update_idx = '0;
+    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
+      if (lookup_pick[entry]) begin
+        lookup_idx = snp_idx_t'(entry);
+      end
+      if (update_pick[entry]) begin
+        update_idx = snp_idx_t'(entry);
+      end
+    end
+  end
+
+  always_comb begin
+    snp_l2p_pass_o = '0;
+    if (update_ready != '0) begin
+      snp_l2p_pass_o.op         = SnpPassUpdate;
+      snp_l2p_pass_o.idx        = update_idx;
+      snp_l2p_pass_o.line       = req_q[update_idx].line;
+      snp_l2p_pass_o.write_data = dirty_q[update_idx]
+                               && (req_q[update_idx].kind inside {KindFwdGetS, KindEvict});
+      snp_l2p_pass_o.data       = {slot_data_q[req_q[update_idx].slot][1],
+                                   slot_data_q[req_q[update_idx].slot][0]};
+      snp_l2p_pass_o.clear_hint = !l1_q[update_idx].hit;
+      unique case (req_q[update_idx].kind)
+        KindFwdGetS: begin
+          snp_l2p_pass_o.state = MesiS;
+        end
+        KindEvict: begin
+          snp_l2p_pass_o.state      = dirty_q[update_idx] ? MesiM : l2_q[update_idx].state;
+          snp_l2p_pass_o.clear_hint = 1'b1;
+        end
+        KindInv: begin
+          snp_l2p_pass_o.state = MesiI;
+          snp_l2p_pass_o.kept  = upgrade_q[update_idx] && (l2_q[update_idx].state == MesiS);
+        end
+        default: begin
+          snp_l2p_pass_o.state = MesiI;
+        end
+      endcase
+    end else begin
+      snp_l2p_pass_o.op        = SnpPassLookup;
+      snp_l2p_pass_o.idx       = lookup_idx;
+      snp_l2p_pass_o.line      = req_q[lookup_idx].line;
+      snp_l2p_pass_o.read_data = req_q[lookup_idx].kind inside {KindFwdGetS, KindFwdGetX};
+    end
+  end
+
+  assign snp_l2p_pass_valid_o = (update_ready != '0) || (lookup_ready != '0);
+  assign pass_fire            = snp_l2p_pass_valid_o && l2p_snp_pass_ready_i;
+  assign update_fire          = (pass_fire && (update_ready != '0)) ? update_pick : '0;
+  assign lookup_fire          = (pass_fire && (update_ready == '0)) ? lookup_pick : '0;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      snp_l2p_lock_o[entry] = '{valid: locked_q[entry], line: req_q[entry].line};
+    end
+  end
+
+  // ===========================================================================
+  // S2: L1 look in lookup order
+  // ===========================================================================
+
+  localparam int unsigned OrderCountWidth = $clog2(SnpEntries + 1);
+
+  // Both order queues hold one slot per entry, so they never fill; the checker
+  // watches their ready and count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       look_order_ready;
+  logic                       act_order_ready;
+  logic [OrderCountWidth-1:0] look_order_count;
+  logic [OrderCountWidth-1:0] act_order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     look_out_valid;
+  snp_idx_t look_out_idx;
+  logic     look_fire;
+  logic     act_head_valid;
+  snp_idx_t act_head_idx;
+  logic     act_fire;
+
+  bft_fifo #(
+    .Width (SnpIdxWidth),
+    .Depth (SnpEntries)
+  ) u_look_order (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (lookup_fire != '0),
+    .in_ready_o  (look_order_ready),
+    .in_data_i   (snp_l2p_pass_o.idx),
+    .out_valid_o (look_out_valid),
+    .out_ready_i (l1_snp_look_ready_i),
+    .out_data_o  (look_out_idx),
+    .count_o     (look_order_count)
+  );
+
+  assign snp_l1_look_valid_o = look_out_valid;
+  assign snp_l1_look_o       = '{tag: look_out_idx, line: req_q[look_out_idx].line};
+  assign look_fire           = look_out_valid && l1_snp_look_ready_i;
+
+  // Acts follow the order of the looks
+  bft_fifo #(
+    .Width (SnpIdxWidth),
+    .Depth (SnpEntries)
+  ) u_act_order (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (look_fire),
+    .in_ready_o  (act_order_ready),
+    .in_data_i   (look_out_idx),
+    .out_valid_o (act_head_valid),
+    .out_ready_i (act_fire),
+    .out_data_o  (act_head_idx),
+    .count_o     (act_order_count)
+  );
+
+  // ===========================================================================
+  // S3: conflict check and decision
+  // ===========================================================================
+
+  logic [SnpEntries-1:0] bits_live;
+  logic [SnpEntries-1:0] is_evict;
+  logic [SnpEntries-1:0] conflict;
+  logic [SnpEntries-1:0] decide_ready;
+  logic [SnpEntries-1:0] cru_pick;
+  logic [SnpEntries-1:0] plain_decide;
+  logic [SnpEntries-1:0] cru_decide;
+  snp_idx_t              cru_idx;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      is_evict[entry]  = req_q[entry].kind == KindEvict;
+      bits_live[entry] = tx_state_i.active && (tx_state_i.epoch == epoch_q[entry]);
+      unique case (req_q[entry].kind)
+        KindFwdGetS: conflict[entry] = l1_q[entry].write_set;
+        KindEvict:   conflict[entry] = l1_q[entry].read_set || l1_q[entry].write_set;
+        default:     conflict[entry] = l1_q[entry].read_set || l1_q[entry].write_set
+                                    || l2_q[entry].tracked;
+      endcase
+      conflict[entry]     &= bits_live[entry];
+      decide_ready[entry]  = valid_q[entry] && l1_done_q[entry] && l2_done_q[entry]
+                          && !decided_q[entry];
+    end
+  end
+
+  bft_fp_arb #(
+    .Num (SnpEntries)
+  ) u_cru_arb (
+    .req_i (decide_ready & conflict & ~is_evict),
+    .gnt_o (cru_pick)
+  );
+
+  always_comb begin
+    cru_idx = '0;
+    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
+      if (cru_pick[entry]) begin
+        cru_idx = snp_idx_t'(entry);
+      end
+    end
+  end
+
+  assign snp_cru_decide_valid_o           = cru_pick != '0;
+  assign snp_cru_decide_o.conflict        = 1'b1;
+  assign snp_cru_decide_o.req_tx          = req_q[cru_idx].tx;
+  assign snp_cru_decide_o.req_core_id     = req_q[cru_idx].core_id;
+  assign snp_cru_decide_o.req_level       = req_q[cru_idx].level;
+  assign cru_decide   = (snp_cru_decide_valid_o && cru_snp_decide_ready_i) ? cru_pick : '0;
+  assign plain_decide = decide_ready & ~(conflict & ~is_evict);
+
+  // ===========================================================================
+  // S4: act on the L1 in look order, answer, update the L2
+  // ===========================================================================
+
+  logic [SnpEntries-1:0] proceed;
+  logic                  act_ok;
+  probe_action_e         act_action;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      proceed[entry] = decided_q[entry]
+                    && !(abort_wait_q[entry] && (tx_state_i.epoch == abort_epoch_q[entry]));
+    end
+  end
+
+  always_comb begin
+    act_action = ProbeNone;
+    if (l1_q[act_head_idx].hit && !nack_q[act_head_idx] && !capacity_q[act_head_idx]) begin
+      act_action = (req_q[act_head_idx].kind == KindFwdGetS) ? ProbeDowngrade : ProbeInv;
+    end
+  end
+
+  assign act_ok             = act_head_valid && proceed[act_head_idx];
+  assign snp_l1_act_valid_o = act_ok;
+  assign snp_l1_act_o       = '{
+    tag:       act_head_idx,
+    action:    act_action,
+    read_data: req_q[act_head_idx].kind != KindInv
+  };
+  assign act_fire           = act_ok && l1_snp_act_ready_i;
+
+  // ===========================================================================
+  // L2 MSHR and writeback look-up, in the cycle the L2 result arrives
+  // ===========================================================================
+
+  assign snp_l2m_look_line_o = req_q[l2p_snp_look_i.idx].line;
+
+  // ===========================================================================
+  // RSP: dataless answers first at each message boundary, then conflicting data
+  // answers, then the other data answers
+  // ===========================================================================
+
+  logic [RspSources-1:0] dataless_ready;
+  logic [RspSources-1:0] dataless_pick;
+  logic [SnpEntries-1:0] data_ready;
+  logic [SnpEntries-1:0] data_urgent;
+  logic [SnpEntries-1:0] data_pick_urgent;
+  logic [SnpEntries-1:0] data_pick_plain;
+  logic                  second_q;
+  logic                  hold_q;
+  logic [RspSources-1:0] held_q;
+  logic [RspSources-1:0] choice;
+  logic [RspSources-1:0] send;
+  logic                  rsp_fire;
+  logic                  sent_last;
+  snp_idx_t              choice_idx;
+  logic                  choice_compack;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      dataless_ready[entry] = answer_q[entry] && !answer_data_q[entry];
+      data_ready[entry]     = answer_q[entry] && answer_data_q[entry];
+    end
+    dataless_ready[SnpEntries] = l2m_snp_compack_valid_i;
+    data_urgent                = data_ready & conflict_q;
+  end
+
+  bft_rr_arb #(
+    .Num (RspSources)
+  ) u_dataless_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (dataless_ready),
+    .advance_i (sent_last),
+    .gnt_o     (dataless_pick)
+  );
+
+  bft_fp_arb #(
+    .Num (SnpEntries)
+  ) u_urgent_arb (
+    .req_i (data_urgent),
+    .gnt_o (data_pick_urgent)
+  );
+
+  bft_rr_arb #(
+    .Num (SnpEntries)
+  ) u_data_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (data_ready),
+    .advance_i (sent_last),
+    .gnt_o     (data_pick_plain)
+  );
+
+  always_comb begin
+    if (hold_q || second_q) begin
+      choice = held_q;
+    end else if (dataless_pick != '0) begin
+      choice = dataless_pick;
+    end else if (data_urgent != '0) begin
+      choice = {1'b0, data_pick_urgent};
+    end else begin
+      choice = {1'b0, data_pick_plain};
+    end
+  end
+
+  always_comb begin
+    choice_idx = '0;
+    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
+      if (choice[entry]) begin
+        choice_idx = snp_idx_t'(entry);
+      end
+    end
+    choice_compack = choice[SnpEntries];
+  end
+
+  always_comb begin
+    snp_fab_rsp_o              = '0;
+    snp_fab_rsp_o.hdr.core_id  = core_id_i;
+    snp_fab_rsp_o.hdr.beat     = second_q;
+    if (choice_compack) begin
+      snp_fab_rsp_o.hdr.msg  = MsgCompAck;
+      snp_fab_rsp_o.hdr.addr = l2m_snp_compack_i;
+    end else begin
+      snp_fab_rsp_o.hdr.addr = req_q[choice_idx].line;
+      if (nack_q[choice_idx]) begin
+        snp_fab_rsp_o.hdr.msg   = MsgNack;
+        snp_fab_rsp_o.hdr.level = nack_level_q[choice_idx];
+      end else if (answer_data_q[choice_idx]) begin
+        snp_fab_rsp_o.hdr.msg   = MsgAckData;
+        snp_fab_rsp_o.hdr.state = (dirty_q[choice_idx] || wb_dirty_q[choice_idx]
+                                   || (l2_q[choice_idx].hit && (l2_q[choice_idx].state == MesiM)))
+                                  ? MesiM : MesiE;
+        snp_fab_rsp_o.data      = slot_data_q[req_q[choice_idx].slot][second_q];
+      end else begin
+        snp_fab_rsp_o.hdr.msg = MsgAck;
+      end
+    end
+  end
+
+  assign snp_fab_rsp_valid_o     = choice != '0;
+  assign rsp_fire                = snp_fab_rsp_valid_o && fab_snp_rsp_ready_i;
+  assign snp_l2m_compack_ready_o = choice_compack && fab_snp_rsp_ready_i;
+  assign sent_last               = rsp_fire && (second_q || choice_compack
+                                               || !answer_data_q[choice_idx]);
+  assign send                    = sent_last ? choice : '0;
+
+  assign snp_l2p_evict_done_o = (finish & is_evict) != '0;
+  assign snp_l2p_capacity_o   = (plain_decide & conflict & is_evict) != '0;
+
+  // Hold the offered message until it is taken, and keep a data answer's two
+  // beats back to back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+      hold_q   <= 1'b0;
+      held_q   <= '0;
+    end else begin
+      hold_q <= snp_fab_rsp_valid_o && !fab_snp_rsp_ready_i;
+      held_q <= choice;
+      if (rsp_fire) begin
+        second_q <= !sent_last;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Entry updates
+  // ===========================================================================
+
+  logic [SnpEntries-1:0] needs_update;
+  logic [SnpEntries-1:0] expect_beats;
+  logic [SnpEntries-1:0] holds_data;
+  logic [SnpEntries-1:0] is_forward;
+  logic [SnpEntries-1:0] raise_dataless;
+  logic [SnpEntries-1:0] raise_data;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      is_forward[entry]   = req_q[entry].kind inside {KindFwdGetS, KindFwdGetX};
+      needs_update[entry] = l2_q[entry].hit && !nack_q[entry] && !capacity_q[entry];
+      holds_data[entry]   = (l2_q[entry].hit && (l2_q[entry].state != MesiI)) || wb_hit_q[entry];
+      expect_beats[entry] = is_forward[entry] && l2_q[entry].hit && (l2_q[entry].state != MesiI);
+      raise_dataless[entry] = proceed[entry] && !answered_q[entry] && !nack_q[entry]
+                           && !is_evict[entry] && !(is_forward[entry] && holds_data[entry]);
+      raise_data[entry]   = proceed[entry] && !answered_q[entry] && is_forward[entry]
+                         && holds_data[entry] && act_done_q[entry]
+                         && (!expect_beats[entry] || (beats_q[entry] == 2'b11));
+      finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
+                         && !locked_q[entry] && !update_q[entry] && !answer_q[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      issued_q      <= '0;
+      locked_q      <= '0;
+      l2_done_q     <= '0;
+      l1_done_q     <= '0;
+      decided_q     <= '0;
+      abort_wait_q  <= '0;
+      nack_q        <= '0;
+      conflict_q    <= '0;
+      capacity_q    <= '0;
+      act_done_q    <= '0;
+      dirty_q       <= '0;
+      wb_hit_q      <= '0;
+      wb_dirty_q    <= '0;
+      upgrade_q     <= '0;
+      update_q      <= '0;
+      answer_q      <= '0;
+      answer_data_q <= '0;
+      answered_q    <= '0;
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        after_q[entry] <= '0;
+        beats_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        // Allocation, ordered behind every live entry of the same line
+        if (new_entry[entry]) begin
+          valid_q[entry]       <= 1'b1;
+          issued_q[entry]      <= 1'b0;
+          locked_q[entry]      <= 1'b0;
+          l2_done_q[entry]     <= 1'b0;
+          l1_done_q[entry]     <= 1'b0;
+          decided_q[entry]     <= 1'b0;
+          abort_wait_q[entry]  <= 1'b0;
+          nack_q[entry]        <= 1'b0;
+          conflict_q[entry]    <= 1'b0;
+          capacity_q[entry]    <= 1'b0;
+          act_done_q[entry]    <= 1'b0;
+          dirty_q[entry]       <= 1'b0;
+          wb_hit_q[entry]      <= 1'b0;
+          wb_dirty_q[entry]    <= 1'b0;
+          upgrade_q[entry]     <= 1'b0;
+          update_q[entry]      <= 1'b0;
+          answer_q[entry]      <= 1'b0;
+          answer_data_q[entry] <= 1'b0;
+          answered_q[entry]    <= 1'b0;
+          beats_q[entry]       <= '0;
+          for (int other = 0; other < SnpEntries; other++) begin
+            after_q[entry][other] <= valid_q[other] && !finish[other]
+                                  && (req_q[other].line == new_req.line);
+          end
+        end else begin
+          for (int other = 0; other < SnpEntries; other++) begin
+            if (finish[other]) begin
+              after_q[entry][other] <= 1'b0;
+            end
+          end
+        end
+
+        // Lookup pass
+        if (lookup_fire[entry]) begin
+          issued_q[entry] <= 1'b1;
+          locked_q[entry] <= 1'b1;
+        end
+
+        // L2 result with the writeback and MSHR look-up
+        if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
+          l2_done_q[entry]  <= 1'b1;
+          wb_hit_q[entry]   <= l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit;
+          wb_dirty_q[entry] <= l2m_snp_look_i.wb_dirty && !l2p_snp_look_i.hit;
+          upgrade_q[entry]  <= l2m_snp_look_i.mshr_hit && (l2m_snp_look_i.mshr_req == ReqUpgrade);
+        end
+        if (l2p_snp_beat_valid_i[0] && (l2p_snp_beat_i[0].idx == snp_idx_t'(entry))) begin
+          beats_q[entry][0] <= 1'b1;
+        end
+        if (l2p_snp_beat_valid_i[1] && (l2p_snp_beat_i[1].idx == snp_idx_t'(entry))) begin
+          beats_q[entry][1] <= 1'b1;
+        end
+
+        // L1 result
+        if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
+          l1_done_q[entry] <= 1'b1;
+        end
+
+        // Decision: Nack, abort first, or go ahead
+        if (cru_decide[entry]) begin
+          decided_q[entry]    <= 1'b1;
+          conflict_q[entry]   <= 1'b1;
+          nack_q[entry]       <= cru_snp_decide_i.nack;
+          abort_wait_q[entry] <= cru_snp_decide_i.abort_self;
+          if (cru_snp_decide_i.nack) begin
+            answer_q[entry]   <= 1'b1;
+            answered_q[entry] <= 1'b1;
+          end
+        end else if (plain_decide[entry]) begin
+          decided_q[entry]  <= 1'b1;
+          capacity_q[entry] <= conflict[entry];
+        end
+
+        if (raise_dataless[entry] || raise_data[entry]) begin
+          answered_q[entry]    <= 1'b1;
+          answer_q[entry]      <= 1'b1;
+          answer_data_q[entry] <= raise_data[entry];
+        end
+        if (abort_wait_q[entry] && proceed[entry]) begin
+          abort_wait_q[entry] <= 1'b0;
+        end
+
+        // L1 act answered: the data answer and the L2 update can go
+        if (l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry))) begin
+          act_done_q[entry] <= 1'b1;
+          dirty_q[entry]    <= l1_snp_act_i.dirty;
+          if (needs_update[entry] || (l1_snp_act_i.dirty && (req_q[entry].kind == KindFwdGetS))) begin
+            update_q[entry] <= 1'b1;
+          end else begin
+            locked_q[entry] <= 1'b0;
+          end
+        end
+        if (update_fire[entry]) begin
+          update_q[entry] <= 1'b0;
+          locked_q[entry] <= 1'b0;
+        end
+        if (send[entry]) begin
+          answer_q[entry] <= 1'b0;
+        end
+        if (finish[entry]) begin
+          valid_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      if (new_entry[entry]) begin
+        req_q[entry] <= new_req;
+      end
+      if (lookup_fire[entry]) begin
+        epoch_q[entry] <= tx_state_i.epoch;
+      end
+      if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
+        l2_q[entry] <= '{
+          hit:     l2p_snp_look_i.hit,
+          state:   l2p_snp_look_i.state,
+          hint:    l2p_snp_look_i.hint,
+          tracked: l2p_snp_look_i.tracked
+        };
+      end
+      if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
+        l1_q[entry] <= '{
+          hit:       l1_snp_look_i.hit,
+          read_set:  l1_snp_look_i.read_set,
+          write_set: l1_snp_look_i.write_set
+        };
+      end
+      if (cru_decide[entry]) begin
+        nack_level_q[entry]  <= cru_snp_decide_i.nack_level;
+        abort_epoch_q[entry] <= tx_state_i.epoch;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Answer slots
+  // ===========================================================================
+
+  logic [SnpDataSlots-1:0] slot_take;
+  logic [SnpDataSlots-1:0] slot_free;
+  snp_slot_t               look_slot;
+  snp_slot_t               act_slot;
+
+  assign look_slot = req_q[l2p_snp_look_i.idx].slot;
+  assign act_slot  = req_q[l1_snp_act_i.tag].slot;
+
+  always_comb begin
+    slot_take = '0;
+    if (accept && !(snp_take && (new_req.kind == KindInv))) begin
+      slot_take = new_slot;
+    end
+    slot_free = '0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      if (finish[entry] && (req_q[entry].kind != KindInv)) begin
+        slot_free[req_q[entry].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+    end else begin
+      slot_busy_q <= (slot_busy_q & ~slot_free) | slot_take;
+    end
+  end
+
+  // L1 data replaces the L2 copy when the L1 held the line modified
+  always_ff @(posedge clk_i) begin
+    if (l2p_snp_beat_valid_i[0]) begin
+      slot_data_q[req_q[l2p_snp_beat_i[0].idx].slot][0] <= l2p_snp_beat_i[0].data;
+    end
+    if (l2p_snp_beat_valid_i[1]) begin
+      slot_data_q[req_q[l2p_snp_beat_i[1].idx].slot][1] <= l2p_snp_beat_i[1].data;
+    end
+    if (l2p_snp_look_valid_i && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit
+        && (req_q[l2p_snp_look_i.idx].kind inside {KindFwdGetS, KindFwdGetX})) begin
+      slot_data_q[look_slot][0] <= l2m_snp_look_i.wb_data[BeatWidth-1:0];
+      slot_data_q[look_slot][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
+    end
+    if (l1_snp_act_valid_i && l1_snp_act_i.dirty && (req_q[l1_snp_act_i.tag].kind != KindInv)) begin
+      slot_data_q[act_slot][0] <= l1_snp_act_i.data[BeatWidth-1:0];
+      slot_data_q[act_slot][1] <= l1_snp_act_i.data[LineWidth-1:BeatWidth];
+    end
+  end
+
 endmodule

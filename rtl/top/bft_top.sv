@@ -450,6 +450,20 @@ module bft_top
 
   // L2 pipeline and snoop handler private connection
   // (BEGIN l2p-snp signals)
+  logic                                  snp_l2p_pass_valid;
+  logic                                  l2p_snp_pass_ready;
+  bft_l2_pkg::snp_pass_t                 snp_l2p_pass;
+  bft_l2_pkg::line_mark_t [bft_l2_pkg::SnpEntries-1:0] snp_l2p_lock;
+  logic                                  l2p_snp_look_valid;
+  bft_l2_pkg::snp_look_t                 l2p_snp_look;
+  logic [1:0]                            l2p_snp_beat_valid;
+  bft_l2_pkg::snp_beat_t [1:0]           l2p_snp_beat;
+  bft_l2_pkg::line_mark_t [bft_l2_pkg::BusyLines-1:0] l2p_snp_busy;
+  logic                                  l2p_snp_evict_valid;
+  logic                                  snp_l2p_evict_ready;
+  line_addr_t                            l2p_snp_evict;
+  logic                                  snp_l2p_evict_done;
+  logic                                  snp_l2p_capacity;
   // (END l2p-snp signals)
 
   bft_l2_pipe #(
@@ -495,6 +509,21 @@ module bft_top
     .l2p_l2m_wb_o              (l2p_l2m_wb),
     .l2_ac_capacity_o          (l2_ac_capacity)
     // (BEGIN l2p-snp l2_pipe ports)
+    ,
+    .snp_l2p_pass_valid_i      (snp_l2p_pass_valid),
+    .l2p_snp_pass_ready_o      (l2p_snp_pass_ready),
+    .snp_l2p_pass_i            (snp_l2p_pass),
+    .snp_l2p_lock_i            (snp_l2p_lock),
+    .l2p_snp_look_valid_o      (l2p_snp_look_valid),
+    .l2p_snp_look_o            (l2p_snp_look),
+    .l2p_snp_beat_valid_o      (l2p_snp_beat_valid),
+    .l2p_snp_beat_o            (l2p_snp_beat),
+    .l2p_snp_busy_o            (l2p_snp_busy),
+    .l2p_snp_evict_valid_o     (l2p_snp_evict_valid),
+    .snp_l2p_evict_ready_i     (snp_l2p_evict_ready),
+    .l2p_snp_evict_o           (l2p_snp_evict),
+    .snp_l2p_evict_done_i      (snp_l2p_evict_done),
+    .snp_l2p_capacity_i        (snp_l2p_capacity)
     // (END l2p-snp l2_pipe ports)
   );
 
@@ -566,6 +595,21 @@ module bft_top
     .snp_l2m_compack_ready_o (snp_l2m_compack_ready),
     .l2m_snp_compack_i       (l2m_snp_compack)
     // (BEGIN l2p-snp snoop ports)
+    ,
+    .snp_l2p_pass_valid_o    (snp_l2p_pass_valid),
+    .l2p_snp_pass_ready_i    (l2p_snp_pass_ready),
+    .snp_l2p_pass_o          (snp_l2p_pass),
+    .snp_l2p_lock_o          (snp_l2p_lock),
+    .l2p_snp_look_valid_i    (l2p_snp_look_valid),
+    .l2p_snp_look_i          (l2p_snp_look),
+    .l2p_snp_beat_valid_i    (l2p_snp_beat_valid),
+    .l2p_snp_beat_i          (l2p_snp_beat),
+    .l2p_snp_busy_i          (l2p_snp_busy),
+    .l2p_snp_evict_valid_i   (l2p_snp_evict_valid),
+    .snp_l2p_evict_ready_o   (snp_l2p_evict_ready),
+    .l2p_snp_evict_i         (l2p_snp_evict),
+    .snp_l2p_evict_done_o    (snp_l2p_evict_done),
+    .snp_l2p_capacity_o      (snp_l2p_capacity)
     // (END l2p-snp snoop ports)
   );
 

@@ -1,0 +1,5 @@
+-f rtl/pkg/bft_pkg.f
+-f rtl/lib/bft_lib.f
+-f rtl/l2/bft_l2_pipe.f
+-f rtl/l2/bft_snoop.f
+dv/unit/l2/tb_l2_snoop.sv

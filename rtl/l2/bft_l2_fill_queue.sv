@@ -1,0 +1,167 @@
+// =============================================================================
+// bft_l2_fill_queue.sv : fill beats waiting for the L1
+// =============================================================================
+
+module bft_l2_fill_queue
+  import bft_pkg::*;
+  import bft_l2_pkg::*;
+#(
+  parameter  int unsigned Depth      = FillQueueDepth,
+  localparam int unsigned PtrWidth   = $clog2(Depth),
+  localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+
+  // Allocation from P2, with the whole line when it is already known
+  output logic [PtrWidth-1:0]       alloc_ptr_o,
+  output logic [CountWidth-1:0]     free_o,
+  input  logic                      alloc_valid_i,
+  input  l1_mshr_idx_t              alloc_idx_i,
+  input  line_addr_t                alloc_line_i,
+  input  mesi_e                     alloc_state_i,
+  input  logic                      alloc_data_valid_i,
+  input  line_data_t                alloc_data_i,
+
+  // Beats read from the data RAM in P3 and P4
+  input  logic                      beat0_valid_i,
+  input  logic [PtrWidth-1:0]       beat0_ptr_i,
+  input  beat_t                     beat0_data_i,
+  input  logic                      beat1_valid_i,
+  input  logic [PtrWidth-1:0]       beat1_ptr_i,
+  input  beat_t                     beat1_data_i,
+
+  // Fills to the L1
+  output logic                      l2_l1_fill_valid_o,
+  input  logic                      l1_l2_fill_ready_i,
+  output fill_t                     l2_l1_fill_o,
+
+  // Lines whose fill is queued or was just installed
+  output line_mark_t [Depth+1:0]    busy_o
+);
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  typedef struct packed {
+    l1_mshr_idx_t idx;
+    line_addr_t   line;
+    mesi_e        state;
+  } head_t;
+
+  logic [Depth-1:0]          valid_q;
+  head_t                     head_q [Depth];
+  logic [1:0]                beat_valid_q [Depth];
+  beat_t                     data_q [Depth][BeatsPerLine];
+  logic [PtrWidth-1:0]       wr_ptr_q;
+  logic [PtrWidth-1:0]       rd_ptr_q;
+  logic                      second_q;
+  logic [CountWidth-1:0]     count_q;
+  line_mark_t [1:0]          recent_q;
+
+  logic                      send;
+  logic                      pop;
+  logic [PtrWidth-1:0]       wr_ptr_next;
+  logic [PtrWidth-1:0]       rd_ptr_next;
+
+  assign alloc_ptr_o = wr_ptr_q;
+  assign free_o      = CountWidth'(Depth) - count_q;
+
+  assign wr_ptr_next = (wr_ptr_q == PtrWidth'(Depth - 1)) ? '0 : wr_ptr_q + 1'b1;
+  assign rd_ptr_next = (rd_ptr_q == PtrWidth'(Depth - 1)) ? '0 : rd_ptr_q + 1'b1;
+
+  // ===========================================================================
+  // Output: beat 0 then beat 1 of the oldest entry
+  // ===========================================================================
+
+  always_comb begin
+    l2_l1_fill_o       = '0;
+    l2_l1_fill_o.idx   = head_q[rd_ptr_q].idx;
+    l2_l1_fill_o.line  = head_q[rd_ptr_q].line;
+    l2_l1_fill_o.kind  = FillData;
+    l2_l1_fill_o.beat  = second_q;
+    l2_l1_fill_o.state = head_q[rd_ptr_q].state;
+    l2_l1_fill_o.data  = data_q[rd_ptr_q][second_q];
+  end
+
+  assign l2_l1_fill_valid_o = valid_q[rd_ptr_q] && beat_valid_q[rd_ptr_q][second_q];
+  assign send               = l2_l1_fill_valid_o && l1_l2_fill_ready_i;
+  assign pop                = send && second_q;
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      second_q <= 1'b0;
+      count_q  <= '0;
+      recent_q <= '0;
+      for (int entry = 0; entry < Depth; entry++) begin
+        beat_valid_q[entry] <= '0;
+      end
+    end else begin
+      if (alloc_valid_i) begin
+        valid_q[wr_ptr_q]      <= 1'b1;
+        beat_valid_q[wr_ptr_q] <= {2{alloc_data_valid_i}};
+        wr_ptr_q               <= wr_ptr_next;
+      end
+
+      if (beat0_valid_i) begin
+        beat_valid_q[beat0_ptr_i][0] <= 1'b1;
+      end
+      if (beat1_valid_i) begin
+        beat_valid_q[beat1_ptr_i][1] <= 1'b1;
+      end
+
+      if (send) begin
+        second_q <= !second_q;
+      end
+      if (pop) begin
+        valid_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q          <= rd_ptr_next;
+      end
+
+      if (alloc_valid_i != pop) begin
+        count_q <= alloc_valid_i ? count_q + 1'b1 : count_q - 1'b1;
+      end
+
+      recent_q[0] <= '{valid: pop, line: head_q[rd_ptr_q].line};
+      recent_q[1] <= recent_q[0];
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      head_q[wr_ptr_q] <= '{idx: alloc_idx_i, line: alloc_line_i, state: alloc_state_i};
+      if (alloc_data_valid_i) begin
+        data_q[wr_ptr_q][0] <= alloc_data_i[BeatWidth-1:0];
+        data_q[wr_ptr_q][1] <= alloc_data_i[LineWidth-1:BeatWidth];
+      end
+    end
+    if (beat0_valid_i) begin
+      data_q[beat0_ptr_i][0] <= beat0_data_i;
+    end
+    if (beat1_valid_i) begin
+      data_q[beat1_ptr_i][1] <= beat1_data_i;
+    end
+  end
+
+  // ===========================================================================
+  // Busy lines
+  // ===========================================================================
+
+  always_comb begin
+    for (int entry = 0; entry < Depth; entry++) begin
+      busy_o[entry] = '{valid: valid_q[entry], line: head_q[entry].line};
+    end
+    busy_o[Depth]     = recent_q[0];
+    busy_o[Depth + 1] = recent_q[1];
+  end
+
+endmodule

@@ -1,0 +1,79 @@
+// =============================================================================
+// bft_l2_pkg.sv : structs between the L2 pipeline and snoop handler
+// =============================================================================
+
+package bft_l2_pkg;
+
+  import bft_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned SnpEntries     = 1 << ProbeTagWidth;
+  localparam int unsigned SnpIdxWidth    = ProbeTagWidth;
+  localparam int unsigned SnpDataSlots   = 4;
+  localparam int unsigned SnpSlotWidth   = 2;
+  localparam int unsigned FillQueueDepth = 4;
+
+  // Busy lines: fill queue entries, two recently installed fills, the writeback
+  // register
+  localparam int unsigned BusyLines      = FillQueueDepth + 3;
+
+  typedef logic [SnpIdxWidth-1:0]  snp_idx_t;
+  typedef logic [SnpSlotWidth-1:0] snp_slot_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } line_mark_t;
+
+  // ===========================================================================
+  // Snoop passes through the L2 pipeline
+  // ===========================================================================
+
+  typedef enum logic {
+    SnpPassLookup = 1'b0,
+    SnpPassUpdate = 1'b1
+  } snp_pass_e;
+
+  // A lookup locks the line until its update pass (or the release) is issued
+  typedef struct packed {
+    snp_pass_e  op;
+    snp_idx_t   idx;
+    line_addr_t line;
+    logic       read_data;
+    mesi_e      state;
+    logic       kept;
+    logic       clear_hint;
+    logic       write_data;
+    line_data_t data;
+  } snp_pass_t;
+
+  typedef struct packed {
+    snp_idx_t idx;
+    logic     hit;
+    mesi_e    state;
+    logic     hint;
+    logic     tracked;
+  } snp_look_t;
+
+  typedef struct packed {
+    snp_idx_t idx;
+    logic     beat;
+    beat_t    data;
+  } snp_beat_t;
+
+  // ===========================================================================
+  // Victim choice
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    VictimFree    = 3'd0,
+    VictimClean   = 3'd1,
+    VictimHinted  = 3'd2,
+    VictimTracked = 3'd3,
+    VictimNone    = 3'd4
+  } victim_kind_e;
+
+endpackage
