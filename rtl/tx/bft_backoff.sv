@@ -57,31 +57,18 @@ module bft_backoff
   // Bounds
   // ===========================================================================
 
-  backoff_t low_q;
-  backoff_t span_q;
-  backoff_t mask_q;
-  backoff_t span_d;
-  backoff_t mask_d;
+  // Bounds are taken straight from the register block, so a new bound applies
+  // to the very next Nack
+  backoff_t span;
+  backoff_t mask;
 
   always_comb begin
-    span_d = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max - cfg_i.backoff_min : '0;
+    span = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max - cfg_i.backoff_min : '0;
 
     // Smear the span down to the next power of two minus one
-    mask_d = span_d;
+    mask = span;
     for (int unsigned shift = 1; shift < BackoffWidth; shift = shift * 2) begin
-      mask_d = mask_d | (mask_d >> shift);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_q  <= '0;
-      span_q <= '0;
-      mask_q <= '0;
-    end else begin
-      low_q  <= cfg_i.backoff_min;
-      span_q <= span_d;
-      mask_q <= mask_d;
+      mask = mask | (mask >> shift);
     end
   end
 
@@ -92,35 +79,23 @@ module bft_backoff
   // A masked draw above the span is rejected and the previous offset kept. Each
   // draw is accepted with probability at least one half, so the held offset is
   // uniform over the span. After a bound change the held offset can lie above
-  // the new span for a few cycles, and it is folded back into range then.
+  // the new span until the next accepted draw, and it is folded into range.
   backoff_t draw;
   backoff_t offset_q;
   backoff_t offset_fit;
-  backoff_t delay_q;
-  logic     draw_fits;
 
-  assign draw      = random_q[BackoffWidth-1:0] & mask_q;
-  assign draw_fits = (draw <= span_q);
+  assign draw = random_q[BackoffWidth-1:0] & mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_q <= '0;
-    end else if (draw_fits) begin
+    end else if (draw <= span) begin
       offset_q <= draw;
     end
   end
 
-  assign offset_fit = (offset_q <= span_q) ? offset_q : offset_q & (mask_q >> 1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delay_q <= '0;
-    end else begin
-      delay_q <= low_q + offset_fit;
-    end
-  end
-
-  assign bo_l1m_delay_o = delay_q;
+  assign offset_fit     = (offset_q <= span) ? offset_q : offset_q & (mask >> 1);
+  assign bo_l1m_delay_o = cfg_i.backoff_min + offset_fit;
 
   // ===========================================================================
   // Stall and futile-stall counts

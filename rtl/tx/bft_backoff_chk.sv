@@ -18,40 +18,15 @@ module bft_backoff_chk
 );
 
   // ===========================================================================
-  // Bounds settle
+  // Delay bounds
   // ===========================================================================
 
-  localparam int unsigned SettleCycles = 3;
-
-  backoff_t    high;
-  logic [1:0]  settle_q;
-  logic        bounds_changed;
+  backoff_t high;
 
   assign high = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max : cfg_i.backoff_min;
 
-  backoff_t    last_min_q;
-  backoff_t    last_max_q;
-
-  assign bounds_changed = (cfg_i.backoff_min != last_min_q) || (cfg_i.backoff_max != last_max_q);
-
-  always_ff @(posedge clk_i) begin
-    last_min_q <= cfg_i.backoff_min;
-    last_max_q <= cfg_i.backoff_max;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (bounds_changed) begin
-      settle_q <= '0;
-    end else if (settle_q != 2'(SettleCycles)) begin
-      settle_q <= settle_q + 1'b1;
-    end
-  end
-
   delay_in_bounds : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (settle_q == 2'(SettleCycles)) && !bounds_changed |->
-      (bo_l1m_delay_o >= cfg_i.backoff_min) && (bo_l1m_delay_o <= high));
+    (bo_l1m_delay_o >= cfg_i.backoff_min) && (bo_l1m_delay_o <= high));
 
   // ===========================================================================
   // Counter pulses
@@ -68,7 +43,7 @@ module bft_backoff_chk
     cru_bo_end_valid_i |-> tx_state_i.active);
 
   logic unused_inputs;
-  assign unused_inputs = ^{bo_apb_futile_cycles_o, cru_bo_end_i.cause};
+  assign unused_inputs = ^{bo_apb_futile_cycles_o, cru_bo_end_i.cause, cfg_i, tx_state_i};
 
 endmodule
 

@@ -77,7 +77,8 @@ module tb_backoff;
 
     cfg.backoff_min <= backoff_t'(low);
     cfg.backoff_max <= backoff_t'(high_cfg);
-    repeat (4) @(posedge clk);
+
+    // Bounds hold from the first cycle after the change
 
     for (int unsigned sample = 0; sample < samples; sample++) begin
       @(posedge clk);
