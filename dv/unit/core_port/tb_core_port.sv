@@ -118,6 +118,9 @@ module tb_core_port;
   int         permit_timer;
   int unsigned abort_rate;
   int unsigned begin_bias;
+  bit          permit_hold;
+  bit          notice_inject;
+  cmd_req_t    script [$];
 
   // ===========================================================================
   // Expected answers
@@ -321,6 +324,10 @@ module tb_core_port;
       notice_timer = -1;
     end else if (notice_timer > 0) begin
       notice_timer--;
+    end else if (active_m && notice_inject) begin
+      notice_drive  = 1'b1;
+      notice_inject = 1'b0;
+      notice       <= '{cause: CauseConflictTx, code: '0};
     end else if (active_m && chance(1) && (($urandom % 100) < abort_rate)) begin
       notice_drive = 1'b1;
       notice      <= '{cause: abort_cause_e'($urandom_range(6, 1)), code: '0};
@@ -338,10 +345,10 @@ module tb_core_port;
     if (notice_drive) active_m = 1'b0;
 
     // Restart permission
-    if (permit_timer == 0) begin
+    if ((permit_timer == 0) && !permit_hold) begin
       permit_valid <= 1'b1;
       permit_timer  = -1;
-    end else if (permit_timer > 0) begin
+    end else if ((permit_timer > 0) && !permit_hold) begin
       permit_timer--;
     end
     if (restart_done) permit_valid <= 1'b0;
@@ -353,8 +360,11 @@ module tb_core_port;
     restart_ready   <= chance(50);
 
     // Core driver
-    if ((!core_cmd_valid || (core_cmd_valid && core_cmd_ready)) && chance(45) &&
-        (commands_done < num_commands)) begin
+    if ((!core_cmd_valid || (core_cmd_valid && core_cmd_ready)) && (script.size() != 0)) begin
+      core_cmd       <= script.pop_front();
+      core_cmd_valid <= 1'b1;
+    end else if ((!core_cmd_valid || (core_cmd_valid && core_cmd_ready)) && chance(45) &&
+                 (commands_done < num_commands) && (abort_rate != 0)) begin
       if (chance(begin_bias)) command.op = CmdBegin;
       else if (chance(85)) command.op = CmdCommit;
       else command.op = CmdAbort;
@@ -362,6 +372,80 @@ module tb_core_port;
       core_cmd       <= command;
       core_cmd_valid <= 1'b1;
     end
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  task automatic step();
+    @(posedge clk);
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+    if (!init_done) begin
+      if (core_cmd_ready) fail("ready before init_done");
+      if (chance(10)) init_done <= 1'b1;
+      drive_cycle();
+    end else begin
+      check_cycle();
+      drive_cycle();
+    end
+  endtask
+
+  task automatic run_script(cmd_req_t commands [$]);
+    script = commands;
+    do step(); while ((script.size() != 0) || core_cmd_valid || pending_m);
+  endtask
+
+  task automatic wait_restart();
+    do step(); while (window_m);
+  endtask
+
+  task automatic directed();
+    int unsigned answers_before;
+    int unsigned restarts_before;
+    int unsigned commits_before;
+    cmd_req_t    nest [$];
+
+    abort_rate = 0;
+
+    // Abort with the restart withheld, commands answered across it
+    run_script('{'{CmdBegin, 8'h0}, '{CmdBegin, 8'h0}, '{CmdBegin, 8'h0}});
+    if (depth_m != 3) fail("directed: depth after three BEGINs");
+    permit_hold   = 1'b1;
+    notice_inject = 1'b1;
+    do step(); while (!window_m);
+    answers_before  = window_answers;
+    restarts_before = restarts;
+    run_script('{'{CmdBegin, 8'h0}, '{CmdCommit, 8'h0}, '{CmdAbort, 8'h11},
+                 '{CmdBegin, 8'h0}, '{CmdCommit, 8'h0}, '{CmdCommit, 8'h0}});
+    repeat (40) step();
+    if (window_answers - answers_before != 6) fail("directed: commands inside the window");
+    if (restarts != restarts_before) fail("directed: restart before permission");
+    permit_hold = 1'b0;
+    wait_restart();
+
+    // New transaction after the handshake
+    commits_before = commits_ok;
+    run_script('{'{CmdBegin, 8'h0}, '{CmdCommit, 8'h0}});
+    if (commits_ok != commits_before + 1) fail("directed: commit after restart");
+
+    // Nesting overflow
+    for (int level = 0; level <= DepthMax; level++) nest.push_back('{CmdBegin, 8'h0});
+    run_script(nest);
+    wait_restart();
+    if (notice_m.cause != CauseNesting) fail("directed: nesting cause");
+
+    // Explicit abort with its code, then errors at depth zero
+    run_script('{'{CmdBegin, 8'h0}, '{CmdBegin, 8'h0}, '{CmdAbort, 8'hA5}});
+    wait_restart();
+    if (notice_m != '{cause: CauseExplicit, code: 8'hA5}) fail("directed: explicit code");
+    run_script('{'{CmdCommit, 8'h0}, '{CmdAbort, 8'h3C}});
+    $display("directed cases done at cycle %0d", cycle);
+
+    abort_rate = 30;
   endtask
 
   // ===========================================================================
@@ -381,6 +465,8 @@ module tb_core_port;
     resets_left = 3;
     abort_rate  = 30;
     begin_bias  = 60;
+    permit_hold   = 1'b0;
+    notice_inject = 1'b0;
 
     rst_n     = 1'b0;
     init_done = 1'b0;
@@ -388,18 +474,14 @@ module tb_core_port;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    reset_at = $urandom_range(8000, 2000);
-    while (commands_done < num_commands || pending_m) begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) begin
-        $fatal(1, "watchdog expired after %0d cycles", cycle);
-      end
+    directed();
 
+    reset_at = cycle + $urandom_range(8000, 2000);
+    while (commands_done < num_commands || pending_m) begin
       // Bias changes so deep nests and quick ends both appear
       if ((cycle % 1500) == 0) begin
         begin_bias = $urandom_range(90, 40);
-        abort_rate = $urandom_range(60, 0);
+        abort_rate = $urandom_range(60, 1);
       end
 
       // Reset in mid-traffic
@@ -407,6 +489,8 @@ module tb_core_port;
         resets_left--;
         if (verbose) $display("%0d reset", cycle);
         reset_at = cycle + $urandom_range(8000, 2000);
+        @(posedge clk);
+        cycle++;
         rst_n <= 1'b0;
         init_done <= 1'b0;
         reset_models();
@@ -416,15 +500,7 @@ module tb_core_port;
         continue;
       end
 
-      if (!init_done) begin
-        if (core_cmd_ready) fail("ready before init_done");
-        if (chance(10)) init_done <= 1'b1;
-        drive_cycle();
-        continue;
-      end
-
-      check_cycle();
-      drive_cycle();
+      step();
     end
 
     // Coverage
