@@ -185,8 +185,8 @@ module bft_core_port
           // Answered here
           end else if (window_now) begin
             rsp_d = '{status: CmdAborted, depth: '0};
-          end else if (at_depth_zero) begin
-            rsp_d = '{status: CmdError, depth: '0};
+          end else if (at_depth_zero || !(core_cp_cmd_i.op inside {CmdBegin, CmdCommit})) begin
+            rsp_d.status = CmdError;
           end else if (core_cp_cmd_i.op == CmdBegin) begin
             depth_d     = depth_q + 1'b1;
             rsp_d.depth = depth_q + 1'b1;

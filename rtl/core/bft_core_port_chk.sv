@@ -69,7 +69,10 @@ module bft_core_port_chk
     cp_core_cmd_valid_o |-> cp_core_cmd_o.depth == cp_apb_depth_o);
 
   aborted_at_depth_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cp_core_cmd_valid_o && (cp_core_cmd_o.status != CmdOk) |-> cp_core_cmd_o.depth == '0);
+    cp_core_cmd_valid_o && (cp_core_cmd_o.status == CmdAborted) |-> cp_core_cmd_o.depth == '0);
+
+  known_op : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_accept |-> core_cp_cmd_i.op inside {CmdBegin, CmdCommit, CmdAbort});
 
   // ===========================================================================
   // Neighbour requests
@@ -123,7 +126,7 @@ module bft_core_port_chk
 
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;
-  assign unused_inputs = ^{core_cp_cmd_i, ac_cp_commit_done_valid_i, ac_cp_commit_done_ok_i,
+  assign unused_inputs = ^{core_cp_cmd_i.code, ac_cp_commit_done_valid_i, ac_cp_commit_done_ok_i,
                            ac_cp_abort_valid_i, ac_cp_abort_i, tx_state_i};
 
 endmodule
