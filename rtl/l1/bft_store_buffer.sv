@@ -78,6 +78,7 @@ module bft_store_buffer
   sb_ptr_t    rewind_q;
   miss_wait_t miss_wait_q;
   logic       hold_q;
+  logic       resend_q;
 
   // Outputs
   logic       own_valid_q;
@@ -204,11 +205,12 @@ module bft_store_buffer
   assign send_occupied = (send_q != tail_q);
 
   // The entry on offer stays on offer until taken, even if an abort kills it meanwhile.
-  // The L1 then drops it by its epoch.
-  assign sb_l1_drain_valid_o = hold_q ||
+  // The L1 then drops it by its epoch. After a failed drain the failed entry is always
+  // sent first, dead or not, because the L1 squashes every drain until it sees it again.
+  assign sb_l1_drain_valid_o = hold_q || resend_q ||
                                (init_done_i && !fail_q && send_occupied &&
                                 !dead_q[send_idx] && !done_q[send_idx]);
-  assign send_skip  = !hold_q && !fail_q && send_occupied &&
+  assign send_skip  = !hold_q && !resend_q && !fail_q && send_occupied &&
                       (dead_q[send_idx] || done_q[send_idx]);
   assign drain_fire = sb_l1_drain_valid_o && l1_sb_drain_ready_i;
 
@@ -236,7 +238,7 @@ module bft_store_buffer
   assign retire = (count != '0) &&
                   (done_q[head_idx] || dead_q[head_idx]) &&
                   !sent_q[head_idx] &&
-                  !(hold_q && (send_q == head_q)) &&
+                  !((hold_q || resend_q) && (send_q == head_q)) &&
                   !(fail_q && (rewind_q == head_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,6 +246,14 @@ module bft_store_buffer
       hold_q <= 1'b0;
     end else begin
       hold_q <= sb_l1_drain_valid_o && !l1_sb_drain_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_q <= 1'b0;
+    end else if (resume || drain_fire) begin
+      resend_q <= resume;
     end
   end
 

@@ -1,0 +1,1 @@
+rtl/l1/bft_store_buffer_chk.sv

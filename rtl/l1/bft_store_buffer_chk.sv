@@ -1,0 +1,136 @@
+// =============================================================================
+// bft_store_buffer_chk.sv : store buffer assertions
+// =============================================================================
+
+module bft_store_buffer_chk
+  import bft_pkg::*;
+(
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        init_done_i,
+  input  logic                        core_sb_st_valid_i,
+  input  logic                        sb_core_st_ready_o,
+  input  logic                        sb_l1_drain_valid_o,
+  input  logic                        l1_sb_drain_ready_i,
+  input  drain_req_t                  sb_l1_drain_o,
+  input  logic                        l1_sb_drain_rsp_valid_i,
+  input  drain_rsp_t                  l1_sb_drain_rsp_i,
+  input  logic                        sb_l2_own_valid_o,
+  input  logic                        l2_sb_own_ready_i,
+  input  own_req_t                    sb_l2_own_o,
+  input  sb_ptr_t                     sb_l1_head_o,
+  input  sb_ptr_t                     sb_l1_tail_o,
+  input  sb_ptr_t                     send_q,
+  input  logic [SbEntries-1:0]        sent_q,
+  input  logic [SbEntries-1:0]        done_q,
+  input  logic [SbEntries-1:0]        dead_q,
+  input  logic [SbEntries-1:0]        occupied
+);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  sb_ptr_t count;
+
+  assign count = sb_l1_tail_o - sb_l1_head_o;
+
+  no_ready_before_init : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_done_i |-> !sb_core_st_ready_o);
+
+  drain_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_l1_drain_valid_o && !l1_sb_drain_ready_i |=>
+      sb_l1_drain_valid_o && $stable(sb_l1_drain_o));
+
+  own_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_l2_own_valid_o && !l2_sb_own_ready_i |=>
+      sb_l2_own_valid_o && $stable(sb_l2_own_o));
+
+  // ===========================================================================
+  // Pointers
+  // ===========================================================================
+
+  count_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count <= sb_ptr_t'(SbEntries));
+
+  head_steps_by_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ##1 (sb_l1_head_o != $past(sb_l1_head_o)) |-> (sb_l1_head_o == $past(sb_l1_head_o) + 1'b1));
+
+  send_inside : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sb_ptr_t'(send_q - sb_l1_head_o)) <= count);
+
+  sent_occupied : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sent_q & ~occupied) == '0);
+
+  done_not_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sent_q & done_q) == '0);
+
+  // ===========================================================================
+  // Drain answers in order
+  // ===========================================================================
+
+  sb_ptr_t     order_q [SbEntries];
+  logic [4:0]  order_head_q;
+  logic [4:0]  order_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q <= '0;
+      order_tail_q <= '0;
+    end else begin
+      if (sb_l1_drain_valid_o && l1_sb_drain_ready_i) begin
+        order_q[order_tail_q[3:0]] <= sb_l1_drain_o.ptr;
+        order_tail_q               <= order_tail_q + 1'b1;
+      end
+      if (l1_sb_drain_rsp_valid_i) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+    end
+  end
+
+  answer_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_sb_drain_rsp_valid_i |-> (order_head_q != order_tail_q));
+
+  answer_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_sb_drain_rsp_valid_i |-> (l1_sb_drain_rsp_i.ptr == order_q[order_head_q[3:0]]));
+
+  answer_for_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_sb_drain_rsp_valid_i |-> sent_q[l1_sb_drain_rsp_i.ptr[3:0]]);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  store_stalled : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    core_sb_st_valid_i && init_done_i && !sb_core_st_ready_o);
+  full_seen     : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    count == sb_ptr_t'(SbEntries));
+  wrap_seen     : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_l1_tail_o[SbPtrWidth-1] != sb_l1_head_o[SbPtrWidth-1]);
+  dead_sent     : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_l1_drain_valid_o && l1_sb_drain_ready_i && dead_q[sb_l1_drain_o.ptr[3:0]]);
+
+endmodule
+
+bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
+  .clk_i                   (clk_i),
+  .rst_ni                  (rst_ni),
+  .init_done_i             (init_done_i),
+  .core_sb_st_valid_i      (core_sb_st_valid_i),
+  .sb_core_st_ready_o      (sb_core_st_ready_o),
+  .sb_l1_drain_valid_o     (sb_l1_drain_valid_o),
+  .l1_sb_drain_ready_i     (l1_sb_drain_ready_i),
+  .sb_l1_drain_o           (sb_l1_drain_o),
+  .l1_sb_drain_rsp_valid_i (l1_sb_drain_rsp_valid_i),
+  .l1_sb_drain_rsp_i       (l1_sb_drain_rsp_i),
+  .sb_l2_own_valid_o       (sb_l2_own_valid_o),
+  .l2_sb_own_ready_i       (l2_sb_own_ready_i),
+  .sb_l2_own_o             (sb_l2_own_o),
+  .sb_l1_head_o            (sb_l1_head_o),
+  .sb_l1_tail_o            (sb_l1_tail_o),
+  .send_q                  (send_q),
+  .sent_q                  (sent_q),
+  .done_q                  (done_q),
+  .dead_q                  (dead_q),
+  .occupied                (occupied)
+);
