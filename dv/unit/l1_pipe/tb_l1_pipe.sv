@@ -26,6 +26,8 @@ module tb_l1_pipe;
   int unsigned probe_pct;
   int unsigned reset_at;
   bit          verbose;
+  bit          fill_exclusive;
+  int unsigned push_delay_max;
 
   longint unsigned cycle;
   int unsigned     errors;
@@ -383,6 +385,7 @@ module tb_l1_pipe;
   always_comb begin
     drain       = '0;
     drain_valid = rst_n && !sb_hold && !sb_wait_wake && (sb_send_ptr != sb_tail)
+                  && !sb_entries[sb_send_ptr[3:0]].done
                   && (sb_ptr_t'(sb_send_ptr - sb_head) < sb_ptr_t'(sb_tail - sb_head));
     drain.addr  = sb_entries[sb_send_ptr[3:0]].addr;
     drain.mask  = sb_entries[sb_send_ptr[3:0]].mask;
@@ -456,6 +459,9 @@ module tb_l1_pipe;
       end
       if (sb_wake) begin
         sb_wait_wake = 0;
+      end
+      while (!sb_hold && (sb_send_ptr != sb_tail) && sb_entries[sb_send_ptr[3:0]].done) begin
+        sb_send_ptr = sb_send_ptr + 1'b1;
       end
 
       while ((head_next != sb_tail) && sb_entries[head_next[3:0]].done) begin
@@ -635,7 +641,7 @@ module tb_l1_pipe;
             beat.idx   = l1_mshr_idx_t'(entry);
             beat.line  = mshr_line[entry];
             beat.kind  = FillData;
-            beat.state = (mshr_req[entry] != ReqGetS) ? MesiE
+            beat.state = ((mshr_req[entry] != ReqGetS) || fill_exclusive) ? MesiE
                        : ((chance() < 50) ? MesiE : MesiS);
             for (int unsigned half = 0; half < BeatsPerLine; half++) begin
               beat.beat = 1'(half);
@@ -758,7 +764,7 @@ module tb_l1_pipe;
         push_pending = 1;
         push_line    = push.line;
         push_cancel  = push_reject_all;
-        push_wait    = $urandom_range(1, 6);
+        push_wait    = $urandom_range(1, push_delay_max);
       end else if (push_pending) begin
         if (push_wait != 0) begin
           push_wait--;
@@ -780,10 +786,12 @@ module tb_l1_pipe;
   // ===========================================================================
 
   probe_tag_t probe_tag;
+  bit         probe_busy;
 
   task automatic probe(input line_addr_t line, input probe_action_e action,
                        output probe_look_rsp_t look_answer, output probe_act_rsp_t act_answer,
                        input int unsigned gap = 0);
+    probe_busy = 1;
     look.tag   <= probe_tag;
     look.line  <= line;
     look_valid <= 1'b1;
@@ -816,6 +824,7 @@ module tb_l1_pipe;
     if (push_pending && (push_line == line) && (action != ProbeNone)) begin
       push_cancel = 1;
     end
+    probe_busy = 0;
   endtask
 
   function automatic bit line_in_flight(line_addr_t line);
@@ -853,13 +862,14 @@ module tb_l1_pipe;
   word_t         last_data[NumLoadPorts];
   ld_status_e    last_status[NumLoadPorts];
 
+  load_id_t      next_id[NumLoadPorts];
+
   for (genvar port = 0; port < NumLoadPorts; port++) begin : g_core
-    load_id_t next_id;
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ld_valid[port] <= 1'b0;
-        next_id = '0;
+        next_id[port] = '0;
         for (int unsigned id = 0; id < NumIds; id++) id_busy[port][id] = 0;
       end else begin
         // Answers
@@ -920,14 +930,14 @@ module tb_l1_pipe;
 
         // Next request, held until accepted
         if ((!ld_valid[port] || ld_ready[port]) && (load_queue[port].size() != 0)
-            && !id_busy[port][next_id] && (chance() >= stall_pct)) begin
+            && !id_busy[port][next_id[port]] && (chance() >= stall_pct)) begin
           load_cmd_t command;
           command = load_queue[port].pop_front();
           ld_req[port].addr <= command.addr;
           ld_req[port].tx   <= command.tx;
-          ld_req[port].id   <= next_id;
+          ld_req[port].id   <= next_id[port];
           ld_valid[port]    <= 1'b1;
-          next_id = next_id + 1'b1;
+          next_id[port] = next_id[port] + 1'b1;
         end
       end
     end
@@ -1010,6 +1020,7 @@ module tb_l1_pipe;
   endtask
 
   task automatic do_reset(int unsigned cycles);
+    while (probe_busy) @(posedge clk);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     clear_memory();
@@ -1034,6 +1045,18 @@ module tb_l1_pipe;
     load(0, {line, 3'd2});
     load(1, {line, 3'd5});
     settle();
+
+    // Hit latency with empty queues
+    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
+      load_id_t id;
+      id = next_id[port];
+      load(port, {line, 3'(port + 3)});
+      settle();
+      if (answer_cycle[port][id] - accept_cycle[port][id] != 2) begin
+        fail($sformatf("port %0d hit answered %0d cycles after acceptance", port,
+                       answer_cycle[port][id] - accept_cycle[port][id]));
+      end
+    end
 
     store({line, 3'd2}, 64'h1111_2222_3333_4444);
     load(1, {line, 3'd2});
@@ -1154,6 +1177,263 @@ module tb_l1_pipe;
   endtask
 
   // ===========================================================================
+  // Event cycles for the ordering checks
+  // ===========================================================================
+
+  longint unsigned look_fire_cycle;
+  longint unsigned act_fire_cycle;
+  longint unsigned drain_done_cycle[SbEntries];
+  longint unsigned answer_cycle[NumLoadPorts][NumIds];
+  longint unsigned accept_cycle[NumLoadPorts][NumIds];
+
+  always @(posedge clk) begin
+    if (look_valid && look_ready) look_fire_cycle = cycle;
+    if (act_valid && act_ready) act_fire_cycle = cycle;
+    if (drain_rsp_valid && (drain_rsp.status == DrainDone)) begin
+      drain_done_cycle[drain_rsp.ptr[3:0]] = cycle;
+    end
+    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
+      if (ld_rsp_valid[port]) answer_cycle[port][ld_rsp[port].id] = cycle;
+      if (ld_valid[port] && ld_ready[port]) accept_cycle[port][ld_req[port].id] = cycle;
+    end
+  end
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+
+  task automatic wait_active(bit active);
+    while (tx_active != active) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic start_tx();
+    begin_request = 1;
+    wait_active(1);
+  endtask
+
+  task automatic end_tx(bit commit);
+    if (commit) commit_request = 1;
+    else abort_request = 1;
+    wait_active(0);
+  endtask
+
+  task automatic expect_load(int unsigned port, word_addr_t addr, word_t value, string what,
+                             logic tx = 1'b0);
+    load(port, addr, tx);
+    settle();
+    if ((last_status[port] != LdOk) || (last_data[port] != value)) begin
+      fail($sformatf("%s: load %h gave %h (%s), expected %h", what, addr, last_data[port],
+                     last_status[port].name(), value));
+    end
+  endtask
+
+  // Clean-copy push before the first transactional write, then abort and commit
+  task automatic test_push();
+    line_addr_t first;
+    line_addr_t second;
+    word_t      committed;
+    probe_look_rsp_t look_answer;
+    probe_act_rsp_t  act_answer;
+    first  = pool_line(0);
+    second = pool_line(1);
+
+    store({first, 3'd0}, 64'h0123_4567_89ab_cdef);
+    settle();
+    expect_state(first, MesiM, "non-transactional store");
+
+    start_tx();
+    store({first, 3'd1}, 64'hface_0000_0000_0001, '1, 1'b1);
+    settle();
+    if (pushes_seen != 1) fail($sformatf("%0d pushes, expected 1", pushes_seen));
+    if (!line_write_set(first)) fail("transactional store did not set W");
+    expect_state(first, MesiM, "transactional store");
+    if (l2_line(first) != committed_line(first)) fail("L2 copy after push");
+
+    // A non-transactional store into the W line joins the transaction
+    store({first, 3'd2}, 64'hface_0000_0000_0002);
+    settle();
+    expect_load(1, {first, 3'd1}, 64'hface_0000_0000_0001, "own speculative word", 1'b1);
+    if (pushes_seen != 1) fail("second push for a W line");
+
+    end_tx(0);
+    expect_state(first, MesiI, "abort of a W line");
+    expect_load(0, {first, 3'd0}, 64'h0123_4567_89ab_cdef, "committed word after abort");
+    expect_load(0, {first, 3'd1}, init_word({first, 3'd1}), "discarded store");
+    expect_load(1, {first, 3'd2}, init_word({first, 3'd2}), "discarded joined store");
+
+    // A probe cancels a pending push; the store then upgrades and writes
+    store({second, 3'd4}, 64'h5555_0000_0000_0004);
+    settle();
+    push_delay_max = 40;
+    start_tx();
+    committed = 64'h7777_0000_0000_0005;
+    store({second, 3'd5}, committed, '1, 1'b1);
+    wait (push_pending);
+    probe(second, ProbeDowngrade, look_answer, act_answer);
+    if (!act_answer.dirty) fail("downgrade of an M line returned no data");
+    settle();
+    push_delay_max = 6;
+    if (!line_write_set(second)) fail("store after a cancelled push did not set W");
+    end_tx(1);
+    expect_load(0, {second, 3'd5}, committed, "committed store after cancelled push");
+    expect_load(1, {second, 3'd4}, 64'h5555_0000_0000_0004, "older store kept");
+  endtask
+
+  // A probe meeting transactional loads of its line in flight
+  task automatic test_probe_load();
+    line_addr_t      line;
+    probe_look_rsp_t look_answer;
+    probe_act_rsp_t  act_answer;
+    load_id_t        id;
+    line = pool_line(2);
+    for (int unsigned offset = 0; offset < 8; offset++) begin
+      load(0, {line, 3'd3});
+      settle();
+      start_tx();
+      id = next_id[0];
+      load(0, {line, 3'(offset)}, 1'b1);
+      while (!(ld_valid[0] && ld_ready[0])) @(posedge clk);
+      repeat (offset / 2) @(posedge clk);
+      probe(line, (offset % 2) ? ProbeInv : ProbeNone, look_answer, act_answer);
+      settle();
+      if (!look_answer.read_set && (answer_cycle[0][id] <= act_fire_cycle)) begin
+        fail($sformatf("offset %0d: load answered inside the probe without R", offset));
+      end
+      if ((answer_cycle[0][id] > look_fire_cycle + 1) && (answer_cycle[0][id] <= act_fire_cycle))
+      begin
+        fail($sformatf("offset %0d: load of a locked line answered", offset));
+      end
+      end_tx(1);
+    end
+  endtask
+
+  // A drain meeting a probe look of its line, look issued at every offset
+  task automatic test_probe_drain();
+    line_addr_t      line;
+    probe_look_rsp_t look_answer;
+    probe_act_rsp_t  act_answer;
+    sb_ptr_t         ptr;
+    word_t           value;
+    int unsigned     saw_written;
+    int unsigned     saw_clean;
+    saw_written    = 0;
+    saw_clean      = 0;
+    fill_exclusive = 1;
+    for (int unsigned offset = 0; offset < 10; offset++) begin
+      line = pool_line(3 + 4 * offset);
+      load(1, {line, 3'd0});
+      settle();
+      expect_state(line, MesiE, "exclusive fill");
+      value = {32'(offset), 32'hc0de_0000};
+      drain_done_cycle[sb_tail[3:0]] = '1;
+      ptr = sb_tail;
+      store({line, 3'(offset % 8)}, value);
+      repeat (offset) @(posedge clk);
+      probe(line, (offset % 3 == 2) ? ProbeNone : ((offset % 3) ? ProbeDowngrade : ProbeInv),
+            look_answer, act_answer, 2);
+      if ((look_answer.state == MesiM) != (drain_done_cycle[ptr[3:0]] <= look_fire_cycle + 1)) begin
+        fail($sformatf("offset %0d: look saw %s, store done at %0d, look at %0d", offset,
+                       look_answer.state.name(), drain_done_cycle[ptr[3:0]], look_fire_cycle));
+      end
+      if ((drain_done_cycle[ptr[3:0]] > look_fire_cycle + 1)
+          && (drain_done_cycle[ptr[3:0]] <= act_fire_cycle)) begin
+        fail($sformatf("offset %0d: store written into a locked line", offset));
+      end
+      if (look_answer.state == MesiM) saw_written++;
+      else saw_clean++;
+      if (verbose) begin
+        $display("offset %0d: look at %0d saw %s, store done at %0d", offset, look_fire_cycle,
+                 look_answer.state.name(), drain_done_cycle[ptr[3:0]]);
+      end
+      settle();
+      expect_load(0, {line, 3'(offset % 8)}, value, "store after probe");
+    end
+    fill_exclusive = 0;
+    if ((saw_written == 0) || (saw_clean == 0)) begin
+      fail($sformatf("looks saw the store %0d times and missed it %0d times", saw_written,
+                     saw_clean));
+    end
+  endtask
+
+  // Every way of a set in the write set: capacity until the abort
+  task automatic test_capacity();
+    line_addr_t victim_line;
+    load_id_t   id;
+    start_tx();
+    for (int unsigned way = 0; way < L1Ways; way++) begin
+      store({pool_line(4 * way), 3'd1}, 64'(way) + 64'hcafe_0000, '1, 1'b1);
+    end
+    settle();
+    for (int unsigned way = 0; way < L1Ways; way++) begin
+      if (!line_write_set(pool_line(4 * way))) fail($sformatf("way %0d line not in W", way));
+    end
+    victim_line = pool_line(4 * L1Ways);
+    id = next_id[0];
+    load(0, {victim_line, 3'd2});
+    repeat (60) @(posedge clk);
+    if (!capacity) fail("capacity not signalled");
+    if (!id_busy[0][id]) fail("load answered while its set is full of W lines");
+    end_tx(0);
+    repeat (2) @(posedge clk);
+    if (capacity) fail("capacity held after the abort");
+    settle();
+    if (last_data[0] != init_word({victim_line, 3'd2})) fail("load after capacity abort");
+    for (int unsigned way = 0; way < L1Ways; way++) begin
+      expect_state(pool_line(4 * way), MesiI, "W line after abort");
+    end
+    expect_load(1, {pool_line(0), 3'd1}, init_word({pool_line(0), 3'd1}), "discarded W line");
+  endtask
+
+  // Read set from hits and fills, write set, commit and abort gang operations
+  task automatic test_gang();
+    line_addr_t hit_line;
+    line_addr_t miss_line;
+    line_addr_t plain_line;
+    hit_line   = pool_line(5);
+    miss_line  = pool_line(6);
+    plain_line = pool_line(7);
+    load(0, {hit_line, 3'd0});
+    load(1, {plain_line, 3'd0});
+    settle();
+
+    start_tx();
+    load(0, {hit_line, 3'd1}, 1'b1);
+    load(1, {miss_line, 3'd2}, 1'b1);
+    load(0, {plain_line, 3'd3});
+    settle();
+    if (!line_read_set(hit_line)) fail("transactional hit did not set R");
+    if (!line_read_set(miss_line)) fail("transactional miss did not set R at install");
+    if (line_read_set(plain_line)) fail("non-transactional load set R");
+    store({hit_line, 3'd4}, 64'h0bad_f00d_0000_0004, '1, 1'b1);
+    settle();
+    if (!line_write_set(hit_line)) fail("transactional store did not set W");
+    end_tx(1);
+    if (line_read_set(hit_line) || line_read_set(miss_line) || line_write_set(hit_line)) begin
+      fail("commit left R or W set");
+    end
+    expect_state(hit_line, MesiM, "committed W line");
+    expect_load(1, {hit_line, 3'd4}, 64'h0bad_f00d_0000_0004, "committed store");
+
+    // A transactional load outside a transaction and a dropped store
+    load(0, {hit_line, 3'd4}, 1'b1);
+    settle();
+    if (last_status[0] != LdAborted) fail("transactional load outside a transaction");
+    store({hit_line, 3'd5}, 64'h1, '1, 1'b1);
+    settle();
+    expect_load(0, {hit_line, 3'd5}, init_word({hit_line, 3'd5}), "dropped store");
+
+    start_tx();
+    load(0, {miss_line, 3'd0}, 1'b1);
+    store({miss_line, 3'd0}, 64'h2, '1, 1'b1);
+    settle();
+    end_tx(0);
+    if (line_read_set(miss_line) || line_write_set(miss_line)) fail("abort left R or W set");
+    expect_state(miss_line, MesiI, "aborted W line");
+    expect_load(1, {miss_line, 3'd0}, init_word({miss_line, 3'd0}), "aborted store");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1199,6 +1479,8 @@ module tb_l1_pipe;
     if (!$value$plusargs("tx=%d", tx_pct)) tx_pct = 50;
     if (!$value$plusargs("stores=%d", store_pct)) store_pct = 30;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    push_delay_max = 6;
+    fill_exclusive = 0;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
 
@@ -1209,6 +1491,7 @@ module tb_l1_pipe;
     cycle         = 0;
     errors        = 0;
     probe_tag     = '0;
+    probe_busy    = 0;
     look_valid    = 1'b0;
     act_valid     = 1'b0;
     look          = '0;
@@ -1232,6 +1515,11 @@ module tb_l1_pipe;
       "random":       test_random();
       "probe_random": test_probe_random();
       "throughput":   test_throughput();
+      "push":         test_push();
+      "probe_load":   test_probe_load();
+      "probe_drain":  test_probe_drain();
+      "capacity":     test_capacity();
+      "gang":         test_gang();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
