@@ -176,6 +176,10 @@ module tb_l2_mshr;
   int         puts_done;
   int         look_wb_hits;
   int         resets_done;
+  int         followed_puts;
+  int         stale_looks;
+  int         dat_wait;
+  int         dat_wait_max;
   bit         hold_answers;
   bit         hold_putacks;
   line_addr_t stale_line;
@@ -272,6 +276,9 @@ module tb_l2_mshr;
     end else if (expect_hit && (look.mshr_req != reqs[line].alloc.req)) begin
       fail($sformatf("look mshr_req %0d for line %h", look.mshr_req, line));
     end
+    if (wbs.exists(line) && (line == stale_line) && (wbs[line].sent == 2)) begin
+      stale_looks++;
+    end
     if (look.wb_hit != wbs.exists(line)) begin
       fail($sformatf("look wb_hit %0b for line %h", look.wb_hit, line));
     end else if (look.wb_hit) begin
@@ -317,6 +324,19 @@ module tb_l2_mshr;
 
     if (req_flit.hdr.core_id != OwnCoreId) begin
       fail("REQ core ID");
+    end
+    if ((req_flit.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade})
+        && ((req_flit.hdr.beat != 1'b0) || (req_flit.hdr.state != MesiI) || (req_flit.data != '0))) begin
+      fail($sformatf("request for line %h has a field that must be zero", line));
+    end
+    if ((req_flit.hdr.msg inside {MsgPutM, MsgPutE})
+        && ((req_flit.hdr.level != '0) || (req_flit.hdr.tx != 1'b0)
+            || (req_flit.hdr.state != ((req_flit.hdr.msg == MsgPutM) ? MesiM : MesiE))
+            || ((req_flit.hdr.msg == MsgPutE) && (req_flit.data != '0)))) begin
+      fail($sformatf("Put for line %h has a wrong field", line));
+    end
+    if (!(req_flit.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade, MsgPutM, MsgPutE})) begin
+      fail($sformatf("message %0d on REQ", req_flit.hdr.msg));
     end
 
     // Writebacks, counted against every unblocked request still waiting
@@ -385,8 +405,11 @@ module tb_l2_mshr;
     if (!reqs[line].levels[level]) begin
       fail($sformatf("request level %h for line %h never current", level, line));
     end
-    if (reqs[line].follow_put && wbs.exists(line) && (wbs[line].sent == 0)) begin
-      fail($sformatf("request for line %h overtook its Put", line));
+    if (reqs[line].follow_put) begin
+      followed_puts++;
+      if (wbs.exists(line) && (wbs[line].sent == 0)) begin
+        fail($sformatf("request for line %h overtook its Put", line));
+      end
     end
     reqs[line].phase      = PhaseWait;
     reqs[line].sent_level = level;
@@ -700,9 +723,10 @@ module tb_l2_mshr;
     tx_state_t next = tx_state;
     if (chance(1)) begin
       if (next.active) begin
+        // The level is left behind at times, and must still not be sent
         next.active      = 1'b0;
         next.epoch       = next.epoch + 8'd1;
-        next.level       = '0;
+        next.level       = chance(50) ? '0 : next.level;
         next.stalled     = 1'b0;
       end else begin
         next.active       = 1'b1;
@@ -761,6 +785,12 @@ module tb_l2_mshr;
     bit cru_take;
     int open;
     req_model_t entry;
+
+    // Longest DAT flit wait for ready
+    dat_wait = (dat_valid && !dat_ready && init_done) ? dat_wait + 1 : 0;
+    if (dat_wait > dat_wait_max) begin
+      dat_wait_max = dat_wait;
+    end
 
     req_take   = req_valid && req_ready;
     dat_take   = dat_valid && dat_ready;
@@ -902,6 +932,8 @@ module tb_l2_mshr;
 
     errors       = 0;
     peak         = 0;
+    dat_wait     = 0;
+    dat_wait_max = 0;
     cycle        = 0;
     hold_answers = 1'b0;
     hold_putacks = 1'b0;
@@ -982,10 +1014,16 @@ module tb_l2_mshr;
     end
 
     $display("peak requests in flight: %0d", peak);
+    $display("requests sent behind their own Put: %0d, looks of the held stale Put: %0d",
+             followed_puts, stale_looks);
+    $display("longest DAT stall: %0d cycles", dat_wait_max);
     $display("completed %0d, Nacks to CRU %0d, dropped %0d, Puts %0d, look wb hits %0d, resets %0d",
              completed, nacks_to_cru, nacks_dropped, puts_done, look_wb_hits, resets_done);
     if (peak != L2MshrEntries) begin
       fail("peak below the entry count");
+    end
+    if ((followed_puts == 0) || (stale_looks == 0)) begin
+      fail("stale Put case not exercised");
     end
     if (errors != 0) begin
       $fatal(1, "%0d checks failed", errors);
