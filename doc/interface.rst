@@ -265,8 +265,9 @@ Field    Bits   Type   Meaning
 ``code`` [7:0]  8 bits software abort code, used by ABORT only
 ======== ====== ====== ===================================================
 
-The value 3 of ``op`` must not be sent. ``code`` should be zero for BEGIN and
-COMMIT and is ignored for them.
+The value 3 of ``op`` is not a command. Outside the restart window it is
+answered ERROR with the current depth and changes nothing. ``code`` should be
+zero for BEGIN and COMMIT and is ignored for them.
 
 The response fields are listed below.
 
