@@ -78,31 +78,40 @@ core ID order.
 3.1 Unit tests
 --------------
 
-The unit tests are listed below. Each line of a ``tests.list`` is one test.
+The unit testbenches are listed below. Each line of a ``tests.list`` is one
+test, and every test runs under both simulators.
 
-=========================== ============== ====================================================
-Test                        Unit           Checks
-=========================== ============== ====================================================
-``core_port_random``        core port      random commands against a model of the command
-                                           table, restart window and handshake, seed 1
-``core_port_seed7``         core port      the same with seed 7
-``abort_commit_seed1``      abort and      commit latency, commit against a snoop decision,
-                            commit         abort with fills, nesting, capacity, random, seed 1
-``abort_commit_seed5``      abort and      the same with seed 5
-                            commit
-``cru_smoke``               CRU            the six cases and the requester rules, directed
-``backoff_bounds_counters`` backoff        retry delay within the bounds, stall and futile
-                                           counts
-``fifo_random``             library        FIFO order, full and empty, random backpressure
-``arb_random``              library        arbiter grants and fairness
-``lfsr_period``             library        LFSR period
-``rst_sync_timing``         library        reset synchronizer assertion and release timing
-``ram_views``               library        RAM wrapper read and write behaviour
-L2 MSHR test                L2 MSHRs       request and writeback entries, REQ and DAT
-                                           (planned)
-L1 pipeline tests           L1 pipeline    load queues, bank conflicts, forwarding, drains,
-                                           probes against loads and drains (planned)
-=========================== ============== ====================================================
+=================== ============================ ==================================================
+Testbench           Tests                        Checks
+=================== ============================ ==================================================
+``tb_core_port``    ``core_port_random``,        command table, restart window and handshake,
+                    ``core_port_seed7``          nesting overflow, software codes, against a
+                                                 command model
+``tb_abort_commit`` ``abort_commit_seed1``,      commit latency, commit against a snoop decision,
+                    ``abort_commit_seed5``       abort with fills outstanding, nesting, capacity,
+                                                 withdrawn aborts
+``tb_cru_smoke``    ``cru_smoke``                each receiver case and requester rule, directed
+``tb_cru``          ``cru_rules_seed1``,         random decisions and Nacks against a model of the
+                    ``cru_rules_seed4``          six cases, the requester rules and the event order
+``tb_backoff``      ``backoff_bounds_counters``  retry delay within the bounds, stall and
+                                                 futile-stall counts
+``tb_apb_regs``     ``apb_regs_seed1``,          reset values, access, unmapped errors, counter
+                    ``apb_regs_seed9``           saturation and clearing
+``tb_store_buffer`` ``sb_random`` and four       program order, byte forwarding across the wrap,
+                    directed mixes               drain resend, abort drops, miss wake
+``tb_l1_pipe``      ``l1_pipe_basic`` and ten    hits, misses, forwarding, drains, push, probes
+                    more                         against loads and drains, capacity, gang
+                                                 operations, reset in traffic, throughput
+``tb_l2_mshr``      ``l2m_mixed`` and four more  request and writeback entries, REQ fields, Nacks,
+                                                 stale Puts, DAT stalls, random initial state
+``tb_l2_snoop``     ``l2_random``,               L2 pipeline and snoop handler on the
+                    ``l2_random_seed7``          non-transactional path
+library             ``fifo_random``,             the shared cells
+                    ``arb_random``,
+                    ``lfsr_period``,
+                    ``rst_sync_timing``,
+                    ``ram_views``
+=================== ============================ ==================================================
 
 3.2 Top-level tests
 -------------------
@@ -250,7 +259,7 @@ The state of each part of the plan is listed below.
 =============================== ==================================================
 Part                            State
 =============================== ==================================================
-Unit tests                      core port, abort and commit, CRU, backoff and library
+Unit tests                      every unit but the L1 MSHRs has a testbench
 Reference model and home model  in progress
 Top-level tests                 not yet built
 Workload cases                  not yet generated
