@@ -106,6 +106,7 @@ Testbench           Tests                        Checks
                                                  stale Puts, DAT stalls, random initial state
 ``tb_l2_snoop``     ``l2_random``,               L2 pipeline and snoop handler on the
                     ``l2_random_seed7``          non-transactional path
+``tb_l1_mshr``      in progress                  merging, fills, Nack backoff and retry
 library             ``fifo_random``,             the shared cells
                     ``arb_random``,
                     ``lfsr_period``,
@@ -259,7 +260,7 @@ The state of each part of the plan is listed below.
 =============================== ==================================================
 Part                            State
 =============================== ==================================================
-Unit tests                      every unit but the L1 MSHRs has a testbench
+Unit tests                      a testbench per unit, the L1 MSHRs' in progress
 Reference model and home model  in progress
 Top-level tests                 not yet built
 Workload cases                  not yet generated
