@@ -235,6 +235,7 @@ module bft_l2_pipe
   logic                  gang_clear;
 
   logic [FqPtrWidth-1:0]    fq_alloc_ptr;
+  line_mark_t [FillQueueDepth+1:0] fq_busy;
   logic [FqCountWidth-1:0]  fq_free;
 
   assign gang_clear = ac_gang_i.commit_clear || ac_gang_i.abort_clear;
@@ -493,8 +494,17 @@ module bft_l2_pipe
   logic       evict_load;
   logic       capacity_set;
   logic       l1_origin;
+  logic       fill_queued;
 
   assign p2_set       = set_of(p2_line_q);
+
+  // An L1 victim that left before a refill of its line keeps the hint
+  always_comb begin
+    fill_queued = 1'b0;
+    for (int mark = 0; mark < FillQueueDepth + 2; mark++) begin
+      fill_queued |= fq_busy[mark].valid && (fq_busy[mark].line == p2_line_q);
+    end
+  end
   assign hit_entry    = p2_entries_q[p2_way_q];
   assign victim_entry = p2_entries_q[p2_victim_way_q];
   assign l1_origin    = l2m_l2p_fill_i.origin == OriginL1;
@@ -557,11 +567,13 @@ module bft_l2_pipe
       // -----------------------------------------------------------------------
       // L1 victim: data when dirty, hint off, tracked when read in this epoch
       // -----------------------------------------------------------------------
+      // A victim of a line that a probe has already taken out of the L1 finds
+      // the hint clear and is dropped, because its payload is stale
       OpVictim: begin
         consume = 1'b1;
-        if (p2_hit_q) begin
+        if (p2_hit_q && hit_entry.hint) begin
           tag_we                    = 1'b1;
-          tag_wdata[p2_way_q].hint  = 1'b0;
+          tag_wdata[p2_way_q].hint  = fill_queued;
           if ((l1_l2_victim_i.state == MesiM) && owned(hit_entry.state)) begin
             tag_wdata[p2_way_q].state = MesiM;
             ram_req                   = 1'b1;
@@ -876,8 +888,6 @@ module bft_l2_pipe
   // ===========================================================================
   // Fill queue to the L1
   // ===========================================================================
-
-  line_mark_t [FillQueueDepth+1:0] fq_busy;
 
   bft_l2_fill_queue #(
     .Depth (FillQueueDepth)

@@ -447,7 +447,8 @@ module bft_snoop
   assign snp_l1_act_o       = '{
     tag:       act_head_idx,
     action:    act_action,
-    read_data: req_q[act_head_idx].kind != KindInv
+    read_data: (req_q[act_head_idx].kind != KindInv) && !nack_q[act_head_idx]
+               && !capacity_q[act_head_idx]
   };
   assign act_fire           = act_ok && l1_snp_act_ready_i;
 
@@ -609,7 +610,8 @@ module bft_snoop
                          && holds_data[entry] && act_done_q[entry]
                          && (!expect_beats[entry] || (beats_q[entry] == 2'b11));
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
-                         && !locked_q[entry] && !update_q[entry] && !answer_q[entry];
+                         && !locked_q[entry] && !update_q[entry] && !answer_q[entry]
+                         && (answered_q[entry] || is_evict[entry]);
     end
   end
 

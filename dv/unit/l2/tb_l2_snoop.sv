@@ -42,6 +42,7 @@ module tb_l2_snoop;
   int unsigned cru_nack_pct;
   int unsigned own_pct;
   int unsigned line_tags;
+  int unsigned set_span;
   bit          traffic_on;
   bit          mid_reset;
   bit          trace_on;
@@ -270,6 +271,7 @@ module tb_l2_snoop;
   // Transaction model; the pulses are also driven in the cycle of an abort
   // decision, as the abort and commit engine does
   bit      tx_active;
+  bit      tx_live;
   epoch_t  tx_epoch;
   bit      abort_now;
   bit      commit_now;
@@ -287,6 +289,8 @@ module tb_l2_snoop;
   int unsigned stat_push_ok;
   int unsigned stat_compacks;
   int unsigned stat_evict_probes;
+  int unsigned stat_capacity;
+  bit          capacity_seen;
   int unsigned stat_aborts;
   int unsigned stat_commits;
   int unsigned stat_cru_nacks;
@@ -304,7 +308,7 @@ module tb_l2_snoop;
   function automatic line_addr_t random_addr();
     line_addr_t line;
     line = '0;
-    line[3:0] = 4'($urandom_range(1, 0));
+    line[3:0] = 4'($urandom_range(set_span - 1, 0));
     line[LineAddrWidth-1:4] = (LineAddrWidth-4)'($urandom_range(line_tags - 1, 0)) + 'h100;
     return line;
   endfunction
@@ -629,9 +633,16 @@ module tb_l2_snoop;
         if (l2m_fill_fire) $display("[%0d] l2m fill %h %s", cycle, l2m_l2p_fill.line, l2m_l2p_fill.kind.name());
         if (l2_l1m_nack_valid) $display("[%0d] nack idx %0d", cycle, l2_l1m_nack);
         if (snp_fire) $display("[%0d] snp %s %h", cycle, fab_snp.hdr.msg.name(), fab_snp.hdr.addr);
-        if (rsp_fire) $display("[%0d] rsp %s %h beat %0d", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, snp_fab_rsp.hdr.beat);
+        if (rsp_fire) $display("[%0d] rsp %s %h beat %0d choice %b second %0d hold %0d", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, snp_fab_rsp.hdr.beat, u_snoop.choice, u_snoop.second_q, u_snoop.hold_q);
+        if (snp_fab_rsp_valid && !fab_snp_rsp_ready) $display("[%0d] rsp wait %s %h choice %b finish %b", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, u_snoop.choice, u_snoop.finish);
         if (victim_fire) $display("[%0d] victim %h %s", cycle, l1_l2_victim.line, l1_l2_victim.state.name());
-        if (wb_fire) $display("[%0d] wb %h", cycle, l2p_l2m_wb.line);
+        if (wb_fire) $display("[%0d] wb %h dirty %0d", cycle, l2p_l2m_wb.line, l2p_l2m_wb.dirty);
+        if (l2p_snp_evict_valid && snp_l2p_evict_ready) $display("[%0d] evict probe %h", cycle, l2p_snp_evict);
+        if (look_fire) $display("[%0d] look %h tag %0d", cycle, snp_l1_look.line, snp_l1_look.tag);
+        if (act_fire) $display("[%0d] act %h tag %0d %s rd %0d", cycle, probe_line[snp_l1_act.tag], snp_l1_act.tag, snp_l1_act.action.name(), snp_l1_act.read_data);
+        if (l2_l1_push_rsp_valid) $display("[%0d] push rsp %h %0d", cycle, l2_l1_push_rsp.line, l2_l1_push_rsp.accepted);
+        if (ac_gang.abort_clear) $display("[%0d] abort", cycle);
+        if (ac_gang.commit_clear) $display("[%0d] commit", cycle);
       end
 
       // Requests leave their channels
@@ -662,7 +673,8 @@ module tb_l2_snoop;
           fail("push answer without a push");
         end else if (l2_l1_push_rsp.accepted) begin
           stat_push_ok++;
-          if (l1.exists(push_line) && (l1[push_line].state == MesiM) && tx_active
+          if (l1.exists(push_line) && (l1[push_line].state == MesiM)
+              && tx_active && !ac_gang.abort_clear && !ac_gang.commit_clear
               && !l1_locked(push_line)) begin
             l1[push_line].data      = random_line();
             l1[push_line].write_set = 1'b1;
@@ -783,7 +795,7 @@ module tb_l2_snoop;
           fail($sformatf("writeback of line %h differs from the committed value",
                          l2p_l2m_wb.line));
         end
-        if (l1.exists(l2p_l2m_wb.line)) begin
+        if (l1.exists(l2p_l2m_wb.line) && (l1[l2p_l2m_wb.line].state != MesiI)) begin
           fail($sformatf("L2 victim %h still in the L1", l2p_l2m_wb.line));
         end
         stat_wb++;
@@ -809,6 +821,14 @@ module tb_l2_snoop;
           stub_wb[entry].due <= stub_wb[entry].due + 1'b1;
         end
       end
+
+      if (l2p_snp_evict_valid && snp_l2p_evict_ready) begin
+        stat_evict_probes++;
+      end
+      if (l2_ac_capacity && !capacity_seen) begin
+        stat_capacity++;
+      end
+      capacity_seen = l2_ac_capacity;
 
       if (compack_fire) begin
         l2m_snp_compack_valid <= 1'b0;
@@ -929,6 +949,7 @@ module tb_l2_snoop;
       end
       commit_now <= 1'b0;
       abort_now  <= 1'b0;
+      tx_live = tx_active && !ac_gang.commit_clear && !ac_gang.abort_clear;
 
       if (act_fire) begin
         probe_act_rsp_t rsp;
@@ -1102,7 +1123,8 @@ module tb_l2_snoop;
     line_addr_t line;
     foreach (l1[other]) begin
       if ((other[L1SetWidth-1:0] == fill_line[L1SetWidth-1:0]) && !l1[other].leaving
-          && !l1[other].write_set && !l1_locked(other) && !(push_busy && (other == push_line))) begin
+          && !l1[other].write_set && !l1_locked(other) && !(push_busy && (other == push_line))
+          && (forced || !l1m_line_busy(other))) begin
         lines.push_back(other);
       end
     end
@@ -1143,7 +1165,7 @@ module tb_l2_snoop;
           valid: 1'b1,
           line:  line,
           req:   req,
-          tx:    tx_active && chance(50),
+          tx:    tx_live && chance(50),
           epoch: tx_epoch
         };
         l1m_l2_req_valid <= 1'b1;
@@ -1161,7 +1183,7 @@ module tb_l2_snoop;
     if (!own_busy && chance(own_pct)) begin
       own_busy = 1;
       sb_l2_own_valid <= 1'b1;
-      sb_l2_own       <= '{line: random_addr(), tx: tx_active};
+      sb_l2_own       <= '{line: random_addr(), tx: tx_live};
     end
 
     // Stores, pushes and transactional loads on resident lines
@@ -1169,7 +1191,7 @@ module tb_l2_snoop;
       line_addr_t line;
       line = pick_l1_line(1'b1);
       if (line != '1) begin
-        if (tx_active && chance(50)) begin
+        if (tx_live && chance(50)) begin
           if ((l1[line].state == MesiM) && !l1[line].write_set) begin
             if (!push_busy) begin
               push_busy = 1;
@@ -1181,15 +1203,17 @@ module tb_l2_snoop;
             l1[line].state     = MesiM;
             l1[line].write_set = 1'b1;
             l1[line].data      = random_line();
+            if (trace_on) $display("[%0d] tx store %h", cycle, line);
           end
         end else if (!l1[line].write_set) begin
           l1[line].state = MesiM;
           l1[line].data  = random_line();
           truth[line]    = l1[line].data;
+          if (trace_on) $display("[%0d] store %h", cycle, line);
         end
       end
     end
-    if (tx_active && chance(store_pct)) begin
+    if (tx_live && chance(store_pct)) begin
       line_addr_t line;
       line = pick_l1_line(1'b0);
       if (line != '1) begin
@@ -1329,6 +1353,7 @@ module tb_l2_snoop;
     cru_nack_pct = 50;
     own_pct      = 5;
     line_tags    = 24;
+    set_span     = 2;
     traffic_on   = 0;
     mid_reset    = 0;
     tx_epoch     = '0;
@@ -1345,6 +1370,13 @@ module tb_l2_snoop;
       "random_reset": begin
         mid_reset = 1;
         tx_pct    = 5;
+      end
+      "random_pressure": begin
+        tx_pct    = 10;
+        set_span  = 1;
+        line_tags = 40;
+        store_pct = 40;
+        snp_pct   = 5;
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);
@@ -1411,6 +1443,7 @@ module tb_l2_snoop;
 
     $display("fills %0d, L1 Nacks %0d, snoops %0d, answers %0d, writebacks %0d, L1 victims %0d",
              stat_fills, stat_nacks_l1, stat_snoops, stat_answers, stat_wb, stat_victims);
+    $display("inclusion probes %0d, capacity aborts %0d", stat_evict_probes, stat_capacity);
     $display("pushes %0d (%0d accepted), CompAcks %0d, decisions %0d (%0d Nack), commits %0d, aborts %0d",
              stat_pushes, stat_push_ok, stat_compacks, stat_decides, stat_cru_nacks,
              stat_commits, stat_aborts);
