@@ -1,0 +1,120 @@
+// =============================================================================
+// bft_l2_pipe_chk.sv : assertions for the L2 pipeline
+// =============================================================================
+
+module bft_l2_pipe_chk
+  import bft_pkg::*;
+  import bft_l2_pkg::*;
+#(
+  parameter int unsigned L2Sets = L2SetsFull
+) (
+  input logic        clk_i,
+  input logic        rst_ni,
+  input logic        init_done_o,
+  input tx_state_t   tx_state_i,
+
+  input logic        l2_l1m_req_ready_o,
+  input logic        l2_sb_own_ready_o,
+  input logic        l2_l1_victim_ready_o,
+  input logic        l1_l2_victim_valid_i,
+  input victim_t     l1_l2_victim_i,
+  input logic        l2_l1_push_ready_o,
+  input logic        l2p_l2m_fill_ready_o,
+  input logic        l2p_snp_pass_ready_o,
+
+  input logic        l2_l1_fill_valid_o,
+  input logic        l1_l2_fill_ready_i,
+  input fill_t       l2_l1_fill_o,
+  input logic        l2p_l2m_alloc_valid_o,
+  input logic        l2m_l2p_alloc_ready_i,
+  input logic        l2p_l2m_wb_valid_o,
+  input logic        l2m_l2p_wb_ready_i,
+  input wb_req_t     l2p_l2m_wb_o,
+  input logic        l2p_snp_evict_valid_o,
+  input logic        snp_l2p_evict_ready_i,
+  input line_addr_t  l2p_snp_evict_o,
+
+  input logic        p1_valid_q,
+  input logic        p2_valid_q,
+  input line_addr_t  p1_line_q,
+  input line_addr_t  p2_line_q,
+  input logic        mark_tracked,
+  input logic        fq_alloc,
+  input logic [$clog2(FillQueueDepth+1)-1:0] fq_free
+);
+
+  localparam int unsigned SetWidth = $clog2(L2Sets);
+
+  // ===========================================================================
+  // Sweep
+  // ===========================================================================
+
+  closed_during_sweep : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_done_o |-> !(l2_l1m_req_ready_o || l2_sb_own_ready_o || l2_l1_victim_ready_o
+                       || l2_l1_push_ready_o || l2p_l2m_fill_ready_o || l2p_snp_pass_ready_o
+                       || l2_l1_fill_valid_o || l2p_l2m_alloc_valid_o || l2p_l2m_wb_valid_o));
+
+  // ===========================================================================
+  // Output handshakes
+  // ===========================================================================
+
+  fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1_fill_valid_o && !l1_l2_fill_ready_i |=> l2_l1_fill_valid_o && $stable(l2_l1_fill_o));
+
+  wb_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2p_l2m_wb_valid_o && !l2m_l2p_wb_ready_i |=> l2p_l2m_wb_valid_o && $stable(l2p_l2m_wb_o));
+
+  evict_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2p_snp_evict_valid_o && !snp_l2p_evict_ready_i
+    |=> l2p_snp_evict_valid_o && $stable(l2p_snp_evict_o));
+
+  // The allocation is offered only in a cycle the MSHRs can take it
+  alloc_with_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2p_l2m_alloc_valid_o |-> l2m_l2p_alloc_ready_i);
+
+  victim_taken_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1_victim_ready_o |-> l1_l2_victim_valid_i);
+
+  // ===========================================================================
+  // Fill beats to the L1
+  // ===========================================================================
+
+  logic       beat_open_q;
+  fill_t      beat_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open_q <= 1'b0;
+    end else if (l2_l1_fill_valid_o && l1_l2_fill_ready_i) begin
+      beat_open_q  <= !l2_l1_fill_o.beat;
+      beat_first_q <= l2_l1_fill_o;
+    end
+  end
+
+  fill_beats_paired : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1_fill_valid_o |-> (l2_l1_fill_o.beat == beat_open_q)
+                        && (!beat_open_q || ((l2_l1_fill_o.idx == beat_first_q.idx)
+                                             && (l2_l1_fill_o.line == beat_first_q.line))));
+
+  fill_queue_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fq_alloc |-> fq_free != '0);
+
+  // ===========================================================================
+  // Order point and tracked bits
+  // ===========================================================================
+
+  // Two operations on one set are never in flight between read and write
+  one_update_per_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p1_valid_q && p2_valid_q |-> p1_line_q[SetWidth-1:0] != p2_line_q[SetWidth-1:0]);
+
+  tracked_current_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mark_tracked |-> tx_state_i.active && l1_l2_victim_i.read_set
+                  && (l1_l2_victim_i.epoch == tx_state_i.epoch));
+
+endmodule
+
+bind bft_l2_pipe bft_l2_pipe_chk #(
+  .L2Sets (L2Sets)
+) u_l2_pipe_chk (
+  .*
+);

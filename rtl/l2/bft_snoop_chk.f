@@ -1,0 +1,1 @@
+rtl/l2/bft_snoop_chk.sv

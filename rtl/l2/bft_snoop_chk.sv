@@ -1,0 +1,144 @@
+// =============================================================================
+// bft_snoop_chk.sv : assertions for the snoop handler
+// =============================================================================
+
+module bft_snoop_chk
+  import bft_pkg::*;
+  import bft_l2_pkg::*;
+(
+  input logic                        clk_i,
+  input logic                        rst_ni,
+  input logic                        init_done_i,
+  input tx_state_t                   tx_state_i,
+
+  input logic                        fab_snp_valid_i,
+  input logic                        snp_fab_ready_o,
+  input fab_flit_t                   fab_snp_i,
+  input logic                        snp_fab_rsp_valid_o,
+  input logic                        fab_snp_rsp_ready_i,
+  input fab_flit_t                   snp_fab_rsp_o,
+
+  input logic                        snp_l1_look_valid_o,
+  input logic                        l1_snp_look_ready_i,
+  input probe_look_t                 snp_l1_look_o,
+  input logic                        snp_l1_act_valid_o,
+  input logic                        l1_snp_act_ready_i,
+  input probe_act_t                  snp_l1_act_o,
+  input logic                        snp_cru_decide_valid_o,
+  input logic                        l2m_snp_compack_valid_i,
+  input logic                        snp_l2m_compack_ready_o,
+  input line_mark_t [BusyLines-1:0]  l2p_snp_busy_i,
+  input line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
+
+  input logic                        look_order_ready,
+  input logic                        act_order_ready
+);
+
+  // ===========================================================================
+  // Reset, sweep and handshakes
+  // ===========================================================================
+
+  snp_closed_during_sweep : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_done_i |-> !snp_fab_ready_o && !snp_fab_rsp_valid_o && !snp_l1_look_valid_o);
+
+  rsp_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fab_rsp_valid_o && !fab_snp_rsp_ready_i
+    |=> snp_fab_rsp_valid_o && $stable(snp_fab_rsp_o));
+
+  look_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_look_valid_o && !l1_snp_look_ready_i
+    |=> snp_l1_look_valid_o && $stable(snp_l1_look_o));
+
+  act_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_act_valid_o && !l1_snp_act_ready_i |=> snp_l1_act_valid_o && $stable(snp_l1_act_o));
+
+  order_queues_never_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    look_order_ready && act_order_ready);
+
+  compack_taken_when_offered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l2m_compack_ready_o |-> l2m_snp_compack_valid_i);
+
+  // ===========================================================================
+  // RSP messages: beats back to back, one answer per accepted SNP
+  // ===========================================================================
+
+  logic       data_open_q;
+  line_addr_t data_line_q;
+  int unsigned pending_q;
+  logic       rsp_fire;
+  logic       answer_done;
+
+  assign rsp_fire    = snp_fab_rsp_valid_o && fab_snp_rsp_ready_i;
+  assign answer_done = rsp_fire && (snp_fab_rsp_o.hdr.msg != MsgCompAck)
+                    && ((snp_fab_rsp_o.hdr.msg != MsgAckData) || snp_fab_rsp_o.hdr.beat);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_open_q <= 1'b0;
+      data_line_q <= '0;
+      pending_q   <= 0;
+    end else begin
+      if (rsp_fire) begin
+        data_open_q <= (snp_fab_rsp_o.hdr.msg == MsgAckData) && !snp_fab_rsp_o.hdr.beat;
+        data_line_q <= snp_fab_rsp_o.hdr.addr;
+      end
+      pending_q <= pending_q + ((fab_snp_valid_i && snp_fab_ready_o) ? 1 : 0)
+                             - (answer_done ? 1 : 0);
+    end
+  end
+
+  data_not_interleaved : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fab_rsp_valid_o && data_open_q
+    |-> (snp_fab_rsp_o.hdr.msg == MsgAckData) && snp_fab_rsp_o.hdr.beat
+        && (snp_fab_rsp_o.hdr.addr == data_line_q));
+
+  data_starts_with_beat0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fab_rsp_valid_o && !data_open_q |-> !snp_fab_rsp_o.hdr.beat);
+
+  answer_has_snoop : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_done |-> pending_q != 0);
+
+  snp_accept_only_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fab_snp_valid_i && snp_fab_ready_o
+    |-> fab_snp_i.hdr.msg inside {MsgFwdGetS, MsgFwdGetX, MsgInv});
+
+  // ===========================================================================
+  // Probes and line locks
+  // ===========================================================================
+
+  logic look_meets_fill;
+
+  always_comb begin
+    look_meets_fill = 1'b0;
+    for (int mark = 0; mark < BusyLines; mark++) begin
+      look_meets_fill |= l2p_snp_busy_i[mark].valid
+                      && (l2p_snp_busy_i[mark].line == snp_l1_look_o.line);
+    end
+  end
+
+  no_probe_over_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_look_valid_o && l1_snp_look_ready_i |-> !look_meets_fill);
+
+  logic double_lock;
+
+  always_comb begin
+    double_lock = 1'b0;
+    for (int first = 0; first < SnpEntries; first++) begin
+      for (int second = first + 1; second < SnpEntries; second++) begin
+        double_lock |= snp_l2p_lock_o[first].valid && snp_l2p_lock_o[second].valid
+                    && (snp_l2p_lock_o[first].line == snp_l2p_lock_o[second].line);
+      end
+    end
+  end
+
+  one_update_per_line : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !double_lock);
+
+  decide_only_in_transaction : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_cru_decide_valid_o |-> tx_state_i.active);
+
+endmodule
+
+bind bft_snoop bft_snoop_chk u_snoop_chk (
+  .*
+);
