@@ -1,0 +1,5 @@
+-f rtl/pkg/bft_pkg.f
+-f rtl/lib/bft_lib.f
+-f rtl/tx/bft_cru.f
+-f rtl/tx/bft_cru_chk.f
+dv/unit/cru/tb_cru.sv
