@@ -526,6 +526,7 @@ module bft_l2_mshr
   // ===========================================================================
 
   logic         cru_out_valid_q;
+  l2_mshr_idx_t cru_out_idx_q;
   nack_info_t   cru_out_q;
   logic         load_cru;
   req_vec_t     cru_onehot;
@@ -553,8 +554,14 @@ module bft_l2_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cru_out_valid_q <= 1'b0;
-    end else if (load_cru || (cru_out_valid_q && cru_l2m_nack_ready_i)) begin
-      cru_out_valid_q <= load_cru;
+      cru_out_idx_q   <= '0;
+    end else begin
+      if (load_cru || (cru_out_valid_q && cru_l2m_nack_ready_i)) begin
+        cru_out_valid_q <= load_cru;
+      end
+      if (load_cru) begin
+        cru_out_idx_q <= cru_idx;
+      end
     end
   end
 
@@ -581,6 +588,7 @@ module bft_l2_mshr
     logic       done_here;
     logic       ack_here;
     logic       ack_gone;
+    logic       cru_busy;
     logic       phase_en;
     req_phase_e phase_d;
 
@@ -591,6 +599,10 @@ module bft_l2_mshr
                         && (req_phase_q[i] == ReqFill);
     assign ack_here   = load_ack && ack_onehot[i];
     assign ack_gone   = ack_out_take && (ack_out_idx_q == l2_mshr_idx_t'(i));
+
+    // A Nacked entry keeps its line until the conflict resolution unit has
+    // taken the Nack, so the retry cannot be stamped with the old level
+    assign cru_busy = req_cru_q[i] || (cru_out_valid_q && (cru_out_idx_q == l2_mshr_idx_t'(i)));
 
     // Phase sequence
     always_comb begin
@@ -608,7 +620,7 @@ module bft_l2_mshr
         phase_d = ReqAckOut;
       end else if (ack_gone) begin
         phase_d = ReqFree;
-      end else if ((req_phase_q[i] == ReqDone) && !req_cru_q[i]) begin
+      end else if ((req_phase_q[i] == ReqDone) && !cru_busy) begin
         phase_d = ReqFree;
       end else begin
         phase_en = 1'b0;

@@ -209,8 +209,10 @@ module bft_l2_mshr_chk
   putack_matches_writeback : assert property (@(posedge clk_i) disable iff (!rst_ni)
     dat_putack |-> $onehot(wb_dat_hit));
 
+  // Done may come in the cycle the fill is taken
   fill_done_after_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    l2p_l2m_fill_done_valid_i |-> handed_q[l2p_l2m_fill_done_i]);
+    l2p_l2m_fill_done_valid_i
+    |-> handed_q[l2p_l2m_fill_done_i] || (fill_take && (l2m_l2p_fill_o.idx == l2p_l2m_fill_done_i)));
 
   compack_owed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ack_take |-> owed_q[ack_out_idx_q] && (req_line_q[ack_out_idx_q] == l2m_snp_compack_o));

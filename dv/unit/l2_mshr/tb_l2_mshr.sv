@@ -132,6 +132,7 @@ module tb_l2_mshr;
     line_data_t    data;
     int            idx;
     int            passed;
+    bit            cru_wait;
   } req_model_t;
 
   typedef struct {
@@ -160,6 +161,8 @@ module tb_l2_mshr;
   answer_t    answers [$];
   done_t      dones [$];
   nack_info_t cru_expect [$];
+  line_addr_t cru_lines [$];
+  int         nack_count;
 
   answer_t    dat_current;
   bit         dat_busy;
@@ -242,6 +245,7 @@ module tb_l2_mshr;
     answers.delete();
     dones.delete();
     cru_expect.delete();
+    cru_lines.delete();
     dat_busy     = 1'b0;
     dat_second   = 1'b0;
   endtask
@@ -258,7 +262,9 @@ module tb_l2_mshr;
     // Pipeline match
     line = match_line;
     if (reqs.exists(line) && (reqs[line].phase == PhaseNackFree)) begin
-      if (!match.mshr_hit) begin
+      if (!match.mshr_hit && reqs[line].cru_wait) begin
+        fail($sformatf("Nacked line %h freed before its report was taken", line));
+      end else if (!match.mshr_hit) begin
         reqs.delete(line);
       end
     end else if (match.mshr_hit != reqs.exists(line)) begin
@@ -421,7 +427,9 @@ module tb_l2_mshr;
     if (chance(nack_pct)) begin
       answer.msg          = MsgNack;
       answer.state        = MesiI;
-      answer.nacker_id    = core_id_t'($urandom_range(63));
+      // Nacker IDs rotate so that waiting reports are told apart
+      nack_count++;
+      answer.nacker_id    = core_id_t'(nack_count % 64);
       answer.nacker_level = level_t'($urandom_range(127));
     end else if ((reqs[line].alloc.req == ReqUpgrade) && chance(75)) begin
       answer.msg   = MsgGrant;
@@ -479,6 +487,8 @@ module tb_l2_mshr;
         info.sent_level   = reqs[line].sent_level;
         info.tx           = 1'b1;
         cru_expect.push_back(info);
+        cru_lines.push_back(line);
+        reqs[line].cru_wait = 1'b1;
         nacks_to_cru++;
       end else begin
         nacks_dropped++;
@@ -505,9 +515,11 @@ module tb_l2_mshr;
       fail($sformatf("fill data for line %h", line));
     end
     reqs[line].idx = int'(fill.idx);
-    done.idx = fill.idx;
-    done.due = cycle + $urandom_range(8);
-    dones.push_back(done);
+    if (!(fill_done_valid && (fill_done == fill.idx))) begin
+      done.idx = fill.idx;
+      done.due = cycle + $urandom_range(8);
+      dones.push_back(done);
+    end
   endtask
 
   task automatic apply_fill_done();
@@ -545,7 +557,11 @@ module tb_l2_mshr;
     if (hit < 0) begin
       fail($sformatf("unexpected Nack report %p", cru_nack));
     end else begin
+      if (reqs.exists(cru_lines[hit])) begin
+        reqs[cru_lines[hit]].cru_wait = 1'b0;
+      end
       cru_expect.delete(hit);
+      cru_lines.delete(hit);
     end
   endtask
 
@@ -704,9 +720,18 @@ module tb_l2_mshr;
     dat_flit  <= flit;
   endtask
 
-  task automatic drive_fill_done();
+  // A fill still offered next cycle may be taken and finished in that cycle,
+  // as the pipeline does for a Nack or Grant
+  task automatic drive_fill(bit taken);
     int pick = -1;
     fill_done_valid <= 1'b0;
+    fill_ready      <= chance(ready_pct);
+    if (fill_valid && !taken && chance(30)) begin
+      fill_ready      <= 1'b1;
+      fill_done_valid <= 1'b1;
+      fill_done       <= fill.idx;
+      return;
+    end
     foreach (dones[n]) begin
       if ((pick < 0) && (dones[n].due <= cycle)) begin
         pick = n;
@@ -746,9 +771,12 @@ module tb_l2_mshr;
     // Match line: retire lines whose Nacked entry may still be held
     line = ReqBase + line_addr_t'($urandom_range(ReqLines - 1) * 64);
     foreach (reqs[l]) begin
-      if (reqs[l].phase == PhaseNackFree) begin
+      if (chance(5)) begin
         line = l;
-      end else if (chance(5)) begin
+      end
+    end
+    foreach (reqs[l]) begin
+      if ((reqs[l].phase == PhaseNackFree) && (chance(50) || !reqs[l].cru_wait)) begin
         line = l;
       end
     end
@@ -849,6 +877,7 @@ module tb_l2_mshr;
       entry.follow_put = wbs.exists(alloc.line) && (wbs[alloc.line].sent == 0);
       entry.levels     = '0;
       entry.passed     = 0;
+      entry.cru_wait   = 1'b0;
       entry.levels[expected_stamp()] = 1'b1;
       reqs[alloc.line] = entry;
     end
@@ -867,11 +896,10 @@ module tb_l2_mshr;
     drive_alloc(alloc_take, wb_take);
     drive_wb(wb_take);
     drive_dat(dat_take);
-    drive_fill_done();
+    drive_fill(fill_take);
     drive_tx_state();
     drive_looks();
     req_ready     <= (mode == ModeStale) && (cycle < mode_start + 6) ? 1'b0 : chance(ready_pct);
-    fill_ready    <= chance(ready_pct);
     compack_ready <= chance(ready_pct);
     cru_ready     <= chance(ready_pct);
   endtask
@@ -931,6 +959,7 @@ module tb_l2_mshr;
     $display("seed %0d cycles %0d nack_pct %0d wb_pct %0d", seed, cycles, nack_pct, wb_pct);
 
     errors       = 0;
+    nack_count   = 0;
     peak         = 0;
     dat_wait     = 0;
     dat_wait_max = 0;
