@@ -85,6 +85,7 @@ def run(command, log, timeout, cwd=ROOT):
 
 def verilator_build(key, test, build_root, jobs):
     build = build_root / "verilator" / key
+    build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
     command = VERILATOR_BUILD + ["-j", str(jobs), "-Mdir", str(build), "--top-module", test["top"],
                                 "-f", test["file_list"], "-o", "Vtb"]
@@ -131,6 +132,9 @@ def main():
         return 1
 
     simulators = ["verilator", "simulator"] if args.sim == "both" else [args.sim]
+    if "simulator" in simulators and not os.environ.get("BFT_SIM_RUN"):
+        print("BFT_SIM_RUN is not set: run through make, which takes the simulator command from tools/")
+        return 1
     results = []
     binaries = {}
 

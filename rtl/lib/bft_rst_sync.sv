@@ -12,7 +12,9 @@ module bft_rst_sync #(
 
   logic [Stages-1:0] sync_q;
 
-  // Asynchronous assert, synchronous deassert
+  // Asynchronous assert, synchronous deassert. The flops take rst_ni at their
+  // reset pins and the chain output is the synchronized reset by design.
+  /* verilator lint_off SYNCASYNCNET */
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q <= '0;
@@ -20,6 +22,8 @@ module bft_rst_sync #(
       sync_q <= {sync_q[Stages-2:0], 1'b1};
     end
   end
+
+  /* verilator lint_on SYNCASYNCNET */
 
   assign rst_no = sync_q[Stages-1];
 

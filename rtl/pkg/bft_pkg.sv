@@ -13,7 +13,9 @@ package bft_pkg;
   localparam int unsigned LineAddrWidth  = PaWidth - LineOffWidth;
   localparam int unsigned WordAddrWidth  = PaWidth - 3;
   localparam int unsigned WordWidth      = 64;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned WordsPerLine   = 8;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned WordIdxWidth   = 3;
   localparam int unsigned BeatWidth      = 256;
   localparam int unsigned BeatsPerLine   = 2;
@@ -53,12 +55,15 @@ package bft_pkg;
   // Build sizes (sets)
   // ---------------------------------------------------------------------------
 
+  // Each build uses one pair, the testbench and layout configs the others
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned L1SetsFull     = 128;
   localparam int unsigned L2SetsFull     = 1024;
   localparam int unsigned L1SetsLayout   = 32;
   localparam int unsigned L2SetsLayout   = 128;
   localparam int unsigned L1SetsTb       = 4;
   localparam int unsigned L2SetsTb       = 16;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Flop arrays at or below this size, RAM macros above it
   localparam int unsigned RamFlopMaxBits = 4096;
@@ -110,7 +115,10 @@ package bft_pkg;
     CauseExplicit    = 4'd8
   } abort_cause_e;
 
+  // Count of cause codes, for tables indexed by cause
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned NumCauses = 9;
+  /* verilator lint_on UNUSEDPARAM */
 
   // ===========================================================================
   // Core port
@@ -509,9 +517,12 @@ package bft_pkg;
   // Helpers
   // ===========================================================================
 
+  // The word index bits are dropped on purpose
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_addr_t word_to_line(word_addr_t addr);
     return addr[WordAddrWidth-1:WordIdxWidth];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rank (level, -core id): true when a outranks b
   function automatic logic rank_above(level_t a_level, core_id_t a_id,
