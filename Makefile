@@ -58,6 +58,31 @@ elab: tools-check
 	  || { tail -40 $(BUILD)/elab/$(size).log; exit 1; };)
 
 # -----------------------------------------------------------------------------
+# Rumur models (outside CI): each configuration must finish within five minutes
+# -----------------------------------------------------------------------------
+
+MODEL_LIMIT := 300
+MODELS      := protocol_mixed protocol_tx3
+
+# Configurations of the message-level model, made by substituting constants
+MODEL_SED_protocol_mixed :=
+MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
+                            -e 's/Evictions  : true;/Evictions  : false;/' \
+                            -e 's/NumValues  : 3;/NumValues  : 2;/' \
+                            -e 's/QueueDepth : 3;/QueueDepth : 2;/'
+
+model:
+	@command -v rumur > /dev/null || { echo "missing tool: rumur (Debian package rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@$(foreach name,$(MODELS),echo "model $(name)"; \
+	  sed $(or $(MODEL_SED_$(name)),-e '') model/protocol.m > $(BUILD)/model/$(name).m; \
+	  rumur $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread; \
+	  timeout $(MODEL_LIMIT) $(BUILD)/model/$(name) --threads $(JOBS) > $(BUILD)/model/$(name).log 2>&1 \
+	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or ran past $(MODEL_LIMIT) s"; exit 1; }; \
+	  grep -q "No error found" $(BUILD)/model/$(name).log; tail -2 $(BUILD)/model/$(name).log;)
+
+# -----------------------------------------------------------------------------
 # Register header
 # -----------------------------------------------------------------------------
 
