@@ -46,6 +46,9 @@ module bft_cru
   output logic         cru_apb_nack_received_o
 );
 
+  localparam int unsigned NackHoldCycles = 8;
+  localparam int unsigned HoldWidth      = $clog2(NackHoldCycles);
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -58,6 +61,7 @@ module bft_cru
   logic [LevelWidth-1:0] init_level_q;
   logic                  nack_wait_q;
   logic                  nack_seen_q;
+  logic [HoldWidth-1:0]  nack_hold_q;
 
   logic                  stalled;
 
@@ -302,21 +306,28 @@ module bft_cru
     end
   end
 
-  // An accepted Nack stalls the transaction before the L1 MSHRs see it, so the
-  // stall is held until their own stall status has risen and fallen again.
+  // An accepted Nack stalls the transaction before the L1 MSHRs show it. The
+  // stall is held for at least NackHoldCycles and until their own stall status
+  // has been seen and has fallen, so a level cannot rise in the hand-over.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nack_wait_q <= 1'b0;
       nack_seen_q <= 1'b0;
+      nack_hold_q <= '0;
     end else if (end_valid || begin_apply) begin
       nack_wait_q <= 1'b0;
       nack_seen_q <= 1'b0;
+      nack_hold_q <= '0;
     end else if (nack_wait_set) begin
       nack_wait_q <= 1'b1;
       nack_seen_q <= 1'b0;
+      nack_hold_q <= HoldWidth'(NackHoldCycles - 1);
     end else if (nack_wait_q) begin
-      nack_wait_q <= !(nack_seen_q && !l1m_cru_stalled_i);
+      nack_wait_q <= !((nack_hold_q == '0) && nack_seen_q && !l1m_cru_stalled_i);
       nack_seen_q <= nack_seen_q || l1m_cru_stalled_i;
+      if (nack_hold_q != '0) begin
+        nack_hold_q <= nack_hold_q - 1'b1;
+      end
     end
   end
 

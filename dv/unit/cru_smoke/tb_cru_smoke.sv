@@ -265,16 +265,21 @@ module tb_cru_smoke;
     // Nack-held stall lasts until the L1 MSHRs have shown their own stall
     nack(0, 50, 33, 0, CauseNone, 33, "stalled by Nack");
     decide(1, 9, 33, 1, 0, CauseNone, 33, "case 4 frozen by Nack");
+    repeat (12) @(posedge clk);
+    #1;
+    check(tx_state.stalled, "stall released before the L1 MSHRs showed it");
     l1m_stalled = 1'b1;
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     #1;
     l1m_stalled = 1'b0;
     @(posedge clk);
     #1;
-    check(!tx_state.stalled, "stall not released");
+    check(!tx_state.stalled, "stall not released after the L1 MSHRs");
+    decide(1, 9, 33, 1, 0, CauseNone, 34, "case 4 after the stall raises again");
 
     // Saturation at the top level
     decide(1, 2, 63, 0, 1, CauseConflictTx, 0, "case 6 loser");
+    check(!tx_state.stalled, "stall after abort");
     start_tx(1'b1, 63);
     decide(1, 9, -1, 1, 0, CauseNone, 63, "case 1 at 63");
     decide(1, 9, 63, 1, 0, CauseNone, 63, "case 4 saturates");
