@@ -298,10 +298,16 @@ module bft_snoop
     end
   end
 
-  assign snp_l2p_pass_valid_o = (update_ready != '0) || (lookup_ready != '0);
+  // The lookup pass and the L1 look go together, so both are offered only in a
+  // cycle in which both sides are ready; neither ready depends on these valids
+  assign snp_l2p_pass_valid_o = (update_ready != '0)
+                             || ((lookup_ready != '0) && l1_snp_look_ready_i);
+  assign snp_l1_look_valid_o  = (update_ready == '0) && (lookup_ready != '0)
+                             && l2p_snp_pass_ready_i && l1_snp_look_ready_i;
+  assign snp_l1_look_o        = '{tag: lookup_idx, line: req_q[lookup_idx].line};
   assign pass_fire            = snp_l2p_pass_valid_o && l2p_snp_pass_ready_i;
   assign update_fire          = (pass_fire && (update_ready != '0)) ? update_pick : '0;
-  assign lookup_fire          = (pass_fire && (update_ready == '0)) ? lookup_pick : '0;
+  assign lookup_fire          = snp_l1_look_valid_o ? lookup_pick : '0;
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
@@ -310,45 +316,20 @@ module bft_snoop
   end
 
   // ===========================================================================
-  // S2: L1 look in lookup order
+  // S2: L1 look answer, acts in look order
   // ===========================================================================
 
   localparam int unsigned OrderCountWidth = $clog2(SnpEntries + 1);
 
-  // Both order queues hold one slot per entry, so they never fill; the checker
-  // watches their ready and count
+  // The order queue holds one slot per entry, so it never fills; the checker
+  // watches its ready
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       look_order_ready;
   logic                       act_order_ready;
-  logic [OrderCountWidth-1:0] look_order_count;
   logic [OrderCountWidth-1:0] act_order_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     look_out_valid;
-  snp_idx_t look_out_idx;
-  logic     look_fire;
-  logic     act_head_valid;
-  snp_idx_t act_head_idx;
-  logic     act_fire;
-
-  bft_fifo #(
-    .Width (SnpIdxWidth),
-    .Depth (SnpEntries)
-  ) u_look_order (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (lookup_fire != '0),
-    .in_ready_o  (look_order_ready),
-    .in_data_i   (snp_l2p_pass_o.idx),
-    .out_valid_o (look_out_valid),
-    .out_ready_i (l1_snp_look_ready_i),
-    .out_data_o  (look_out_idx),
-    .count_o     (look_order_count)
-  );
-
-  assign snp_l1_look_valid_o = look_out_valid;
-  assign snp_l1_look_o       = '{tag: look_out_idx, line: req_q[look_out_idx].line};
-  assign look_fire           = look_out_valid && l1_snp_look_ready_i;
+  logic                       act_head_valid;
+  snp_idx_t                   act_head_idx;
+  logic                       act_fire;
 
   // Acts follow the order of the looks
   bft_fifo #(
@@ -358,9 +339,9 @@ module bft_snoop
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .in_valid_i  (look_fire),
+    .in_valid_i  (lookup_fire != '0),
     .in_ready_o  (act_order_ready),
-    .in_data_i   (look_out_idx),
+    .in_data_i   (lookup_idx),
     .out_valid_o (act_head_valid),
     .out_ready_i (act_fire),
     .out_data_o  (act_head_idx),
@@ -372,6 +353,8 @@ module bft_snoop
   // ===========================================================================
 
   logic [SnpEntries-1:0] bits_live;
+  logic [SnpEntries-1:0] l2_arrive;
+  logic [SnpEntries-1:0] tracked;
   logic [SnpEntries-1:0] is_evict;
   logic [SnpEntries-1:0] conflict;
   logic [SnpEntries-1:0] decide_ready;
@@ -380,19 +363,25 @@ module bft_snoop
   logic [SnpEntries-1:0] cru_decide;
   snp_idx_t              cru_idx;
 
+  // The L2 result is used in the cycle it arrives
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      is_evict[entry]  = req_q[entry].kind == KindEvict;
-      bits_live[entry] = tx_state_i.active && (tx_state_i.epoch == epoch_q[entry]);
+      l2_arrive[entry]  = l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry));
+      tracked[entry]    = l2_arrive[entry] ? (l2p_snp_look_i.hit && l2p_snp_look_i.tracked)
+                                           : (l2_q[entry].hit && l2_q[entry].tracked);
+      is_evict[entry]   = req_q[entry].kind == KindEvict;
+      bits_live[entry]  = tx_state_i.active && (tx_state_i.epoch == epoch_q[entry]);
       unique case (req_q[entry].kind)
-        KindFwdGetS: conflict[entry] = l1_q[entry].write_set;
-        KindEvict:   conflict[entry] = l1_q[entry].read_set || l1_q[entry].write_set;
-        default:     conflict[entry] = l1_q[entry].read_set || l1_q[entry].write_set
-                                    || l2_q[entry].tracked;
+        KindFwdGetS: conflict[entry] = l1_q[entry].hit && l1_q[entry].write_set;
+        KindEvict:   conflict[entry] = l1_q[entry].hit
+                                    && (l1_q[entry].read_set || l1_q[entry].write_set);
+        default:     conflict[entry] = (l1_q[entry].hit
+                                        && (l1_q[entry].read_set || l1_q[entry].write_set))
+                                    || tracked[entry];
       endcase
       conflict[entry]     &= bits_live[entry];
-      decide_ready[entry]  = valid_q[entry] && l1_done_q[entry] && l2_done_q[entry]
-                          && !decided_q[entry];
+      decide_ready[entry]  = valid_q[entry] && l1_done_q[entry]
+                          && (l2_done_q[entry] || l2_arrive[entry]) && !decided_q[entry];
     end
   end
 
@@ -597,6 +586,8 @@ module bft_snoop
   logic [SnpEntries-1:0] is_forward;
   logic [SnpEntries-1:0] raise_dataless;
   logic [SnpEntries-1:0] raise_data;
+  logic [SnpEntries-1:0] act_arrive;
+  logic [1:0]            beats_now [SnpEntries];
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
@@ -606,9 +597,13 @@ module bft_snoop
       expect_beats[entry] = is_forward[entry] && l2_q[entry].hit && (l2_q[entry].state != MesiI);
       raise_dataless[entry] = proceed[entry] && !answered_q[entry] && !nack_q[entry]
                            && !is_evict[entry] && !(is_forward[entry] && holds_data[entry]);
+      beats_now[entry]    = beats_q[entry]
+                         | {l2p_snp_beat_valid_i[1] && (l2p_snp_beat_i[1].idx == snp_idx_t'(entry)),
+                            l2p_snp_beat_valid_i[0] && (l2p_snp_beat_i[0].idx == snp_idx_t'(entry))};
+      act_arrive[entry]   = l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry));
       raise_data[entry]   = proceed[entry] && !answered_q[entry] && is_forward[entry]
-                         && holds_data[entry] && act_done_q[entry]
-                         && (!expect_beats[entry] || (beats_q[entry] == 2'b11));
+                         && holds_data[entry] && (act_done_q[entry] || act_arrive[entry])
+                         && (!expect_beats[entry] || (beats_now[entry] == 2'b11));
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
                          && !locked_q[entry] && !update_q[entry] && !answer_q[entry]
                          && (answered_q[entry] || is_evict[entry]);

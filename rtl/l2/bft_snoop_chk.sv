@@ -30,7 +30,7 @@ module bft_snoop_chk
   input line_mark_t [BusyLines-1:0]  l2p_snp_busy_i,
   input line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
 
-  input logic                        look_order_ready,
+  input logic                        l2p_snp_pass_ready_i,
   input logic                        act_order_ready
 );
 
@@ -52,8 +52,12 @@ module bft_snoop_chk
   act_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_l1_act_valid_o && !l1_snp_act_ready_i |=> snp_l1_act_valid_o && $stable(snp_l1_act_o));
 
-  order_queues_never_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    look_order_ready && act_order_ready);
+  act_order_never_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    act_order_ready);
+
+  // The L1 look and the lookup pass move together
+  look_with_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_look_valid_o |-> l1_snp_look_ready_i && l2p_snp_pass_ready_i);
 
   compack_taken_when_offered : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_l2m_compack_ready_o |-> l2m_snp_compack_valid_i);

@@ -45,6 +45,11 @@ module tb_l2_snoop;
   int unsigned set_span;
   bit          traffic_on;
   bit          mid_reset;
+  bit          auto_home;
+  l2_fill_kind_e forced_answer [line_addr_t];
+  mesi_e       forced_state [line_addr_t];
+  bit          hold_l1_fill;
+  req_kind_e   last_alloc [line_addr_t];
   bit          trace_on;
 
   task automatic fail(string msg);
@@ -473,6 +478,9 @@ module tb_l2_snoop;
   } snoop_rec_t;
 
   snoop_rec_t  snoop_out [line_addr_t];
+  msg_e        answer_msg [line_addr_t];
+  line_data_t  answer_data [line_addr_t];
+  int unsigned answer_latency [line_addr_t];
   int unsigned decide_nacks;
   bit          dr6_inv [line_addr_t];
   msg_e        after_act [line_addr_t];
@@ -761,6 +769,7 @@ module tb_l2_snoop;
                         && (home_view[l2p_l2m_alloc.line] != HomeNone)
           };
           home_busy[l2p_l2m_alloc.line] = 1;
+          last_alloc[l2p_l2m_alloc.line] = l2p_l2m_alloc.req;
         end
       end
 
@@ -845,13 +854,21 @@ module tb_l2_snoop;
           expect_conflict: 1'b0
         };
         void'(snp_queue.pop_front());
-        fab_snp_valid <= 1'b0;
         stat_snoops++;
+      end
+      if (!fab_snp_valid || snp_fire) begin
+        fab_snp_valid <= snp_queue.size() != 0;
+        if (snp_queue.size() != 0) begin
+          fab_snp <= snp_queue[0];
+        end
       end
 
       if (rsp_fire) begin
         fab_flit_t flit;
         flit = snp_fab_rsp;
+        if (!flit.hdr.beat && (flit.hdr.msg != MsgCompAck) && snoop_out.exists(flit.hdr.addr)) begin
+          answer_latency[flit.hdr.addr] = int'(cycle - snoop_out[flit.hdr.addr].accepted);
+        end
         if (rsp_second) begin
           if ((flit.hdr.msg != MsgAckData) || !flit.hdr.beat
               || (flit.hdr.addr != rsp_first.hdr.addr)) begin
@@ -1005,7 +1022,7 @@ module tb_l2_snoop;
       end
 
       // Backpressure
-      l1_l2_fill_ready  <= !chance(stall_pct) && fill_room();
+      l1_l2_fill_ready  <= !chance(stall_pct) && fill_room() && !hold_l1_fill;
       l2m_l2p_alloc_ready <= !chance(stall_pct) && (stub_free_count > 1);
       l2m_l2p_wb_ready  <= !chance(stall_pct) && (wb_free_count > 1);
       fab_snp_rsp_ready <= !chance(stall_pct);
@@ -1067,6 +1084,10 @@ module tb_l2_snoop;
       return;
     end
     stat_answers++;
+    answer_msg[line] = msg;
+    if (msg == MsgAckData) begin
+      answer_data[line] = {snp_fab_rsp.data, rsp_first.data};
+    end
     if ((snoop_out[line].msg == MsgInv) && (msg == MsgAckData)) begin
       fail("Inv answered with data");
     end
@@ -1246,6 +1267,7 @@ module tb_l2_snoop;
     if (!l2m_l2p_fill_valid) begin
       for (int entry = 0; entry < StubEntries; entry++) begin
         if (stub[entry].valid && !stub[entry].filled && (stub[entry].due <= 16'(cycle))
+            && (auto_home || forced_answer.exists(stub[entry].line))
             && !wb_pending(stub[entry].line) && !snoop_busy.exists(stub[entry].line)
             && !l2m_l2p_fill_valid) begin
           l2_fill_t fill;
@@ -1259,7 +1281,16 @@ module tb_l2_snoop;
           fill.origin  = stub[entry].origin;
           fill.l1_idx  = stub[entry].l1_idx;
           fill.data    = memory.exists(line) ? memory[line] : truth_of(line);
-          if (chance(nack_pct)) begin
+          if (forced_answer.exists(line)) begin
+            fill.kind  = forced_answer[line];
+            fill.state = forced_state.exists(line) ? forced_state[line] : MesiE;
+            if (fill.kind == L2FillGrant) begin
+              home_view[line] = HomeOwner;
+            end else if (fill.kind == L2FillData) begin
+              home_view[line] = (fill.state == MesiS) ? HomeSharer : HomeOwner;
+            end
+            forced_answer.delete(line);
+          end else if (chance(nack_pct)) begin
             fill.kind = L2FillNack;
           end else if ((stub[entry].req == ReqUpgrade)
                        && ((home_view.exists(line) && (home_view[line] == HomeSharer))
@@ -1287,7 +1318,7 @@ module tb_l2_snoop;
   endtask
 
   task automatic drive_snoops();
-    if (!fab_snp_valid && chance(snp_pct)) begin
+    if (!fab_snp_valid && (snp_queue.size() == 0) && chance(snp_pct)) begin
       line_addr_t line;
       bit         upgrade_wait;
       line = random_addr();
@@ -1319,11 +1350,341 @@ module tb_l2_snoop;
           dr6_inv[line] = 1;
         end
         snoop_busy[line] = 1;
-        fab_snp_valid <= 1'b1;
-        fab_snp       <= flit;
         snp_queue.push_back(flit);
       end
     end
+  endtask
+
+
+  // ===========================================================================
+  // Directed steps
+  // ===========================================================================
+
+  function automatic line_addr_t line_at(int unsigned set, int unsigned tag);
+    line_addr_t line;
+    line = '0;
+    line[3:0] = 4'(set);
+    line[LineAddrWidth-1:4] = (LineAddrWidth-4)'(tag) + 'h200;
+    return line;
+  endfunction
+
+  task automatic expect_that(bit condition, string msg);
+    if (!condition) begin
+      fail(msg);
+    end
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Request a line from the L1 MSHR side and wait for its fill or Nack
+  task automatic request(line_addr_t line, req_kind_e req, bit tx, output bit filled);
+    int idx;
+    @(negedge clk);
+    while (l1m_l2_req_valid) @(negedge clk);
+    idx = -1;
+    for (int entry = 0; entry < L1MshrEntries; entry++) begin
+      if (!l1m[entry].valid && (idx < 0)) begin
+        idx = entry;
+      end
+    end
+    l1m[idx] = '{valid: 1'b1, line: line, req: req, tx: tx, epoch: tx_epoch};
+    l1m_l2_req_valid = 1'b1;
+    l1m_l2_req       = '{line: line, req: req, tx: tx, epoch: tx_epoch,
+                         idx: l1_mshr_idx_t'(idx)};
+    fork
+      begin
+        while (l1m[idx].valid) @(negedge clk);
+      end
+      begin
+        repeat (400) @(negedge clk);
+        fail($sformatf("request for line %h not answered", line));
+      end
+    join_any
+    disable fork;
+    filled = l1.exists(line) && !l1[line].leaving && (l1[line].state != MesiI);
+  endtask
+
+  task automatic fetch(line_addr_t line, req_kind_e req, mesi_e state);
+    bit filled;
+    forced_answer[line] = L2FillData;
+    forced_state[line]  = state;
+    request(line, req, 1'b0, filled);
+    expect_that(filled, $sformatf("line %h not filled", line));
+  endtask
+
+  task automatic snoop(msg_e msg, line_addr_t line, bit req_tx);
+    fab_flit_t flit;
+    @(negedge clk);
+    flit             = '0;
+    flit.hdr.msg     = msg;
+    flit.hdr.addr    = line;
+    flit.hdr.core_id = 6'd40;
+    flit.hdr.tx      = req_tx;
+    flit.hdr.level   = '{valid: 1'b1, value: 6'd3};
+    answer_msg.delete(line);
+    snoop_busy[line] = 1;
+    snp_queue.push_back(flit);
+  endtask
+
+  task automatic wait_answer(line_addr_t line);
+    fork
+      begin
+        while (!answer_msg.exists(line)) @(negedge clk);
+      end
+      begin
+        repeat (400) @(negedge clk);
+        fail($sformatf("snoop of line %h not answered", line));
+      end
+    join_any
+    disable fork;
+    wait_cycles(4);
+  endtask
+
+  task automatic store(line_addr_t line, bit tx);
+    @(negedge clk);
+    l1[line].state = MesiM;
+    l1[line].data  = random_line();
+    if (tx) begin
+      l1[line].write_set = 1'b1;
+    end else begin
+      truth[line] = l1[line].data;
+    end
+  endtask
+
+  task automatic tx_begin();
+    @(negedge clk);
+    tx_active = 1'b1;
+  endtask
+
+  task automatic tx_commit();
+    @(negedge clk);
+    commit_now = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic tx_abort();
+    @(negedge clk);
+    abort_now = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+
+  // Committed M line read by a later transaction, non-transactional FwdGetX
+  task automatic test_dr1();
+    line_addr_t line;
+    int unsigned aborts;
+    line = line_at(0, 1);
+    fetch(line, ReqGetX, MesiE);
+    tx_begin();
+    store(line, 1'b1);
+    tx_commit();
+    expect_that(truth[line] == l1[line].data, "commit did not take the store");
+    tx_begin();
+    @(negedge clk);
+    l1[line].read_set = 1'b1;
+    aborts = stat_aborts;
+    snoop(MsgFwdGetX, line, 1'b0);
+    wait_answer(line);
+    expect_that(stat_aborts == aborts + 1, "conflict did not abort");
+    expect_that(answer_msg[line] == MsgAckData, "FwdGetX not answered with data");
+    expect_that(!l1.exists(line), "line kept in the L1");
+  endtask
+
+  // Snoop holds the line, a push that arrives during the lookup is refused
+  task automatic test_dr3();
+    line_addr_t line;
+    int unsigned accepted;
+    line = line_at(1, 2);
+    fetch(line, ReqGetX, MesiE);
+    store(line, 1'b0);
+    tx_begin();
+    accepted = stat_push_ok;
+    snoop(MsgFwdGetS, line, 1'b1);
+    while (!(snp_l1_look_valid && l1_snp_look_ready && (snp_l1_look.line == line))) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+    push_busy = 1;
+    push_line = line;
+    l1_l2_push_valid = 1'b1;
+    l1_l2_push       = '{line: line, data: l1[line].data};
+    wait_answer(line);
+    while (push_busy) @(negedge clk);
+    expect_that(stat_push_ok == accepted, "push accepted after the snoop took the line");
+    expect_that(answer_msg[line] == MsgAckData, "FwdGetS not answered with data");
+    expect_that(l1[line].state == MesiS, "L1 copy not shared");
+    tx_commit();
+  endtask
+
+  // Read-set victim of an ended epoch tracks nothing; of the current one it does
+  task automatic test_dr5();
+    line_addr_t line;
+    int unsigned decides;
+    for (int round = 0; round < 2; round++) begin
+      line = line_at(2, 3 + round);
+      fetch(line, ReqGetS, MesiS);
+      tx_begin();
+      @(negedge clk);
+      l1[line].read_set  = 1'b1;
+      l1[line].leaving   = 1'b1;
+      victim_busy        = 1;
+      victim_line        = line;
+      l1_l2_victim_valid = 1'b1;
+      l1_l2_victim       = '{line: line, state: l1[line].state, read_set: 1'b1,
+                             epoch: tx_epoch, data: '0};
+      if (round == 0) begin
+        abort_now = 1'b1;
+      end
+      while (victim_busy) @(negedge clk);
+      wait_cycles(2);
+      if (round == 0) begin
+        tx_begin();
+      end
+      decides = stat_decides;
+      cru_nack_pct = 100;
+      snoop(MsgInv, line, 1'b1);
+      wait_answer(line);
+      if (round == 0) begin
+        expect_that(stat_decides == decides, "stale tracked bit counted");
+        expect_that(answer_msg[line] == MsgAck, "Inv not acknowledged");
+      end else begin
+        expect_that(stat_decides == decides + 1, "tracked line did not conflict");
+        expect_that(answer_msg[line] == MsgNack, "tracked line not defended");
+      end
+      tx_commit();
+    end
+  endtask
+
+  // Inv meets a shared line with an Upgrade pending; Grant, Nack or Data follows
+  task automatic test_dr6();
+    line_addr_t    line;
+    l2_fill_kind_e kinds [3];
+    bit            filled;
+    kinds = '{L2FillGrant, L2FillNack, L2FillData};
+    auto_home = 0;
+    foreach (kinds[round]) begin
+      line = line_at(3, 5 + round);
+      fetch(line, ReqGetS, MesiS);
+      last_alloc.delete(line);
+      fork
+        request(line, ReqUpgrade, 1'b0, filled);
+        begin
+          while (!last_alloc.exists(line)) @(negedge clk);
+          expect_that(last_alloc[line] == ReqUpgrade, "shared line not upgraded");
+          snoop(MsgInv, line, 1'b0);
+          wait_answer(line);
+          expect_that(answer_msg[line] == MsgAck, "Inv with Upgrade pending not acknowledged");
+          if (kinds[round] == L2FillData) begin
+            truth[line]  = random_line();
+            memory[line] = truth[line];
+          end
+          forced_answer[line] = kinds[round];
+          forced_state[line]  = MesiM;
+        end
+      join
+      if (kinds[round] == L2FillNack) begin
+        expect_that(!filled, "Nacked Upgrade filled the L1");
+        forced_answer[line] = L2FillData;
+        forced_state[line]  = MesiE;
+        last_alloc.delete(line);
+        request(line, ReqUpgrade, 1'b0, filled);
+        expect_that(last_alloc[line] == ReqGetX, "retry after a lost line not sent as GetX");
+      end
+      expect_that(filled, "upgraded line not filled");
+      snoop(MsgFwdGetX, line, 1'b0);
+      wait_answer(line);
+      expect_that(answer_msg[line] == MsgAckData, "owned line not answered with data");
+    end
+    auto_home = 1;
+  endtask
+
+  // Snoop of a line whose L1 fill is still queued waits; other lines go on
+  task automatic test_dr7();
+    line_addr_t line;
+    line_addr_t other;
+    bit         filled;
+    line  = line_at(4, 8);
+    other = line_at(5, 9);
+    hold_l1_fill = 1;
+    forced_answer[line] = L2FillData;
+    forced_state[line]  = MesiS;
+    fork
+      request(line, ReqGetS, 1'b0, filled);
+      begin
+        while (home_busy.exists(line) || !l2_l1_fill_valid) @(negedge clk);
+        snoop(MsgInv, line, 1'b0);
+        snoop(MsgInv, other, 1'b0);
+        wait_answer(other);
+        expect_that(!answer_msg.exists(line), "snoop passed the queued L1 fill");
+        wait_cycles(10);
+        expect_that(!answer_msg.exists(line), "snoop passed the queued L1 fill");
+        hold_l1_fill = 0;
+        wait_answer(line);
+        expect_that(answer_msg[line] == MsgAck, "Inv after the fill not acknowledged");
+      end
+    join
+    expect_that(filled || !l1.exists(line), "fill lost");
+    expect_that(!l1.exists(line), "line kept in the L1 after Inv");
+  endtask
+
+  // Conflicting forward behind a stream of data answers
+  task automatic test_dr10(bit req_tx);
+    line_addr_t owned [6];
+    line_addr_t target;
+    int unsigned worst;
+    stall_pct = 0;
+    foreach (owned[index]) begin
+      owned[index] = line_at(6 + (index % 2), 10 + index);
+      fetch(owned[index], ReqGetX, MesiE);
+      store(owned[index], 1'b0);
+    end
+    target = line_at(8, 20);
+    fetch(target, ReqGetS, MesiE);
+    tx_begin();
+    @(negedge clk);
+    l1[target].read_set = 1'b1;
+    cru_nack_pct = 100;
+    foreach (owned[index]) begin
+      snoop(MsgFwdGetS, owned[index], 1'b1);
+    end
+    snoop(MsgFwdGetX, target, req_tx);
+    wait_answer(target);
+    foreach (owned[index]) begin
+      wait_answer(owned[index]);
+    end
+    worst = answer_latency[target];
+    $display("conflicting %s forward behind %0d data answers: first RSP flit %0d cycles after acceptance",
+             req_tx ? "transactional" : "non-transactional", $size(owned), worst);
+    expect_that(worst <= 8, "conflicting forward answered later than 8 cycles");
+    expect_that(answer_msg[target] == (req_tx ? MsgNack : MsgAckData), "wrong conflict answer");
+    if (req_tx) begin
+      tx_commit();
+    end
+    stall_pct = 20;
+  endtask
+
+  // Stale hint after an abort: the probe finds the line gone from the L1
+  task automatic test_dr2();
+    line_addr_t line;
+    int unsigned decides;
+    line = line_at(9, 21);
+    fetch(line, ReqGetX, MesiE);
+    tx_begin();
+    store(line, 1'b1);
+    tx_abort();
+    expect_that(!l1.exists(line), "write-set line survived the abort");
+    tx_begin();
+    decides = stat_decides;
+    snoop(MsgFwdGetX, line, 1'b1);
+    wait_answer(line);
+    expect_that(stat_decides == decides, "aborted line still conflicts");
+    expect_that(answer_msg[line] == MsgAckData, "owned line not answered from the L2");
+    tx_commit();
   endtask
 
   // ===========================================================================
@@ -1356,6 +1717,8 @@ module tb_l2_snoop;
     set_span     = 2;
     traffic_on   = 0;
     mid_reset    = 0;
+    auto_home    = 1;
+    hold_l1_fill = 0;
     tx_epoch     = '0;
     decide_nacks = 0;
     worst_conflict_latency = 0;
@@ -1377,6 +1740,9 @@ module tb_l2_snoop;
         line_tags = 40;
         store_pct = 40;
         snp_pct   = 5;
+      end
+      "directed": begin
+        run_cycles = 0;
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);
@@ -1403,7 +1769,24 @@ module tb_l2_snoop;
     end
 
     wait (init_done);
-    traffic_on = 1;
+    if (test_name == "directed") begin
+      $display("DR-1");
+      test_dr1();
+      $display("DR-3");
+      test_dr3();
+      $display("DR-5");
+      test_dr5();
+      $display("DR-6 and Nack of an Upgrade of a lost line");
+      test_dr6();
+      $display("DR-7 and snoop behind an L1 fill");
+      test_dr7();
+      $display("DR-10 and conflicting forward latency");
+      test_dr10(1'b1);
+      test_dr10(1'b0);
+      $display("DR-2 stale hint");
+      test_dr2();
+    end
+    traffic_on = run_cycles != 0;
     repeat (run_cycles) @(posedge clk);
     traffic_on = 0;
     tx_pct     = 0;
