@@ -175,7 +175,7 @@ module bft_abort_commit_formal
   logic [NumLines-1:0] line_valid_q;
   logic [NumLines-1:0] line_read_q;
   logic [NumLines-1:0] line_write_q;
-  logic [NumLines-1:0] line_spec_q;
+  logic [NumLines-1:0] line_speculative_q;
 
   logic store_current;
 
@@ -188,47 +188,49 @@ module bft_abort_commit_formal
     logic evict_hit;
     logic load_hit;
     logic store_hit;
-    logic store_spec;
+    logic store_speculative;
 
-    assign fill_hit   = fill_valid_i && (fill_line_i == LineBits'(line)) && !line_valid_q[line];
-    assign evict_hit  = evict_valid_i && (evict_line_i == LineBits'(line))
-                     && !line_write_q[line];
-    assign load_hit   = load_valid_i && (load_line_i == LineBits'(line)) && line_valid_q[line]
-                     && tx_state.active;
-    assign store_hit  = store_valid_i && (store_line_i == LineBits'(line)) && line_valid_q[line];
-    assign store_spec = store_current || (line_write_q[line] && tx_state.active);
+    assign fill_hit          = fill_valid_i && (fill_line_i == LineBits'(line))
+                            && !line_valid_q[line];
+    assign evict_hit         = evict_valid_i && (evict_line_i == LineBits'(line))
+                            && !line_write_q[line];
+    assign load_hit          = load_valid_i && (load_line_i == LineBits'(line))
+                            && line_valid_q[line] && tx_state.active;
+    assign store_hit         = store_valid_i && (store_line_i == LineBits'(line))
+                            && line_valid_q[line];
+    assign store_speculative = store_current || (line_write_q[line] && tx_state.active);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        line_valid_q[line] <= 1'b0;
-        line_read_q[line]  <= 1'b0;
-        line_write_q[line] <= 1'b0;
-        line_spec_q[line]  <= 1'b0;
+        line_valid_q[line]       <= 1'b0;
+        line_read_q[line]        <= 1'b0;
+        line_write_q[line]       <= 1'b0;
+        line_speculative_q[line] <= 1'b0;
       end else if (gang.abort_clear) begin
-        line_valid_q[line] <= line_valid_q[line] && !line_write_q[line] && !line_spec_q[line];
-        line_read_q[line]  <= 1'b0;
-        line_write_q[line] <= 1'b0;
-        line_spec_q[line]  <= 1'b0;
+        line_valid_q[line]       <= line_valid_q[line] && !line_write_q[line];
+        line_read_q[line]        <= 1'b0;
+        line_write_q[line]       <= 1'b0;
+        line_speculative_q[line] <= 1'b0;
       end else if (gang.commit_clear) begin
-        line_read_q[line]  <= 1'b0;
-        line_write_q[line] <= 1'b0;
-        line_spec_q[line]  <= 1'b0;
+        line_read_q[line]        <= 1'b0;
+        line_write_q[line]       <= 1'b0;
+        line_speculative_q[line] <= 1'b0;
       end else if (fill_hit) begin
-        line_valid_q[line] <= 1'b1;
-        line_read_q[line]  <= 1'b0;
-        line_write_q[line] <= 1'b0;
-        line_spec_q[line]  <= 1'b0;
+        line_valid_q[line]       <= 1'b1;
+        line_read_q[line]        <= 1'b0;
+        line_write_q[line]       <= 1'b0;
+        line_speculative_q[line] <= 1'b0;
       end else if (evict_hit) begin
-        line_valid_q[line] <= 1'b0;
-        line_read_q[line]  <= 1'b0;
-        line_spec_q[line]  <= 1'b0;
+        line_valid_q[line]       <= 1'b0;
+        line_read_q[line]        <= 1'b0;
+        line_speculative_q[line] <= 1'b0;
       end else begin
         if (load_hit) begin
           line_read_q[line] <= 1'b1;
         end
         if (store_hit) begin
-          line_write_q[line] <= store_spec;
-          line_spec_q[line]  <= store_spec;
+          line_write_q[line]       <= store_speculative;
+          line_speculative_q[line] <= store_speculative;
         end
       end
     end
@@ -249,27 +251,27 @@ module bft_abort_commit_formal
   end
 
   logic written_valid;
-  logic spec_visible;
+  logic speculative_visible;
 
-  assign written_valid = |(line_valid_q & line_write_q);
-  assign spec_visible  = |(line_valid_q & line_spec_q);
+  assign written_valid       = |(line_valid_q & line_write_q);
+  assign speculative_visible = |(line_valid_q & line_speculative_q);
 
   // After the gang abort no line with W is valid and no speculative write is readable
   abort_leaves_no_write : assert property (@(posedge clk_i)
     !(rst_ni && aborted_q) || !written_valid);
 
-  abort_leaves_no_spec_data : assert property (@(posedge clk_i)
-    !(rst_ni && aborted_q) || !spec_visible);
+  abort_leaves_no_speculative_data : assert property (@(posedge clk_i)
+    !(rst_ni && aborted_q) || !speculative_visible);
 
   // Speculative data lives only in write-set lines of a running transaction
-  spec_only_in_write_set : assert property (@(posedge clk_i)
-    !rst_ni || ((line_spec_q & line_valid_q & ~line_write_q) == '0));
+  speculative_only_in_write_set : assert property (@(posedge clk_i)
+    !rst_ni || ((line_speculative_q & line_valid_q & ~line_write_q) == '0));
 
   no_write_set_outside_tx : assert property (@(posedge clk_i)
     !rst_ni || tx_state.active || !written_valid);
 
   restart_after_clean_abort : assert property (@(posedge clk_i)
-    !(rst_ni && restart_valid) || !spec_visible);
+    !(rst_ni && restart_valid) || !speculative_visible);
 
   gang_with_every_end : assert property (@(posedge clk_i)
     !rst_ni || (end_valid == (gang.abort_clear || gang.commit_clear)));

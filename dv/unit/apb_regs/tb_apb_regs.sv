@@ -9,7 +9,7 @@ module tb_apb_regs;
   localparam int unsigned NarrowWidth    = 8;
   localparam int unsigned NumTargets     = 2;
 
-  // Register map, typed in from the specification
+  // Register map, kept apart from the design package on purpose
   localparam logic [11:0] AddrCtrl        = 12'h000;
   localparam logic [11:0] AddrInitLevel   = 12'h004;
   localparam logic [11:0] AddrBackoffMin  = 12'h008;
