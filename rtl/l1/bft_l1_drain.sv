@@ -165,15 +165,20 @@ module bft_l1_drain
   assign d1_line_o = d1_line;
   assign d1_set_o  = d1_line[SetWidth-1:0];
 
+  // The write in D2 lands at this edge, so its M and W are taken as already made
+  logic d2_same_way;
+
   always_comb begin
     for (int unsigned way = 0; way < L1Ways; way++) begin
       hit_ways[way] = (set_state_i[way].state != MesiI)
                       && (tag_rd_data_i[way] == d1_line[LineAddrWidth-1:SetWidth]);
     end
-    hit       = |hit_ways;
-    hit_way   = way_first(hit_ways);
-    hit_mesi      = set_state_i[hit_way].state;
-    hit_write_set = set_state_i[hit_way].write_set;
+    hit           = |hit_ways;
+    hit_way       = way_first(hit_ways);
+    d2_same_way   = hit && d2_valid_q && (d2_q.decision == DecWrite)
+                    && (d2_q.set == d1_line[SetWidth-1:0]) && (d2_q.way == hit_way);
+    hit_mesi      = d2_same_way ? MesiM : set_state_i[hit_way].state;
+    hit_write_set = set_state_i[hit_way].write_set || (d2_same_way && d2_q.tx_write);
     hit_leaving   = set_state_i[hit_way].leaving;
   end
 

@@ -23,6 +23,7 @@ module tb_l1_pipe;
   int unsigned pool_lines;
   int unsigned tx_pct;
   int unsigned store_pct;
+  int unsigned tx_store_pct;
   int unsigned probe_pct;
   int unsigned reset_at;
   bit          verbose;
@@ -213,6 +214,8 @@ module tb_l1_pipe;
   word_t      spec[word_addr_t];
   // Lines holding speculative words
   bit         spec_line[line_addr_t];
+  // Words given a value by a transactional store of the running transaction
+  bit         tx_word[word_addr_t];
   // L2 copy of every line the L1 does not own dirty
   line_data_t l2_copy[line_addr_t];
 
@@ -258,6 +261,7 @@ module tb_l1_pipe;
     written.delete();
     spec.delete();
     spec_line.delete();
+    tx_word.delete();
     l2_copy.delete();
   endtask
 
@@ -277,6 +281,22 @@ module tb_l1_pipe;
     gang.commit_clear     = gang_commit_pulse;
     gang.abort_clear      = gang_abort_pulse;
   end
+
+  // Commit waits for the transactional stores, as the abort and commit engine does
+  function automatic bit sb_tx_pending();
+    for (int unsigned offset = 0; offset < SbEntries; offset++) begin
+      sb_ptr_t ptr;
+      ptr = sb_ptr_t'(sb_head + offset);
+      if ((sb_ptr_t'(ptr - sb_head) < sb_ptr_t'(sb_tail - sb_head))
+          && !sb_entries[ptr[3:0]].done && sb_entries[ptr[3:0]].tx) begin
+        return 1;
+      end
+    end
+    foreach (store_queue[index]) begin
+      if (store_queue[index].tx) return 1;
+    end
+    return 0;
+  endfunction
 
   // Requests from the test: begin, commit, abort
   bit begin_request;
@@ -298,12 +318,17 @@ module tb_l1_pipe;
       end else if (abort_request && tx_active) begin
         gang_abort_pulse <= 1'b1;
         abort_request = 0;
-      end else if (commit_request && tx_active) begin
+      end else if (commit_request && tx_active && !sb_tx_pending()) begin
         gang_commit_pulse <= 1'b1;
         commit_request = 0;
       end else if (begin_request && !tx_active) begin
         tx_active <= 1'b1;
         begin_request = 0;
+      end
+      // Requests to end a transaction that has already ended lapse
+      if (!tx_active) begin
+        commit_request = 0;
+        abort_request  = 0;
       end
     end
   end
@@ -316,13 +341,33 @@ module tb_l1_pipe;
       end
       spec.delete();
       spec_line.delete();
+      tx_word.delete();
     end
     if (rst_n && gang_abort_pulse) begin
-      foreach (spec[addr]) begin
-        history[addr].push_back(written.exists(addr) ? written[addr] : init_word(addr));
-      end
+      foreach (spec[addr]) tx_word[addr] = 1;
       spec.delete();
       spec_line.delete();
+      // The committed value, then the non-transactional stores still queued
+      foreach (tx_word[addr]) begin
+        word_t value;
+        value = written.exists(addr) ? written[addr] : init_word(addr);
+        for (int unsigned offset = 0; offset < SbEntries; offset++) begin
+          sb_ptr_t ptr;
+          ptr = sb_ptr_t'(sb_head + offset);
+          if ((sb_ptr_t'(ptr - sb_head) < sb_ptr_t'(sb_tail - sb_head))
+              && !sb_entries[ptr[3:0]].done && !sb_entries[ptr[3:0]].tx
+              && (sb_entries[ptr[3:0]].addr == addr)) begin
+            value = merge_bytes(value, sb_entries[ptr[3:0]].data, sb_entries[ptr[3:0]].mask);
+          end
+        end
+        for (int unsigned port = 0; port < store_queue.size(); port++) begin
+          if (!store_queue[port].tx && (store_queue[port].addr == addr)) begin
+            value = merge_bytes(value, store_queue[port].data, store_queue[port].mask);
+          end
+        end
+        history[addr].push_back(value);
+      end
+      tx_word.delete();
     end
   end
 
@@ -337,6 +382,7 @@ module tb_l1_pipe;
     logic       tx;
     epoch_t     epoch;
     bit         done;
+    bit         dead;
   } sb_entry_t;
 
   sb_entry_t  sb_entries[SbEntries];
@@ -370,7 +416,7 @@ module tb_l1_pipe;
           sb_ptr_t ptr;
           ptr = sb_ptr_t'(sb_head + offset);
           if (sb_older(ptr, fwd_req[port].tail)
-              && !sb_entries[ptr[3:0]].done
+              && !sb_entries[ptr[3:0]].done && !sb_entries[ptr[3:0]].dead
               && (sb_entries[ptr[3:0]].addr == fwd_req[port].addr)) begin
             answer.data = merge_bytes(answer.data, sb_entries[ptr[3:0]].data,
                                       sb_entries[ptr[3:0]].mask);
@@ -382,23 +428,28 @@ module tb_l1_pipe;
     end
   end
 
-  always_comb begin
-    drain       = '0;
-    drain_valid = rst_n && !sb_hold && !sb_wait_wake && (sb_send_ptr != sb_tail)
-                  && !sb_entries[sb_send_ptr[3:0]].done
-                  && (sb_ptr_t'(sb_send_ptr - sb_head) < sb_ptr_t'(sb_tail - sb_head));
-    drain.addr  = sb_entries[sb_send_ptr[3:0]].addr;
-    drain.mask  = sb_entries[sb_send_ptr[3:0]].mask;
-    drain.data  = sb_entries[sb_send_ptr[3:0]].data;
-    drain.tx    = sb_entries[sb_send_ptr[3:0]].tx;
-    drain.epoch = sb_entries[sb_send_ptr[3:0]].epoch;
-    drain.ptr   = sb_send_ptr;
-  end
+  // Drain request from the model state after this edge; driven with nonblocking writes only
+  task automatic sb_present(sb_ptr_t head, sb_ptr_t tail);
+    drain_req_t request;
+    request       = '0;
+    request.addr  = sb_entries[sb_send_ptr[3:0]].addr;
+    request.mask  = sb_entries[sb_send_ptr[3:0]].mask;
+    request.data  = sb_entries[sb_send_ptr[3:0]].data;
+    request.tx    = sb_entries[sb_send_ptr[3:0]].tx;
+    request.epoch = sb_entries[sb_send_ptr[3:0]].epoch;
+    request.ptr   = sb_send_ptr;
+    drain       <= request;
+    drain_valid <= !sb_hold && !sb_wait_wake && (sb_send_ptr != tail)
+                   && !sb_entries[sb_send_ptr[3:0]].done
+                   && (sb_ptr_t'(sb_send_ptr - head) < sb_ptr_t'(tail - head));
+  endtask
 
   // Entry, drain, answers, head; in that order within one edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_head      <= '0;
+      drain_valid  <= 1'b0;
+      drain        <= '0;
       sb_send_ptr  = '0;
       sb_in_flight = 0;
       sb_hold      = 0;
@@ -412,6 +463,21 @@ module tb_l1_pipe;
         sb_in_flight++;
       end
 
+      // An abort kills the transactional entries; those not sent are finished at once
+      if (gang_abort_pulse) begin
+        for (int unsigned offset = 0; offset < SbEntries; offset++) begin
+          sb_ptr_t ptr;
+          ptr = sb_ptr_t'(sb_head + offset);
+          if ((sb_ptr_t'(ptr - sb_head) < sb_ptr_t'(sb_tail - sb_head))
+              && sb_entries[ptr[3:0]].tx && !sb_entries[ptr[3:0]].done) begin
+            sb_entries[ptr[3:0]].dead = 1;
+            if (sb_ptr_t'(ptr - sb_head) >= sb_ptr_t'(sb_send_ptr - sb_head)) begin
+              sb_entries[ptr[3:0]].done = 1;
+            end
+          end
+        end
+      end
+
       if (drain_rsp_valid) begin
         sb_entry_t entry;
         entry = sb_entries[drain_rsp.ptr[3:0]];
@@ -419,7 +485,10 @@ module tb_l1_pipe;
         if (entry.done) begin
           fail($sformatf("drain answer for finished entry %0d", drain_rsp.ptr));
         end
-        unique case (drain_rsp.status)
+        if (entry.dead) begin
+          // Written before the abort and discarded by it, or dropped
+          sb_entries[drain_rsp.ptr[3:0]].done = 1;
+        end else unique case (drain_rsp.status)
           DrainDone: begin
             word_t old_word;
             old_word = written_word(entry.addr);
@@ -472,6 +541,7 @@ module tb_l1_pipe;
       end
 
       sb_head <= head_next;
+      sb_present(head_next, sb_tail);
     end
   end
 
@@ -485,6 +555,7 @@ module tb_l1_pipe;
       entry.done = entry.tx && !tx_active;
       if (!entry.done) begin
         entry.epoch = tx_epoch;
+        if (entry.tx) tx_word[entry.addr] = 1;
         history[entry.addr].push_back(merge_bytes(history_last(entry.addr), entry.data,
                                                   entry.mask));
       end
@@ -520,6 +591,25 @@ module tb_l1_pipe;
   epoch_t       mshr_tx_epoch[L1MshrEntries];
   bit           ack_allow[3];
 
+  // Copies written with nonblocking assignments for the same-cycle acknowledge
+  logic         mshr_valid_q[L1MshrEntries];
+  line_addr_t   mshr_line_q[L1MshrEntries];
+  req_kind_e    mshr_req_q[L1MshrEntries];
+  bit           mshr_sent_q[L1MshrEntries];
+  bit           mshr_tx_q[L1MshrEntries];
+  epoch_t       mshr_tx_epoch_q[L1MshrEntries];
+
+  task automatic mshr_publish();
+    for (int unsigned entry = 0; entry < L1MshrEntries; entry++) begin
+      mshr_valid_q[entry]    <= mshr_valid[entry];
+      mshr_line_q[entry]     <= mshr_line[entry];
+      mshr_req_q[entry]      <= mshr_req[entry];
+      mshr_sent_q[entry]     <= mshr_sent[entry];
+      mshr_tx_q[entry]       <= mshr_tx[entry];
+      mshr_tx_epoch_q[entry] <= mshr_tx_epoch[entry];
+    end
+  endtask
+
   // Line installed in every way, from the fill answers
   line_addr_t   way_line[L1Sets][L1Ways];
 
@@ -532,8 +622,8 @@ module tb_l1_pipe;
     int unsigned free_count;
     free_count = 0;
     for (int unsigned entry = 0; entry < L1MshrEntries; entry++) begin
-      taken[entry] = mshr_valid[entry];
-      if (!mshr_valid[entry]) free_count++;
+      taken[entry] = mshr_valid_q[entry];
+      if (!mshr_valid_q[entry]) free_count++;
     end
     for (int unsigned index = 0; index < 3; index++) begin
       bit found;
@@ -541,10 +631,10 @@ module tb_l1_pipe;
       found = 0;
       ok    = 0;
       for (int unsigned entry = 0; entry < L1MshrEntries; entry++) begin
-        if (mshr_valid[entry] && (mshr_line[entry] == miss[index].line)) begin
+        if (mshr_valid_q[entry] && (mshr_line_q[entry] == miss[index].line)) begin
           found = 1;
-          ok    = !mshr_sent[entry]
-                  && ((miss[index].kind == MissLoad) || (mshr_req[entry] != ReqGetS));
+          ok    = !mshr_sent_q[entry]
+                  && ((miss[index].kind == MissLoad) || (mshr_req_q[entry] != ReqGetS));
         end
       end
       for (int unsigned earlier = 0; earlier < index; earlier++) begin
@@ -565,15 +655,17 @@ module tb_l1_pipe;
 
   always_comb begin
     for (int unsigned entry = 0; entry < L1MshrEntries; entry++) begin
-      tx_read[entry] = mshr_valid[entry] && mshr_tx[entry] && tx_active
-                       && (mshr_tx_epoch[entry] == tx_epoch);
+      tx_read[entry] = mshr_valid_q[entry] && mshr_tx_q[entry] && tx_active
+                       && (mshr_tx_epoch_q[entry] == tx_epoch);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < L1MshrEntries; entry++) begin
-        mshr_valid[entry] <= 1'b0;
+        mshr_valid[entry] = 1'b0;
+        mshr_sent[entry]  = 1'b0;
+        mshr_tx[entry]    = 1'b0;
         mshr_loads[entry].delete();
       end
       fill_queue.delete();
@@ -581,6 +673,7 @@ module tb_l1_pipe;
         answer_queue[port].delete();
       end
       sb_wake <= 1'b0;
+      mshr_publish();
     end else begin
       sb_wake <= 1'b0;
       for (int unsigned index = 0; index < 3; index++) begin
@@ -682,6 +775,7 @@ module tb_l1_pipe;
         end
         mshr_valid[entry] = 1'b0;
       end
+      mshr_publish();
     end
   end
 
@@ -751,7 +845,8 @@ module tb_l1_pipe;
           end
           l2_copy[victim.line] = victim.data;
         end
-        if (victim.read_set && !(tx_active && (victim.epoch == tx_epoch))) begin
+        // An ended epoch is the L2's to ignore; the current one needs a running transaction
+        if (victim.read_set && (victim.epoch == tx_epoch) && !tx_active) begin
           fail($sformatf("victim %h read set outside its transaction", victim.line));
         end
       end
@@ -802,6 +897,12 @@ module tb_l1_pipe;
     look_answer = look_rsp;
     if (look_answer.tag != probe_tag) fail("look answer with the wrong tag");
     repeat (gap) @(posedge clk);
+    // A conflict aborts the transaction before the action, as the snoop handler would
+    if (tx_active && (look_answer.write_set
+                      || (look_answer.read_set && (action == ProbeInv)))) begin
+      abort_request = 1;
+      while (tx_active) @(posedge clk);
+    end
     act.tag       <= probe_tag;
     act.action    <= action;
     act.read_data <= 1'b1;
@@ -944,6 +1045,28 @@ module tb_l1_pipe;
   end
 
   // ===========================================================================
+  // Event cycles for the ordering checks
+  // ===========================================================================
+
+  longint unsigned look_fire_cycle;
+  longint unsigned act_fire_cycle;
+  longint unsigned drain_done_cycle[SbEntries];
+  longint unsigned answer_cycle[NumLoadPorts][NumIds];
+  longint unsigned accept_cycle[NumLoadPorts][NumIds];
+
+  always @(posedge clk) begin
+    if (look_valid && look_ready) look_fire_cycle = cycle;
+    if (act_valid && act_ready) act_fire_cycle = cycle;
+    if (drain_rsp_valid && (drain_rsp.status == DrainDone)) begin
+      drain_done_cycle[drain_rsp.ptr[3:0]] = cycle;
+    end
+    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
+      if (ld_rsp_valid[port]) answer_cycle[port][ld_rsp[port].id] = cycle;
+      if (ld_valid[port] && ld_ready[port]) accept_cycle[port][ld_req[port].id] = cycle;
+    end
+  end
+
+  // ===========================================================================
   // Test steps
   // ===========================================================================
 
@@ -962,6 +1085,7 @@ module tb_l1_pipe;
     entry.tx    = tx;
     entry.epoch = '0;
     entry.done  = 0;
+    entry.dead  = 0;
     store_queue.push_back(entry);
   endtask
 
@@ -1106,7 +1230,7 @@ module tb_l1_pipe;
       end
       if (store_queue.size() < 2 && chance() < store_pct) begin
         store(pool_word($urandom, $urandom), {$urandom, $urandom}, byte_mask_t'($urandom | 1),
-              1'b0);
+              tx_active && (chance() < tx_store_pct));
         ops_done++;
       end
       if (chance() < 2) begin
@@ -1177,28 +1301,6 @@ module tb_l1_pipe;
   endtask
 
   // ===========================================================================
-  // Event cycles for the ordering checks
-  // ===========================================================================
-
-  longint unsigned look_fire_cycle;
-  longint unsigned act_fire_cycle;
-  longint unsigned drain_done_cycle[SbEntries];
-  longint unsigned answer_cycle[NumLoadPorts][NumIds];
-  longint unsigned accept_cycle[NumLoadPorts][NumIds];
-
-  always @(posedge clk) begin
-    if (look_valid && look_ready) look_fire_cycle = cycle;
-    if (act_valid && act_ready) act_fire_cycle = cycle;
-    if (drain_rsp_valid && (drain_rsp.status == DrainDone)) begin
-      drain_done_cycle[drain_rsp.ptr[3:0]] = cycle;
-    end
-    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
-      if (ld_rsp_valid[port]) answer_cycle[port][ld_rsp[port].id] = cycle;
-      if (ld_valid[port] && ld_ready[port]) accept_cycle[port][ld_req[port].id] = cycle;
-    end
-  end
-
-  // ===========================================================================
   // Directed tests
   // ===========================================================================
 
@@ -1213,6 +1315,7 @@ module tb_l1_pipe;
   endtask
 
   task automatic end_tx(bit commit);
+    if (!tx_active) return;
     if (commit) commit_request = 1;
     else abort_request = 1;
     wait_active(0);
@@ -1453,8 +1556,11 @@ module tb_l1_pipe;
           $display("[%0d] rsp%0d id %0d %h %s", cycle, port, ld_rsp[port].id, ld_rsp[port].data,
                    ld_rsp[port].status.name());
       end
+      if (gang_commit_pulse || gang_abort_pulse)
+        $display("[%0d] gang %s", cycle, gang_abort_pulse ? "abort" : "commit");
       if (drain_valid && drain_ready)
-        $display("[%0d] drain %h ptr %0d", cycle, drain.addr, drain.ptr);
+        $display("[%0d] drain %h ptr %0d tx %0d data %h mask %h", cycle, drain.addr, drain.ptr,
+                 drain.tx, drain.data, drain.mask);
       if (drain_rsp_valid)
         $display("[%0d] drain rsp ptr %0d %s", cycle, drain_rsp.ptr, drain_rsp.status.name());
       if (miss_valid[2])
@@ -1478,6 +1584,7 @@ module tb_l1_pipe;
     if (!$value$plusargs("lines=%d", pool_lines)) pool_lines = 24;
     if (!$value$plusargs("tx=%d", tx_pct)) tx_pct = 50;
     if (!$value$plusargs("stores=%d", store_pct)) store_pct = 30;
+    if (!$value$plusargs("tx_stores=%d", tx_store_pct)) tx_store_pct = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     push_delay_max = 6;
     fill_exclusive = 0;
