@@ -8,9 +8,9 @@
 
 SIM_TOOL := poppy
 
-# Test runner templates: {file_list}, {top} and {seed} are filled in per run
+# Test runner templates: {file_list}, {top}, {seed} and {module} are filled in per run
 export BFT_SIM_RUN         := poppy sim -f {file_list} --top {top} --seed {seed}
-export BFT_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module bft_top
+export BFT_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
 # -----------------------------------------------------------------------------
 # Synthesis read of the whole design (make elab)
