@@ -4,7 +4,9 @@
 # =============================================================================
 """Runs the tests named in dv/**/tests.list.
 
-A line of tests.list reads: name file-list top [random_init] [+plusarg ...].
+A line of tests.list reads: name file-list top [random_init[=module]] [+plusarg ...].
+random_init starts the registers of the named module (bft_top by default)
+from random values.
 Each test runs under Verilator and under the simulator whose command the make
 include in tools/ supplies through BFT_SIM_RUN.  A run passes only if it exits
 with 0 and prints TEST PASSED.  A failure of a test named in
@@ -47,10 +49,12 @@ def read_tests(pattern):
                 "name": name,
                 "file_list": file_list,
                 "top": top,
-                "random_init": "random_init" in options,
+                "random_init": next((word.partition("=")[2] or "bft_top" for word in options
+                                     if word.partition("=")[0] == "random_init"), None),
                 "plusargs": [word for word in options if word.startswith("+")],
             }
-            unknown = [word for word in options if word != "random_init" and not word.startswith("+")]
+            unknown = [word for word in options
+                       if word.partition("=")[0] != "random_init" and not word.startswith("+")]
             if unknown:
                 sys.exit(f"{listing}:{number}: unknown option {unknown[0]}")
             if not (ROOT / file_list).is_file():
@@ -106,7 +110,10 @@ def run_test(test, simulator, binary, build_root, seed, timeout):
             return False, log, 0.0, "BFT_SIM_RUN is not set: the simulator cannot run"
         words = shlex.split(template.format(file_list=test["file_list"], top=test["top"], seed=seed))
         if test["random_init"]:
-            words += shlex.split(os.environ.get("BFT_SIM_RANDOM_INIT", "").format(seed=seed))
+            template = os.environ.get("BFT_SIM_RANDOM_INIT")
+            if not template:
+                return False, log, 0.0, "BFT_SIM_RANDOM_INIT is not set"
+            words += shlex.split(template.format(seed=seed, module=test["random_init"]))
         command = words + test["plusargs"]
     code, output, seconds = run(command, log, timeout)
     passed = code == 0 and PASS_MARK in output
