@@ -228,9 +228,10 @@ Property                                     Harness                     Status
 Nack edges point from lower to higher rank   CRU                         proved, abc pdr
 A stalled level never rises                  CRU                         proved, abc pdr
 At most one CRU event per cycle              CRU                         proved, abc pdr
-No core reads a write-set line before commit snoop handler, tiny caches  planned
+No wait-for cycle of two or three cores      three CRUs on one fabric    harness written, abc pdr
+No core reads a write-set line before commit snoop handler, tiny caches  bounded, depth 24, in work
 No Nacked request is lost or duplicated      L1 MSHRs with backoff       planned
-An abort leaves no speculative data visible  abort engine, reduced L1    harness written, abc pdr
+An abort leaves no speculative data visible  abort engine, reduced L1    proved, abc pdr
 ============================================ =========================== ==========================
 
 7. Protocol Models
@@ -241,12 +242,16 @@ by ``make model`` outside CI. A model that runs past five minutes is cut down,
 and what it leaves out is stated here.
 
 The message model (``model/protocol.m``) follows the specification's message
-set with Nacks and levels, for three cores and two lines, with a reduced level
-range. A message that a state does not expect is an error. It checks
-exclusive ownership, that a read returns the latest committed value, that no
-core reads another transaction's uncommitted data, that the wait-for graph
-stays acyclic, and that the system does not deadlock. Data values are counted
-modulo three.
+set with Nacks and levels, for three cores and two lines, with levels reduced
+to 0 to 3 and an initial level of 2. A message that a state does not expect is
+an error. It checks a single writer per line, that every readable copy holds
+the last committed value, that write-set lines are exclusive, that every
+wait-for edge points to a higher rank, that a stalled level never changes,
+and that the system does not deadlock. ``make model`` runs two
+configurations: two transactional cores and one non-transactional core with
+evictions, and three transactional cores without evictions, with two data
+values and queues of two messages. Data values are counted modulo their
+number, and each transaction makes two accesses.
 
 A second model, of the L2 and snoop pipelines cycle by cycle with their
 tables and only the stalls and bypasses of the architecture, is planned. Each
@@ -264,8 +269,8 @@ Unit tests                      a testbench per unit, the L1 MSHRs' in progress
 Reference model and home model  in progress
 Top-level tests                 not yet built
 Workload cases                  not yet generated
-Formal proofs                   CRU proved, abort harness written, two planned
-Message model                   written, results not yet recorded
+Formal proofs                   CRU and abort proved, two in work, one planned
+Message model                   written, results not yet recorded here
 Pipeline model                  planned
 Coverage                        not yet run
 =============================== ==================================================
