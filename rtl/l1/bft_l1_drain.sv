@@ -103,7 +103,7 @@ module bft_l1_drain
   } d2_entry_t;
 
   // ===========================================================================
-  // D0: accept, tag-copy read
+  // D0 accept and tag read
   // ===========================================================================
 
   logic       d1_valid_q;
@@ -130,7 +130,7 @@ module bft_l1_drain
   end
 
   // ===========================================================================
-  // D1: permission check
+  // D1 permission check
   // ===========================================================================
 
   logic      d2_valid_q;
@@ -165,7 +165,8 @@ module bft_l1_drain
   assign d1_line_o = d1_line;
   assign d1_set_o  = d1_line[SetWidth-1:0];
 
-  // The write in D2 lands at this edge, so its M and W are taken as already made
+  // Take the M and W of a D2 write to the same way as made, because that write lands at this
+  // edge and the line state read here does not show it yet
   logic d2_same_way;
 
   always_comb begin
@@ -182,7 +183,7 @@ module bft_l1_drain
     hit_leaving   = set_state_i[hit_way].leaving;
   end
 
-  // Entry still held by the store buffer: head <= ptr < tail with wrap
+  // Entry still held by the store buffer (head <= ptr < tail)
   assign squash_live = ((squash_ptr_q - sb_l1_head_i) < (sb_l1_tail_i - sb_l1_head_i));
 
   assign tx_current = tx_active_i && (d1_req_q.epoch == tx_epoch_i);
@@ -227,7 +228,7 @@ module bft_l1_drain
   end
 
   // ===========================================================================
-  // D2: masked bank write, answer
+  // D2 masked write and answer
   // ===========================================================================
 
   drain_status_e final_status;

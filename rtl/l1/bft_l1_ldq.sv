@@ -48,7 +48,7 @@ module bft_l1_ldq
   logic        [LoadQueueDepth-1:0]                     valid_q;
   logic        [LoadQueueDepth-1:0]                     in_flight_q;
   load_entry_t [LoadQueueDepth-1:0]                     entry_q;
-  // older_q[i][j]: entry j was accepted before entry i
+  // Entry j was accepted before entry i
   logic        [LoadQueueDepth-1:0][LoadQueueDepth-1:0] older_q;
 
   logic        accept;

@@ -35,7 +35,7 @@ module bft_l1_pipe
   output logic                          l1_sb_drain_rsp_valid_o,
   output drain_rsp_t                    l1_sb_drain_rsp_o,
 
-  // Miss hand-off: two load pipelines and the drain, accepted in the same cycle
+  // Miss hand-off of both load pipelines and the drain
   output logic     [2:0]                l1_l1m_miss_valid_o,
   output miss_t    [2:0]                l1_l1m_miss_o,
   input  logic     [2:0]                l1m_l1_miss_ack_i,
@@ -283,7 +283,7 @@ module bft_l1_pipe
   );
 
   // ===========================================================================
-  // Stage L0: tag copies, banks, forwarding request
+  // Stage L0 reads and forwarding request
   // ===========================================================================
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l0
@@ -318,7 +318,7 @@ module bft_l1_pipe
     );
   end
 
-  // Bank read rows: a line read takes every bank, else each load its own bank
+  // Bank read rows
   always_comb begin
     for (int unsigned bank = 0; bank < L1Banks; bank++) begin
       bank_rd_en[bank]  = 1'b0;
@@ -338,7 +338,7 @@ module bft_l1_pipe
     end
   end
 
-  // Bank writes: the drain has the slot, a fill beat waits a cycle
+  // A drain write has the bank write ports, and a fill beat waits a cycle
   always_comb begin
     for (int unsigned bank = 0; bank < L1Banks; bank++) begin
       bank_wr_en[bank]   = 1'b0;
@@ -394,7 +394,7 @@ module bft_l1_pipe
   end
 
   // ===========================================================================
-  // Stage L1: way compare, merge, read set, miss hand-off
+  // Stage L1 hit, merge and miss hand-off
   // ===========================================================================
 
   logic       [NumLoadPorts-1:0] load_respond;
@@ -442,7 +442,6 @@ module bft_l1_pipe
       end
     end
 
-    // Transactional loads are answered LdAborted unless their transaction is still running
     assign aborted      = load.req.tx && (!load.tx_live || !tx_state_i.active
                                           || (load.epoch != tx_state_i.epoch)
                                           || ac_gang_i.abort_clear);
@@ -488,7 +487,7 @@ module bft_l1_pipe
   end
 
   // ===========================================================================
-  // Stage L2: response register, MSHR answers
+  // Stage L2 responses
   // ===========================================================================
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l2
@@ -767,9 +766,10 @@ module bft_l1_pipe
   assign line_rd_req_set[LineRdAct] = act_set;
 
   // ===========================================================================
-  // Line reads: two rows of all four banks, loads held off meanwhile
+  // Line reads
   // ===========================================================================
 
+  // A line read takes both rows of all four banks, so no load issues meanwhile
   assign line_rd_idle = !line_rd_second_q;
 
   bft_fp_arb #(

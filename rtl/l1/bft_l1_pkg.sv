@@ -24,7 +24,7 @@ package bft_l1_pkg;
 
   typedef logic [L1Ways-1:0] way_mask_t;
 
-  // Bank row data: the addressed word of all eight ways
+  // Addressed word of all eight ways
   typedef word_t [L1Ways-1:0] bank_row_t;
 
   // ===========================================================================

@@ -15,14 +15,14 @@ module bft_l1_probe
   input  logic                            rst_ni,
   input  logic                            init_done_i,
 
-  // Look: lock the line, answer next cycle
+  // Look, answered the next cycle
   input  logic                            snp_l1_look_valid_i,
   output logic                            l1_snp_look_ready_o,
   input  probe_look_t                     snp_l1_look_i,
   output logic                            l1_snp_look_valid_o,
   output probe_look_rsp_t                 l1_snp_look_o,
 
-  // Act: apply to the oldest lock and unlock
+  // Act on the oldest lock
   input  logic                            snp_l1_act_valid_i,
   output logic                            l1_snp_act_ready_o,
   input  probe_act_t                      snp_l1_act_i,

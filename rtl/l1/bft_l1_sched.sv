@@ -23,7 +23,7 @@ module bft_l1_sched
   output logic        [NumLoadPorts-1:0][LoadCands-1:0]                issue_onehot_o
 );
 
-  // Row key below the bank bits: {set, address bit 5}
+  // Row key below the bank bits, {set, address bit 5}
   localparam int unsigned RowKeyWidth = SetWidth + 1;
 
   typedef logic [LoadCands-1:0] cand_mask_t;
@@ -41,7 +41,7 @@ module bft_l1_sched
   // Bank conflicts between the two ports' candidates
   // ===========================================================================
 
-  // conflict[i][j]: port 0 candidate i and port 1 candidate j need different rows of one bank
+  // Port 0 candidate i and port 1 candidate j need different rows of one bank
   logic [LoadCands-1:0][LoadCands-1:0] conflict;
 
   always_comb begin

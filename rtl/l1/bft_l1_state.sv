@@ -20,7 +20,7 @@ module bft_l1_state
   input  logic                     [SetWidth-1:0] plru_set_i,
   output plru_t                                   plru_o,
 
-  // Load hits: replacement touch and read-set mark
+  // Load hits
   input  logic [NumLoadPorts-1:0]                 load_hit_valid_i,
   input  logic [NumLoadPorts-1:0][SetWidth-1:0]   load_hit_set_i,
   input  l1_way_t [NumLoadPorts-1:0]              load_hit_way_i,
@@ -32,7 +32,7 @@ module bft_l1_state
   input  l1_way_t                                 drain_write_way_i,
   input  logic                                    drain_write_set_w_i,
 
-  // Fill: victim marked leaving, victim gone, install
+  // Fill victim and install
   input  logic                                    leave_valid_i,
   input  logic                     [SetWidth-1:0] leave_set_i,
   input  l1_way_t                                 leave_way_i,
@@ -51,7 +51,7 @@ module bft_l1_state
   input  l1_way_t                                 act_way_i,
   input  probe_action_e                           act_action_i,
 
-  // Clean-copy push accepted: M becomes E
+  // Push accepted by the L2
   input  logic                                    clean_valid_i,
   input  logic                     [SetWidth-1:0] clean_set_i,
   input  l1_way_t                                 clean_way_i
@@ -92,8 +92,8 @@ module bft_l1_state
   // State, read set, write set, leaving
   // ===========================================================================
 
-  // Sources never meet on one way except where noted; the later statement wins.
-  // A probe invalidate of a leaving line and the victim's departure can meet, both give I.
+  // The sources never meet on one way, except a probe invalidate of a leaving line and the
+  // departure of that victim, which both give I. The later statement wins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < L1Sets; set++) begin
