@@ -146,11 +146,13 @@ module bft_l1_mshr
                         (l1_l1m_fill_done_i.idx == l1_mshr_idx_t'(entry));
       nack_now[entry] = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
 
-      // A load merges only before the first beat, so every word it needs is still to come
-      load_ok[entry]  = !dying[entry] &&
+      // A load merges only before the first beat, so every word it needs is still to come.
+      // Nothing merges in the cycle of a Nack, which may free the entry.
+      load_ok[entry]  = !dying[entry] && !nack_now[entry] &&
                         ((state_q[entry] == EntryPend) || (state_q[entry] == EntryBackoff) ||
                          ((state_q[entry] == EntrySent) && !beat_now[entry]));
-      drain_ok[entry] = working[entry] && !dying[entry] && (req_q[entry] != ReqGetS);
+      drain_ok[entry] = working[entry] && !dying[entry] && !nack_now[entry] &&
+                        (req_q[entry] != ReqGetS);
     end
   end
 
@@ -509,6 +511,7 @@ module bft_l1_mshr
   // One slot per port and load ID, so every load that can be outstanding has a place
   slot_vec_t                   slot_valid_q;
   slot_vec_t                   slot_ready_q;
+  slot_vec_t                   slot_dead_q;
   l1_mshr_idx_t                slot_entry_q [Slots];
   logic [WordIdxWidth-1:0]     slot_word_q  [Slots];
   logic                        slot_tx_q    [Slots];
@@ -590,9 +593,12 @@ module bft_l1_mshr
       if (!rst_ni) begin
         slot_valid_q[slot] <= 1'b0;
         slot_ready_q[slot] <= 1'b0;
+        slot_dead_q[slot]  <= 1'b0;
       end else if (slot_write[slot]) begin
         slot_valid_q[slot] <= 1'b1;
         slot_ready_q[slot] <= 1'b0;
+        slot_dead_q[slot]  <= slot_miss[slot].tx &&
+                              !current(slot_miss[slot].epoch, tx_live, tx_state_i.epoch);
       end else if (slot_answer[slot]) begin
         slot_valid_q[slot] <= 1'b0;
         slot_ready_q[slot] <= 1'b0;
@@ -675,11 +681,14 @@ module bft_l1_mshr
       end
     end
 
-    // A transactional load of an ended epoch is answered ABORTED with zero data
+    // A transactional load of an ended epoch is answered ABORTED with zero data. One
+    // taken while no transaction was live stays ABORTED even if a new transaction has
+    // since begun under the same epoch number.
     always_ff @(posedge clk_i) begin
       if (load) begin
         ans_q[port].id <= load_id_t'(pick_id);
-        if (slot_tx_q[pick] && !current(slot_epoch_q[pick], tx_live, tx_state_i.epoch)) begin
+        if (slot_dead_q[pick] ||
+            (slot_tx_q[pick] && !current(slot_epoch_q[pick], tx_live, tx_state_i.epoch))) begin
           ans_q[port].status <= LdAborted;
           ans_q[port].data   <= '0;
         end else begin
@@ -721,7 +730,7 @@ module bft_l1_mshr
                                 current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);
     end
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] &&
+      tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] && !slot_dead_q[slot] &&
                     current(slot_epoch_q[slot], tx_state_i.active, tx_state_i.epoch);
     end
   end

@@ -1,0 +1,658 @@
+// =============================================================================
+// tb_l1_mshr.sv : L1 MSHRs against L1 pipeline and L2 models
+// =============================================================================
+
+module tb_l1_mshr;
+  import bft_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  int unsigned seed        = 1;
+  int unsigned loads_total = 4000;
+  int unsigned lines_used  = 6;
+  int unsigned load_pct    = 50;
+  int unsigned drain_pct   = 10;
+  int unsigned nack_pct    = 20;
+  int unsigned abort_pct   = 1;
+  int unsigned ready_pct   = 70;
+  int unsigned fill_delay  = 12;
+  int unsigned max_delay   = 8;
+  int unsigned resets      = 1;
+
+  localparam int unsigned NumIds = 1 << LoadIdWidth;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                          clk;
+  logic                          rst_n;
+  tx_state_t                     tx_state;
+  gang_t                         gang;
+  logic     [2:0]                miss_valid;
+  miss_t    [2:0]                miss;
+  logic     [2:0]                miss_ack;
+  logic                          req_valid;
+  logic                          req_ready;
+  l1_req_t                       req;
+  logic                          fill_fire;
+  fill_t                         fill;
+  logic [L1MshrEntries-1:0]      tx_read;
+  logic                          fill_done_valid;
+  fill_done_t                    fill_done;
+  logic                          nack_valid;
+  l1_mshr_idx_t                  nack_idx;
+  backoff_t                      delay;
+  logic     [NumLoadPorts-1:0]   ans_valid;
+  logic     [NumLoadPorts-1:0]   ans_ready;
+  ld_rsp_t  [NumLoadPorts-1:0]   ans;
+  logic                          wake;
+  logic                          stalled;
+  logic                          tx_pending;
+  logic                          fills_pending;
+  logic                          retry;
+
+  bft_l1_mshr u_dut (
+    .clk_i                    (clk),
+    .rst_ni                   (rst_n),
+    .tx_state_i               (tx_state),
+    .ac_gang_i                (gang),
+    .l1_l1m_miss_valid_i      (miss_valid),
+    .l1_l1m_miss_i            (miss),
+    .l1m_l1_miss_ack_o        (miss_ack),
+    .l1m_l2_req_valid_o       (req_valid),
+    .l2_l1m_req_ready_i       (req_ready),
+    .l1m_l2_req_o             (req),
+    .l2_l1_fill_fire_i        (fill_fire),
+    .l2_l1_fill_i             (fill),
+    .l1m_l1_tx_read_o         (tx_read),
+    .l1_l1m_fill_done_valid_i (fill_done_valid),
+    .l1_l1m_fill_done_i       (fill_done),
+    .l2m_l1m_nack_valid_i     (nack_valid),
+    .l2m_l1m_nack_i           (nack_idx),
+    .bo_l1m_delay_i           (delay),
+    .l1m_l1_ans_valid_o       (ans_valid),
+    .l1_l1m_ans_ready_i       (ans_ready),
+    .l1m_l1_ans_o             (ans),
+    .l1m_sb_wake_o            (wake),
+    .l1m_cru_stalled_o        (stalled),
+    .l1m_ac_tx_pending_o      (tx_pending),
+    .l1m_ac_fills_pending_o   (fills_pending),
+    .l1m_apb_retry_o          (retry)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Checking helpers
+  // ===========================================================================
+
+  int unsigned errors;
+  int unsigned cycle;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > 400000) $fatal(1, "watchdog expired");
+  end
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic word_t line_word(line_addr_t line, int unsigned word);
+    return {line[23:0], 8'(word), 32'hC0DE_0000 | 32'(line[15:0] * 7)};
+  endfunction
+
+  function automatic line_addr_t pool_line(int unsigned index);
+    return line_addr_t'('h4_0000 + index * 'h101);
+  endfunction
+
+  // ===========================================================================
+  // Transaction state
+  // ===========================================================================
+
+  int unsigned aborts;
+  int unsigned commits;
+  int unsigned ended_at [epoch_t];
+
+  function automatic bit epoch_current(epoch_t epoch);
+    return tx_state.active && (epoch == tx_state.epoch) && !gang.abort_clear;
+  endfunction
+
+  task automatic tx_step();
+    gang_t previous;
+    previous = gang;
+    gang     = '0;
+    if (previous.abort_clear || previous.commit_clear) begin
+      tx_state.active = 1'b0;
+      tx_state.epoch  = tx_state.epoch + 1'b1;
+    end else if (!tx_state.active) begin
+      if (chance(5)) tx_state.active = 1'b1;
+    end else if (chance(abort_pct)) begin
+      gang.abort_clear = 1'b1;
+      aborts++;
+    end else if (!tx_pending && chance(3)) begin
+      gang.commit_clear = 1'b1;
+      commits++;
+    end
+  endtask
+
+  // ===========================================================================
+  // L1 pipeline model: load and drain misses
+  // ===========================================================================
+
+  typedef enum {
+    LoadWaiting,
+    LoadHeld,
+    LoadReleased
+  } load_phase_e;
+
+  typedef struct {
+    miss_t       miss;
+    load_phase_e phase;
+    int unsigned ended;
+  } load_rec_t;
+
+  load_rec_t   loads [NumLoadPorts][NumIds];
+  bit          busy_id [NumLoadPorts][NumIds];
+  bit          offer_valid [NumLoadPorts];
+  int unsigned offer_id [NumLoadPorts];
+  int unsigned loads_made;
+  int unsigned loads_answered;
+  int unsigned aborted_answers;
+
+  bit          drain_busy;
+  bit          drain_acked;
+  miss_t       drain_miss;
+  int unsigned drains_done;
+
+  task automatic l1_step();
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      miss_valid[port] = 1'b0;
+      if (!offer_valid[port] && (loads_made < loads_total) && chance(load_pct)) begin
+        int unsigned id;
+        id = $urandom % NumIds;
+        if (!busy_id[port][id]) begin
+          miss_t m;
+          m          = '0;
+          m.line     = pool_line($urandom % lines_used);
+          m.word     = 3'($urandom);
+          m.kind     = MissLoad;
+          m.req      = ReqGetS;
+          m.port     = 1'(port);
+          m.id       = load_id_t'(id);
+          m.tx       = tx_state.active ? chance(60) : chance(3);
+          m.epoch    = tx_state.epoch;
+          m.fwd_mask = chance(30) ? byte_mask_t'($urandom) : '0;
+          m.fwd_data = {$urandom, $urandom};
+          busy_id[port][id]      = 1;
+          loads[port][id].miss   = m;
+          loads[port][id].phase  = LoadWaiting;
+          loads[port][id].ended  = 0;
+          offer_valid[port]      = 1;
+          offer_id[port]         = id;
+          loads_made++;
+        end
+      end
+      if (offer_valid[port] && chance(80)) begin
+        miss_valid[port] = 1'b1;
+        miss[port]       = loads[port][offer_id[port]].miss;
+      end
+    end
+
+    miss_valid[2] = 1'b0;
+    if (!drain_busy && (loads_made < loads_total) && chance(drain_pct)) begin
+      drain_miss       = '0;
+      drain_miss.line  = pool_line($urandom % lines_used);
+      drain_miss.kind  = MissDrain;
+      drain_miss.req   = chance(50) ? ReqGetX : ReqUpgrade;
+      drain_miss.tx    = tx_state.active ? chance(50) : chance(3);
+      drain_miss.epoch = tx_state.epoch;
+      drain_busy       = 1;
+      drain_acked      = 0;
+    end
+    if (drain_busy && !drain_acked && chance(70)) begin
+      miss_valid[2] = 1'b1;
+      miss[2]       = drain_miss;
+    end
+  endtask
+
+  // ===========================================================================
+  // L2 model
+  // ===========================================================================
+
+  typedef struct {
+    l1_req_t     req;
+    int unsigned due;
+    int unsigned beats;
+    int unsigned sent_cycle;
+  } outstanding_t;
+
+  outstanding_t outstanding [$];
+  l1_mshr_idx_t done_queue [$];
+  bit           entry_out [L1MshrEntries];
+  line_addr_t   entry_line [L1MshrEntries];
+  bit           entry_nacked [L1MshrEntries];
+  bit           entry_sending [L1MshrEntries];
+  bit           sent_tx [L1MshrEntries];
+  epoch_t       sent_epoch [L1MshrEntries];
+  int unsigned  nack_due [L1MshrEntries];
+  int unsigned  requests;
+  int unsigned  nacks;
+  int unsigned  retries_seen;
+
+  task automatic l2_step();
+    int unsigned pick;
+    bit          beat_sent;
+    fill_fire       = 1'b0;
+    nack_valid      = 1'b0;
+    fill_done_valid = 1'b0;
+    beat_sent       = 0;
+
+    // Fill done from the L1, in order of last beats
+    if ((done_queue.size() != 0) && chance(60)) begin
+      fill_done_valid     = 1'b1;
+      fill_done.idx       = done_queue.pop_front();
+      fill_done.installed = 1'b1;
+      fill_done.way       = '0;
+    end
+
+    // One beat or one Nack each per cycle, oldest due first
+    for (int index = 0; index < outstanding.size(); index++) begin
+      if (outstanding[index].due > cycle) continue;
+      if ((outstanding[index].beats == 0) && outstanding[index].req.tx && !nack_valid &&
+          chance(nack_pct)) begin
+        nack_valid = 1'b1;
+        nack_idx   = outstanding[index].req.idx;
+        outstanding.delete(index);
+        break;
+      end
+      if (!beat_sent && chance(70)) begin
+        int unsigned beat;
+        beat       = outstanding[index].beats;
+        fill_fire  = 1'b1;
+        fill.idx   = outstanding[index].req.idx;
+        fill.line  = outstanding[index].req.line;
+        fill.kind  = FillData;
+        fill.beat  = 1'(beat);
+        fill.state = MesiE;
+        for (int word = 0; word < 4; word++) begin
+          fill.data[word*64 +: 64] = line_word(outstanding[index].req.line, beat * 4 + word);
+        end
+        beat_sent = 1;
+        outstanding[index].beats++;
+        outstanding[index].due = cycle + ($urandom % 3);
+        if (outstanding[index].beats == BeatsPerLine) begin
+          done_queue.push_back(outstanding[index].req.idx);
+          outstanding.delete(index);
+        end
+        break;
+      end
+    end
+
+    req_ready = chance(ready_pct);
+    delay     = backoff_t'($urandom % (max_delay + 1));
+    for (int port = 0; port < NumLoadPorts; port++) ans_ready[port] = chance(80);
+  endtask
+
+  // ===========================================================================
+  // Model queries
+  // ===========================================================================
+
+  // Work that still needs the line: any non-transactional load or drain, or
+  // transactional work of the current transaction
+  function automatic bit live_now(epoch_t epoch, bit with_gang);
+    return tx_state.active && (epoch == tx_state.epoch) && !(with_gang && gang.abort_clear);
+  endfunction
+
+  function automatic bit live_work(line_addr_t line, bit tx_only, bit with_gang = 1);
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (busy_id[port][id] && (loads[port][id].phase == LoadHeld) &&
+            (loads[port][id].miss.line == line)) begin
+          if (loads[port][id].miss.tx ?
+              ((loads[port][id].ended == 0) && live_now(loads[port][id].miss.epoch, with_gang)) :
+              !tx_only) begin
+            return 1;
+          end
+        end
+      end
+    end
+    if (drain_busy && drain_acked && (drain_miss.line == line)) begin
+      if (drain_miss.tx ? live_now(drain_miss.epoch, with_gang) : !tx_only) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit model_tx_pending();
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (busy_id[port][id] && (loads[port][id].phase != LoadWaiting) &&
+            loads[port][id].miss.tx && (loads[port][id].ended == 0) &&
+            tx_state.active && (loads[port][id].miss.epoch == tx_state.epoch) &&
+            !(ans_valid[port] && (ans[port].id == load_id_t'(id)))) begin
+          return 1;
+        end
+      end
+    end
+    if (drain_busy && drain_acked && drain_miss.tx && tx_state.active &&
+        (drain_miss.epoch == tx_state.epoch)) begin
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  bit          expect_stalled [L1MshrEntries];
+  bit          prev_stalled;
+  bit          held_req_valid;
+  l1_req_t     held_req;
+  bit          held_ans_valid [NumLoadPorts];
+  ld_rsp_t     held_ans [NumLoadPorts];
+  int unsigned appear_cycle [NumLoadPorts];
+  bit          prev_req_held;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Stall status follows the Nacks of the cycle before
+      begin
+        bit any;
+        any = 0;
+        foreach (expect_stalled[entry]) any |= expect_stalled[entry];
+        if (stalled !== any) fail($sformatf("stalled %0b expected %0b", stalled, any));
+      end
+
+      if (tx_pending !== model_tx_pending()) begin
+        fail($sformatf("tx_pending %0b", tx_pending));
+      end
+
+      // Handshakes hold
+      if (held_req_valid && (!req_valid || (req !== held_req))) fail("request dropped");
+      held_req_valid = req_valid && !req_ready;
+      held_req       = req;
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        if (held_ans_valid[port] && (!ans_valid[port] || (ans[port] !== held_ans[port]))) begin
+          fail("answer dropped");
+        end
+        if (ans_valid[port] && !held_ans_valid[port]) appear_cycle[port] = cycle;
+        held_ans_valid[port] = ans_valid[port] && !ans_ready[port];
+        held_ans[port]       = ans[port];
+      end
+
+      // Fills outstanding for ended epochs
+      begin
+        bit pending;
+        pending = req_valid && req.tx && (req.epoch != tx_state.epoch);
+        foreach (entry_out[entry]) begin
+          if (entry_out[entry] && sent_tx[entry] && (sent_epoch[entry] != tx_state.epoch)) begin
+            pending = 1;
+          end
+        end
+        if (fills_pending !== pending) fail($sformatf("fills_pending %0b", fills_pending));
+      end
+
+      // Requests: a retry appears only for work that still needs the line
+      if (req_valid && !prev_req_held && entry_nacked[req.idx] && !live_work(req.line, 0, 0)) begin
+        fail($sformatf("retry of entry %0d with no live work", req.idx));
+      end
+      if (req_valid) entry_sending[req.idx] = 1;
+      prev_req_held = req_valid && !req_ready;
+      if (req_valid && req_ready) begin
+        requests++;
+        if (entry_out[req.idx]) fail($sformatf("second request of entry %0d", req.idx));
+        foreach (entry_out[entry]) begin
+          if (entry_out[entry] && (entry_line[entry] == req.line)) begin
+            fail($sformatf("line %h requested by entries %0d and %0d", req.line, entry, req.idx));
+          end
+        end
+        if (entry_nacked[req.idx]) begin
+          retries_seen++;
+          if (!retry) fail("retry pulse missing");
+        end else if (retry) begin
+          fail("retry pulse on a first request");
+        end
+        entry_out[req.idx]     = 1;
+        entry_sending[req.idx] = 0;
+        entry_line[req.idx]    = req.line;
+        entry_nacked[req.idx] = 0;
+        sent_tx[req.idx]      = req.tx;
+        sent_epoch[req.idx]   = req.epoch;
+        outstanding.push_back('{req: req, due: cycle + 1 + ($urandom % fill_delay),
+                                beats: 0, sent_cycle: cycle});
+      end else if (retry) begin
+        fail("retry pulse without a request");
+      end
+
+      // A Nacked entry with nothing left that needs the line frees without a retry
+      foreach (entry_nacked[entry]) begin
+        if (entry_nacked[entry] && !entry_sending[entry] && !live_work(entry_line[entry], 0)) begin
+          entry_nacked[entry] = 0;
+        end
+      end
+
+      // Nack
+      if (nack_valid) begin
+        nacks++;
+        entry_out[nack_idx]     = 0;
+        entry_nacked[nack_idx]  = live_work(entry_line[nack_idx], 0);
+        expect_stalled[nack_idx] = live_work(entry_line[nack_idx], 1);
+      end
+
+      // Beats
+      if (fill_fire) begin
+        expect_stalled[fill.idx] = 0;
+      end
+
+      // Install: the merged loads wait for their answers, transactional ones set R
+      if (fill_done_valid) begin
+        line_addr_t line;
+        line = entry_line[fill_done.idx];
+        if (tx_read[fill_done.idx] !== live_work_tx_loads(line)) begin
+          fail($sformatf("tx_read of entry %0d is %0b", fill_done.idx, tx_read[fill_done.idx]));
+        end
+        entry_out[fill_done.idx] = 0;
+        for (int port = 0; port < NumLoadPorts; port++) begin
+          for (int id = 0; id < NumIds; id++) begin
+            if (busy_id[port][id] && (loads[port][id].phase == LoadHeld) &&
+                (loads[port][id].miss.line == line)) begin
+              loads[port][id].phase = LoadReleased;
+            end
+          end
+        end
+      end
+
+      if (gang.abort_clear) begin
+        foreach (expect_stalled[entry]) expect_stalled[entry] = 0;
+        for (int port = 0; port < NumLoadPorts; port++) begin
+          for (int id = 0; id < NumIds; id++) begin
+            if (busy_id[port][id] && loads[port][id].miss.tx &&
+                (loads[port][id].miss.epoch == tx_state.epoch) && (loads[port][id].ended == 0)) begin
+              loads[port][id].ended = cycle;
+            end
+          end
+        end
+      end
+
+      // Answers
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        if (ans_valid[port] && ans_ready[port]) begin
+          int unsigned id;
+          load_rec_t   rec;
+          word_t       expected;
+          id  = ans[port].id;
+          rec = loads[port][id];
+          if (!busy_id[port][id] || (rec.phase == LoadWaiting)) begin
+            fail($sformatf("answer for port %0d id %0d that is not outstanding", port, id));
+          end else begin
+            for (int lane = 0; lane < ByteMaskWidth; lane++) begin
+              expected[lane*8 +: 8] = rec.miss.fwd_mask[lane] ? rec.miss.fwd_data[lane*8 +: 8] :
+                                      line_word(rec.miss.line, rec.miss.word)[lane*8 +: 8];
+            end
+            if (ans[port].status == LdAborted) begin
+              aborted_answers++;
+              if (!rec.miss.tx) fail("non-transactional load answered ABORTED");
+              if ((rec.ended == 0) && epoch_current(rec.miss.epoch)) begin
+                fail($sformatf("load %0d/%0d aborted while its transaction is live", port, id));
+              end
+              if (ans[port].data != '0) fail("aborted answer carries data");
+            end else begin
+              if (rec.phase != LoadReleased) fail($sformatf("load %0d/%0d answered before its fill", port, id));
+              if (ans[port].data !== expected) begin
+                fail($sformatf("load %0d/%0d data %h expected %h", port, id, ans[port].data, expected));
+              end
+              if (rec.miss.tx && (rec.ended != 0) && (rec.ended + 1 < appear_cycle[port])) begin
+                fail($sformatf("load %0d/%0d answered OK after its abort", port, id));
+              end
+            end
+            busy_id[port][id] = 0;
+            loads_answered++;
+          end
+        end
+      end
+
+      // Hand-offs
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        if (miss_valid[port] && miss_ack[port]) begin
+          loads[port][offer_id[port]].phase = LoadHeld;
+          offer_valid[port] = 0;
+          if (!epoch_current(loads[port][offer_id[port]].miss.epoch) &&
+              loads[port][offer_id[port]].miss.tx) begin
+            loads[port][offer_id[port]].ended = cycle;
+          end
+        end
+      end
+      if (miss_valid[2] && miss_ack[2]) drain_acked = 1;
+
+      if (wake) begin
+        if (!drain_busy || !drain_acked) fail("wake without a drain");
+        drain_busy = 0;
+        drains_done++;
+      end
+    end
+  end
+
+  function automatic bit live_work_tx_loads(line_addr_t line);
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (busy_id[port][id] && (loads[port][id].phase == LoadHeld) &&
+            (loads[port][id].miss.line == line) && loads[port][id].miss.tx &&
+            (loads[port][id].ended == 0) && epoch_current(loads[port][id].miss.epoch)) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  task automatic reset_models();
+    outstanding.delete();
+    done_queue.delete();
+    foreach (entry_out[entry]) begin
+      entry_out[entry]      = 0;
+      entry_nacked[entry]   = 0;
+      entry_sending[entry]  = 0;
+      expect_stalled[entry] = 0;
+    end
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      for (int id = 0; id < NumIds; id++) busy_id[port][id] = 0;
+      offer_valid[port]    = 0;
+      held_ans_valid[port] = 0;
+    end
+    held_req_valid = 0;
+    drain_busy     = 0;
+    prev_req_held  = 0;
+  endtask
+
+  task automatic drive_idle();
+    miss_valid      = '0;
+    miss            = '0;
+    req_ready       = 1'b0;
+    fill_fire       = 1'b0;
+    fill            = '0;
+    fill_done_valid = 1'b0;
+    fill_done       = '0;
+    nack_valid      = 1'b0;
+    nack_idx        = '0;
+    delay           = '0;
+    ans_ready       = '0;
+  endtask
+
+  int unsigned reset_at;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("loads=%d", loads_total));
+    void'($value$plusargs("lines=%d", lines_used));
+    void'($value$plusargs("load_pct=%d", load_pct));
+    void'($value$plusargs("drain_pct=%d", drain_pct));
+    void'($value$plusargs("nack_pct=%d", nack_pct));
+    void'($value$plusargs("abort_pct=%d", abort_pct));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("fill_delay=%d", fill_delay));
+    void'($value$plusargs("max_delay=%d", max_delay));
+    void'($value$plusargs("resets=%d", resets));
+    void'($urandom(seed));
+
+    drive_idle();
+    tx_state = '0;
+    gang     = '0;
+    rst_n    = 1'b0;
+    reset_models();
+    repeat (3) @(negedge clk);
+    rst_n    = 1'b1;
+    reset_at = (resets != 0) ? loads_total / 2 : loads_total + 1;
+
+    while ((loads_made < loads_total) || (loads_answered < loads_made) || drain_busy) begin
+      @(negedge clk);
+      tx_step();
+      l1_step();
+      l2_step();
+      if (loads_made == reset_at) begin
+        reset_at = loads_total + 1;
+        rst_n    = 1'b0;
+        drive_idle();
+        @(negedge clk);
+        reset_models();
+        loads_answered = loads_made;
+        tx_state = '0;
+        gang     = '0;
+        rst_n    = 1'b1;
+      end
+      if (cycle > 300000) break;
+    end
+
+    repeat (20) @(negedge clk);
+    if (loads_answered != loads_made) begin
+      fail($sformatf("%0d of %0d loads answered", loads_answered, loads_made));
+    end
+    if (stalled || tx_pending || fills_pending || req_valid || (ans_valid != '0)) begin
+      fail("status not idle at the end");
+    end
+    $display("loads %0d, aborted answers %0d, drains %0d, requests %0d, nacks %0d, retries %0d, aborts %0d, commits %0d",
+             loads_made, aborted_answers, drains_done, requests, nacks, retries_seen, aborts, commits);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule
