@@ -41,7 +41,7 @@ covers it.
      - Only a line with W set is answered from the L2 copy after a
        snoop-caused abort. Every other line is answered as a forward without
        conflict, with the L1 data when the L1 holds it in M.
-     - no test yet
+     - ``dr1_committed_increment``
    * - DR-2
      - A capacity abort invalidates eight W lines of one L1 set, and line B
        refills way 0 and becomes M. The L2 still records A0 in way 0, so a

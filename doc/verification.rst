@@ -131,10 +131,12 @@ Test                  Checks
 ``contention``        hot counter on 16 cores, a commit in every 4,000-cycle window
 ``smoke``             non-transactional loads and stores end to end on one core
 ``bank_transfer``     bank transfer workload, conserved total, serializability
-``hot_counter``       hot counter workload under both policies, final count
+``hot_counter``       hot counter workload, final count (``hot_counter_rw`` under requester-wins)
 ``zipf_mix``          Zipf-skewed key mix, serializability
-``races``             directed meeting cases of Section 9 of the specification
-``corner``            the five corner cases of Section 3.3
+``random``            random transactional and plain traffic on 16 cores, two seeds
+``randinit``          the random test from a random initial state of every flop
+``races``             directed meeting cases of Section 9 of the specification (planned)
+``corner``            the five corner cases of Section 3.4 (planned)
 ``restart_window``    commands and transactional accesses between abort and restart
 ``registers``         register map, reset values, errors, counter saturation and clearing
 ``reset``             reset in mid-traffic, and a transfer on every port in the first cycle
@@ -144,7 +146,15 @@ Test                  Checks
 Every top-level test drives random backpressure on REQ and RSP and random
 delays on SNP and DAT. The random tests run at least two seeds.
 
-3.3 Corner cases
+3.3 Directed tests
+------------------
+
+The directed testbench ``tb_directed`` drives one subsystem through a scripted
+fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
+Each design review case gets a scenario there, named after its row (for
+instance ``dr1_committed_increment`` for DR-1).
+
+3.4 Corner cases
 ----------------
 
 The following corner cases are run as directed sequences in ``corner``.
@@ -267,8 +277,8 @@ Part                            State
 =============================== ==================================================
 Unit tests                      a testbench per unit, the L1 MSHRs' in progress
 Reference model and home model  in progress
-Top-level tests                 not yet built
-Workload cases                  not yet generated
+Top-level tests                 in progress, directed testbench started
+Workload cases                  generator in progress
 Formal proofs                   CRU and abort proved, two in work, one planned
 Message model                   written, results not yet recorded here
 Pipeline model                  planned
