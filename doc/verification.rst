@@ -261,7 +261,10 @@ and that the system does not deadlock. ``make model`` runs two
 configurations: two transactional cores and one non-transactional core with
 evictions, and three transactional cores without evictions, with two data
 values and queues of two messages. Data values are counted modulo their
-number, and each transaction makes two accesses.
+number, and each transaction makes two accesses. The model's home serves the
+REQ queue of each core in order, so a request for a busy line holds back that
+core's later requests for other lines, which the Interface Specification
+allows to pass.
 
 A second model, of the L2 and snoop pipelines cycle by cycle with their
 tables and only the stalls and bypasses of the architecture, is planned. Each
