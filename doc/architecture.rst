@@ -273,17 +273,17 @@ evictions of lines present in the L1 and probes them out through the same
 stages, so an eviction and a snoop of one line are ordered in one place. The
 stages are listed below.
 
-===== ==========================================================================
+===== ===================================================================================
 Stage Work
-===== ==========================================================================
+===== ===================================================================================
 S0    accept
-S1    L2 tag read, L1 probe look, MSHR and writeback lookup
+S1    lookup pass through the L2 pipeline, L1 probe look, MSHR and writeback lookup
 S2    compare with the L1 state, R, W and the tracked bit
 S3    conflict decision by the CRU
-S4    answer, or data read start
+S4    L1 act in look order, answer or data read start, L2 update
 S5    data beat 0
 S6    data beat 1
-===== ==========================================================================
+===== ===================================================================================
 
 A snoop whose line has an L1 fill in flight is parked outside the L2
 pipeline until the fill has installed. Answers without data, and answers of
