@@ -343,9 +343,6 @@ module bft_l1_drain
             push_state_q <= PushIdle;
           end
         end
-        default: begin
-          push_state_q <= PushIdle;
-        end
       endcase
 
       // A probe action on the line keeps the answer from marking it clean

@@ -213,9 +213,6 @@ module bft_l1_fill
       FillDone: begin
         state_d = FillIdle;
       end
-      default: begin
-        state_d = FillIdle;
-      end
     endcase
   end
 
