@@ -64,14 +64,16 @@ module bft_l2_mshr
   typedef logic [L2MshrEntries-1:0] req_vec_t;
   typedef logic [WbEntries-1:0]     wb_vec_t;
 
-  typedef enum logic [2:0] {
-    ReqFree   = 3'd0,
-    ReqSend   = 3'd1,
-    ReqWait   = 3'd2,
-    ReqFill   = 3'd3,
-    ReqAck    = 3'd4,
-    ReqAckOut = 3'd5,
-    ReqDone   = 3'd6
+  typedef enum logic [3:0] {
+    ReqFree   = 4'd0,
+    ReqSend   = 4'd1,
+    ReqWait   = 4'd2,
+    ReqRecv   = 4'd3,
+    ReqFull   = 4'd4,
+    ReqFill   = 4'd5,
+    ReqAck    = 4'd6,
+    ReqAckOut = 4'd7,
+    ReqDone   = 4'd8
   } req_phase_e;
 
   typedef enum logic [1:0] {
@@ -89,18 +91,23 @@ module bft_l2_mshr
     l1_mshr_idx_t l1_idx;
   } req_entry_t;
 
+  // Fill hand-off register, with the line data read from the buffer
+  typedef struct packed {
+    l2_mshr_idx_t  idx;
+    line_addr_t    line;
+    l2_fill_kind_e kind;
+    mesi_e         state;
+    logic          tx;
+    epoch_t        epoch;
+    origin_e       origin;
+    l1_mshr_idx_t  l1_idx;
+  } fill_meta_t;
+
   // Nacker identity kept until the conflict resolution unit takes it
   typedef struct packed {
     core_id_t core_id;
     level_t   level;
   } nacker_t;
-
-  // Fill under assembly from DAT flits
-  typedef enum logic [1:0] {
-    AsmEmpty    = 2'd0,
-    AsmHalf     = 2'd1,
-    AsmComplete = 2'd2
-  } asm_phase_e;
 
   // ===========================================================================
   // Entry state
@@ -109,7 +116,8 @@ module bft_l2_mshr
   req_phase_e req_phase_q      [L2MshrEntries];
   req_entry_t req_entry_q      [L2MshrEntries];
   level_t     req_sent_level_q [L2MshrEntries];
-  logic       req_nacked_q     [L2MshrEntries];
+  l2_fill_kind_e req_kind_q    [L2MshrEntries];
+  mesi_e      req_state_q      [L2MshrEntries];
   logic       req_cru_q        [L2MshrEntries];
   nacker_t    req_nacker_q     [L2MshrEntries];
   logic       req_block_q      [L2MshrEntries];
@@ -128,6 +136,7 @@ module bft_l2_mshr
 
   req_vec_t req_free;
   req_vec_t req_send;
+  req_vec_t req_full;
   req_vec_t req_ack;
   req_vec_t req_cru;
   req_vec_t req_open;
@@ -141,25 +150,27 @@ module bft_l2_mshr
   wb_vec_t  wb_look;
   wb_vec_t  wb_dat_hit;
   wb_vec_t  wb_alloc_hit;
-  logic     tx_open;
+  logic     tx_active;
 
   fab_hdr_t dat_hdr;
 
   assign dat_hdr = fab_l2m_dat_i.hdr;
-  assign tx_open = tx_state_i.active;
+  assign tx_active = tx_state_i.active;
 
   always_comb begin
     for (int i = 0; i < L2MshrEntries; i++) begin
       req_free[i]    = (req_phase_q[i] == ReqFree);
+      req_full[i]    = (req_phase_q[i] == ReqFull);
       req_ack[i]     = (req_phase_q[i] == ReqAck);
       req_cru[i]     = req_cru_q[i];
-      req_open[i]    = (req_phase_q[i] == ReqSend) || (req_phase_q[i] == ReqWait)
-                       || (req_phase_q[i] == ReqFill);
+      req_open[i]    = (req_phase_q[i] != ReqFree) && (req_phase_q[i] != ReqAck)
+                       && (req_phase_q[i] != ReqAckOut) && (req_phase_q[i] != ReqDone);
       req_send[i]    = (req_phase_q[i] == ReqSend)
                        && !(req_block_q[i] && (wb_phase_q[req_block_idx_q[i]] == WbSend));
       req_match[i]   = !req_free[i] && (req_entry_q[i].line == l2p_l2m_match_line_i);
       req_look[i]    = req_open[i] && (req_entry_q[i].line == snp_l2m_look_line_i);
-      req_dat_hit[i] = (req_phase_q[i] == ReqWait) && (req_entry_q[i].line == dat_hdr.addr);
+      req_dat_hit[i] = ((req_phase_q[i] == ReqWait) || (req_phase_q[i] == ReqRecv))
+                       && (req_entry_q[i].line == dat_hdr.addr);
       req_tx_current[i] = req_open[i] && req_entry_q[i].tx
                           && (req_entry_q[i].epoch == tx_state_i.epoch);
     end
@@ -381,13 +392,8 @@ module bft_l2_mshr
   assign l2m_fab_req_o       = req_out_q;
 
   // ===========================================================================
-  // DAT intake and fill assembly
+  // DAT intake
   // ===========================================================================
-
-  asm_phase_e   asm_phase_q;
-  l2_fill_t     asm_q;
-  logic         fill_out_valid_q;
-  l2_fill_t     fill_out_q;
 
   logic         dat_take;
   logic         dat_is_data;
@@ -395,14 +401,17 @@ module bft_l2_mshr
   logic         dat_is_nack;
   logic         dat_is_putack;
   logic         dat_first;
+  logic         dat_last;
   l2_mshr_idx_t dat_idx;
-  req_entry_t   dat_entry;
-  logic         asm_move;
-  logic         fill_out_take;
+  l2_mshr_idx_t hand_idx;
+  origin_e      dat_origin;
+  logic         dat_tx;
+  epoch_t       dat_epoch;
 
-  // DAT stalls only while a finished fill waits here and another is assembled
-  assign l2m_fab_dat_ready_o = init_done_i
-                               && !((asm_phase_q == AsmComplete) && fill_out_valid_q);
+  // Every fill has a line of its own in the buffer, so DAT never waits for
+  // the pipeline. The pipeline may hold a fill until a writeback entry frees,
+  // and that needs a PutAck from DAT.
+  assign l2m_fab_dat_ready_o = init_done_i;
 
   assign dat_take      = fab_l2m_dat_valid_i && l2m_fab_dat_ready_o;
   assign dat_is_data   = (dat_hdr.msg == MsgData);
@@ -410,66 +419,99 @@ module bft_l2_mshr
   assign dat_is_nack   = (dat_hdr.msg == MsgNack);
   assign dat_is_putack = (dat_hdr.msg == MsgPutAck);
   assign dat_first     = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && !dat_hdr.beat));
+  assign dat_last      = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && dat_hdr.beat));
   assign dat_idx       = req_encode(req_dat_hit);
-  assign dat_entry     = req_entry_q[dat_idx];
+  assign dat_origin    = req_entry_q[dat_idx].origin;
+  assign dat_tx        = req_entry_q[dat_idx].tx;
+  assign dat_epoch     = req_entry_q[dat_idx].epoch;
+
+  // ===========================================================================
+  // Fill line buffer
+  // ===========================================================================
+
+  // One 512-bit row per request entry, written a beat at a time from DAT
+  logic [BeatsPerLine-1:0] buffer_mask;
+  logic                    buffer_read;
+  line_data_t              buffer_data;
+
+  assign buffer_mask = dat_hdr.beat ? 2'b10 : 2'b01;
+
+  bft_ram_1r1w #(
+    .Depth     (L2MshrEntries),
+    .Width     (LineWidth),
+    .MaskWidth (BeatsPerLine)
+  ) u_fill_buffer (
+    .clk_i     (clk_i),
+    .rd_en_i   (buffer_read),
+    .rd_addr_i (hand_idx),
+    .rd_data_o (buffer_data),
+    .wr_en_i   (dat_take && dat_is_data),
+    .wr_addr_i (dat_idx),
+    .wr_data_i ({BeatsPerLine{fab_l2m_dat_i.data}}),
+    .wr_mask_i (buffer_mask)
+  );
+
+  // ===========================================================================
+  // Fill hand-off to the pipeline
+  // ===========================================================================
+
+  logic         fill_out_valid_q;
+  fill_meta_t   fill_out_q;
+  logic         fill_out_take;
+  req_vec_t     hand_onehot;
 
   assign fill_out_take = fill_out_valid_q && l2p_l2m_fill_ready_i;
-  assign asm_move      = (asm_phase_q == AsmComplete) && (!fill_out_valid_q || l2p_l2m_fill_ready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      asm_phase_q <= AsmEmpty;
-    end else if (dat_first) begin
-      asm_phase_q <= dat_is_data ? AsmHalf : AsmComplete;
-    end else if (dat_take && dat_is_data) begin
-      asm_phase_q <= AsmComplete;
-    end else if (asm_move) begin
-      asm_phase_q <= AsmEmpty;
-    end
-  end
+  // The buffer is read only when the output register is loaded, so its read
+  // data stays with the register until the pipeline takes the fill
+  assign buffer_read = (req_full != '0) && (!fill_out_valid_q || l2p_l2m_fill_ready_i);
 
-  always_ff @(posedge clk_i) begin
-    if (dat_first) begin
-      asm_q.idx    <= dat_idx;
-      asm_q.line   <= dat_entry.line;
-      asm_q.tx     <= dat_entry.tx;
-      asm_q.epoch  <= dat_entry.epoch;
-      asm_q.origin <= dat_entry.origin;
-      asm_q.l1_idx <= dat_entry.l1_idx;
-      if (dat_is_data) begin
-        asm_q.kind  <= L2FillData;
-        asm_q.state <= dat_hdr.state;
-      end else if (dat_is_grant) begin
-        asm_q.kind  <= L2FillGrant;
-        asm_q.state <= MesiM;
-      end else begin
-        asm_q.kind  <= L2FillNack;
-        asm_q.state <= MesiI;
-      end
-    end
-    if (dat_take && dat_is_data) begin
-      asm_q.data[(dat_hdr.beat ? BeatWidth : 0)+:BeatWidth] <= fab_l2m_dat_i.data;
-    end else if (dat_first) begin
-      asm_q.data <= '0;
-    end
-  end
+  bft_rr_arb #(
+    .Num (L2MshrEntries)
+  ) u_hand_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (req_full),
+    .advance_i (buffer_read),
+    .gnt_o     (hand_onehot)
+  );
+
+  assign hand_idx = req_encode(hand_onehot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_out_valid_q <= 1'b0;
-    end else if (asm_move || fill_out_take) begin
-      fill_out_valid_q <= asm_move;
+    end else if (buffer_read || fill_out_take) begin
+      fill_out_valid_q <= buffer_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (asm_move) begin
-      fill_out_q <= asm_q;
+    if (buffer_read) begin
+      fill_out_q.idx    <= hand_idx;
+      fill_out_q.line   <= req_entry_q[hand_idx].line;
+      fill_out_q.kind   <= req_kind_q[hand_idx];
+      fill_out_q.state  <= req_state_q[hand_idx];
+      fill_out_q.tx     <= req_entry_q[hand_idx].tx;
+      fill_out_q.epoch  <= req_entry_q[hand_idx].epoch;
+      fill_out_q.origin <= req_entry_q[hand_idx].origin;
+      fill_out_q.l1_idx <= req_entry_q[hand_idx].l1_idx;
     end
   end
 
+  always_comb begin
+    l2m_l2p_fill_o.idx    = fill_out_q.idx;
+    l2m_l2p_fill_o.line   = fill_out_q.line;
+    l2m_l2p_fill_o.kind   = fill_out_q.kind;
+    l2m_l2p_fill_o.state  = fill_out_q.state;
+    l2m_l2p_fill_o.tx     = fill_out_q.tx;
+    l2m_l2p_fill_o.epoch  = fill_out_q.epoch;
+    l2m_l2p_fill_o.origin = fill_out_q.origin;
+    l2m_l2p_fill_o.l1_idx = fill_out_q.l1_idx;
+    l2m_l2p_fill_o.data   = (fill_out_q.kind == L2FillData) ? buffer_data : '0;
+  end
+
   assign l2m_l2p_fill_valid_o = fill_out_valid_q;
-  assign l2m_l2p_fill_o       = fill_out_q;
 
   // ===========================================================================
   // CompAck output register
@@ -548,8 +590,8 @@ module bft_l2_mshr
   assign cru_idx = req_encode(cru_onehot);
 
   // Only Nacks of the running transaction reach the conflict resolution unit
-  assign dat_to_cru = dat_take && dat_is_nack && (dat_entry.origin == OriginL1) && dat_entry.tx
-                      && tx_open && (dat_entry.epoch == tx_state_i.epoch);
+  assign dat_to_cru = dat_take && dat_is_nack && (dat_origin == OriginL1) && dat_tx
+                      && tx_active && (dat_epoch == tx_state_i.epoch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,16 +627,21 @@ module bft_l2_mshr
     logic       alloc_here;
     logic       send_here;
     logic       dat_here;
+    logic       last_here;
+    logic       hand_here;
     logic       done_here;
     logic       ack_here;
     logic       ack_gone;
     logic       cru_busy;
+    logic       block_end;
     logic       phase_en;
     req_phase_e phase_d;
 
     assign alloc_here = alloc_take && alloc_onehot[i];
     assign send_here  = load_req && send_onehot[i];
     assign dat_here   = dat_first && req_dat_hit[i];
+    assign last_here  = dat_last && req_dat_hit[i];
+    assign hand_here  = buffer_read && hand_onehot[i];
     assign done_here  = l2p_l2m_fill_done_valid_i && (l2p_l2m_fill_done_i == l2_mshr_idx_t'(i))
                         && (req_phase_q[i] == ReqFill);
     assign ack_here   = load_ack && ack_onehot[i];
@@ -612,10 +659,14 @@ module bft_l2_mshr
         phase_d = ReqSend;
       end else if (send_here) begin
         phase_d = ReqWait;
+      end else if (last_here) begin
+        phase_d = ReqFull;
       end else if (dat_here) begin
+        phase_d = ReqRecv;
+      end else if (hand_here) begin
         phase_d = ReqFill;
       end else if (done_here) begin
-        phase_d = req_nacked_q[i] ? ReqDone : ReqAck;
+        phase_d = (req_kind_q[i] == L2FillNack) ? ReqDone : ReqAck;
       end else if (ack_here) begin
         phase_d = ReqAckOut;
       end else if (ack_gone) begin
@@ -627,16 +678,23 @@ module bft_l2_mshr
       end
     end
 
+    // The block ends once the Put has left, before its entry can be reused
+    assign block_end = req_block_q[i] && (wb_phase_q[req_block_idx_q[i]] != WbSend);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         req_phase_q[i] <= ReqFree;
         req_cru_q[i]   <= 1'b0;
+        req_block_q[i] <= 1'b0;
       end else begin
         if (phase_en) begin
           req_phase_q[i] <= phase_d;
         end
         if ((dat_here && dat_to_cru) || (load_cru && cru_onehot[i])) begin
           req_cru_q[i] <= dat_here;
+        end
+        if (alloc_here || block_end) begin
+          req_block_q[i] <= alloc_here && alloc_block;
         end
       end
     end
@@ -650,16 +708,24 @@ module bft_l2_mshr
         req_entry_q[i].epoch  <= l2p_l2m_alloc_i.epoch;
         req_entry_q[i].origin <= l2p_l2m_alloc_i.origin;
         req_entry_q[i].l1_idx <= l2p_l2m_alloc_i.l1_idx;
-        req_block_q[i]        <= alloc_block;
         req_block_idx_q[i]    <= alloc_block_idx;
       end
       if (send_here) begin
         req_sent_level_q[i] <= send_level;
       end
       if (dat_here) begin
-        req_nacked_q[i]         <= dat_is_nack;
         req_nacker_q[i].core_id <= dat_hdr.core_id;
         req_nacker_q[i].level   <= dat_hdr.level;
+        if (dat_is_data) begin
+          req_kind_q[i]  <= L2FillData;
+          req_state_q[i] <= dat_hdr.state;
+        end else if (dat_is_grant) begin
+          req_kind_q[i]  <= L2FillGrant;
+          req_state_q[i] <= MesiM;
+        end else begin
+          req_kind_q[i]  <= L2FillNack;
+          req_state_q[i] <= MesiI;
+        end
       end
     end
   end
@@ -721,7 +787,7 @@ module bft_l2_mshr
     end
   end
 
-  assign l2m_ac_tx_pending_o = tx_open && (req_tx_current != '0);
+  assign l2m_ac_tx_pending_o = tx_active && (req_tx_current != '0);
 
   // ===========================================================================
   // Unused fields
@@ -729,6 +795,6 @@ module bft_l2_mshr
 
   logic unused_fields;
 
-  assign unused_fields = ^{dat_hdr.tx, dat_entry.req, tx_state_i.stalled, tx_state_i.init_level};
+  assign unused_fields = ^{dat_hdr.tx, tx_state_i.stalled, tx_state_i.init_level};
 
 endmodule

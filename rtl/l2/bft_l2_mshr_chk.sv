@@ -167,9 +167,9 @@ module bft_l2_mshr_chk
   ready_after_init : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !init_done_i |-> !l2m_l2p_alloc_ready_o && !l2m_l2p_wb_ready_o && !l2m_fab_dat_ready_o);
 
-  // DAT waits only on the pipeline, never on REQ
-  dat_stall_on_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    init_done_i && !l2m_fab_dat_ready_o |-> l2m_l2p_fill_valid_o);
+  // DAT never waits once init is done
+  dat_always_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_done_i |-> l2m_fab_dat_ready_o);
 
   status_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({l2m_fab_req_valid_o, l2m_fab_dat_ready_o, l2m_l2p_fill_valid_o,
@@ -205,6 +205,9 @@ module bft_l2_mshr_chk
 
   response_matches_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
     dat_response |-> $onehot(req_dat_hit));
+
+  second_beat_matches_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_take && (fab_l2m_dat_i.hdr.msg == MsgData) && fab_l2m_dat_i.hdr.beat |-> $onehot(req_dat_hit));
 
   putack_matches_writeback : assert property (@(posedge clk_i) disable iff (!rst_ni)
     dat_putack |-> $onehot(wb_dat_hit));

@@ -20,6 +20,8 @@ module tb_l2_mshr;
   typedef enum int {
     ModeFill,
     ModeStale,
+    ModeHold,
+    ModeRelease,
     ModeRandom,
     ModeReset,
     ModeDrain
@@ -180,6 +182,9 @@ module tb_l2_mshr;
   int         look_wb_hits;
   int         resets_done;
   int         followed_puts;
+  int         held_putacks;
+  int         held_fills;
+  int         fills_taken;
   int         stale_looks;
   int         dat_wait;
   int         dat_wait_max;
@@ -451,6 +456,9 @@ module tb_l2_mshr;
       end
       wbs.delete(line);
       puts_done++;
+      if (mode == ModeHold) begin
+        held_putacks++;
+      end
       dat_busy = 1'b0;
       return;
     end
@@ -629,8 +637,8 @@ module tb_l2_mshr;
           new_alloc(stale_line);
         end
       end
-      ModeRandom: begin
-        if (chance(alloc_pct)) begin
+      ModeRandom, ModeHold: begin
+        if (chance((mode == ModeHold) ? 80 : alloc_pct)) begin
           line = pick_request_line();
           if (chance(10)) begin
             foreach (wbs[l]) begin
@@ -657,7 +665,7 @@ module tb_l2_mshr;
       return;
     end
     wb_valid <= 1'b0;
-    if (((mode == ModeRandom) && chance(wb_pct))
+    if (((mode inside {ModeRandom, ModeHold}) && chance(wb_pct))
         || ((mode == ModeStale) && (cycle == mode_start + 2))) begin
       line = (mode == ModeStale) ? stale_line : pick_wb_line();
       if ((line != '1) && !wbs.exists(line)) begin
@@ -726,6 +734,13 @@ module tb_l2_mshr;
     int pick = -1;
     fill_done_valid <= 1'b0;
     fill_ready      <= chance(ready_pct);
+    if (mode == ModeHold) begin
+      fill_ready <= 1'b0;
+      return;
+    end
+    if (mode == ModeRelease) begin
+      fill_ready <= 1'b1;
+    end
     if (fill_valid && !taken && chance(30)) begin
       fill_ready      <= 1'b1;
       fill_done_valid <= 1'b1;
@@ -860,6 +875,7 @@ module tb_l2_mshr;
     end
     if (fill_take) begin
       take_fill();
+      fills_taken++;
     end
     if (fill_done_valid) begin
       apply_fill_done();
@@ -959,6 +975,7 @@ module tb_l2_mshr;
     $display("seed %0d cycles %0d nack_pct %0d wb_pct %0d", seed, cycles, nack_pct, wb_pct);
 
     errors       = 0;
+    fills_taken  = 0;
     nack_count   = 0;
     peak         = 0;
     dat_wait     = 0;
@@ -1006,6 +1023,39 @@ module tb_l2_mshr;
       end
     end
 
+    // Pipeline takes no fill while answers and PutAcks keep arriving
+    start_mode(ModeHold);
+    held_putacks = 0;
+    while (cycle < mode_start + 400) begin
+      @(posedge clk);
+      cycle++;
+      step();
+    end
+    held_fills = 0;
+    foreach (reqs[l]) begin
+      if ((reqs[l].phase == PhaseAnswered) && (reqs[l].idx < 0)) begin
+        held_fills++;
+      end
+    end
+    $display("cycle %0d: %0d fills held, %0d PutAcks taken meanwhile", cycle, held_fills,
+             held_putacks);
+    if ((held_fills < L2MshrEntries / 2) || (held_putacks == 0)) begin
+      fail("held fills did not fill the buffer or PutAcks were not taken");
+    end
+
+    // Held fills leave one per cycle once the pipeline takes them
+    start_mode(ModeRelease);
+    fills_taken = 0;
+    while (cycle < mode_start + held_fills + 3) begin
+      @(posedge clk);
+      cycle++;
+      step();
+    end
+    $display("cycle %0d: %0d fills taken in %0d cycles", cycle, fills_taken, held_fills + 3);
+    if (fills_taken < held_fills) begin
+      fail("held fills not handed one per cycle");
+    end
+
     // Random traffic with a reset in the middle
     start_mode(ModeRandom);
     while (cycle < mode_start + cycles / 2) begin
@@ -1050,6 +1100,9 @@ module tb_l2_mshr;
              completed, nacks_to_cru, nacks_dropped, puts_done, look_wb_hits, resets_done);
     if (peak != L2MshrEntries) begin
       fail("peak below the entry count");
+    end
+    if (dat_wait_max != 0) begin
+      fail("DAT stalled after init");
     end
     if ((followed_puts == 0) || (stale_looks == 0)) begin
       fail("stale Put case not exercised");
