@@ -28,6 +28,7 @@ module tb_directed;
   int unsigned seed;
   int          errors;
   bit          trace;
+  int          resets;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -139,6 +140,13 @@ module tb_directed;
   function automatic void fail(string text);
     errors++;
     $error("[%0d] %s: %s", cycle, test_name, text);
+  endfunction
+
+  // A wait that times out ends the test, because later steps would only
+  // report the same hang again.
+  function automatic void hang(string text);
+    fail(text);
+    $fatal(1, "%s: %0d checks failed, ended at a hang", test_name, errors);
   endfunction
 
   function automatic void note(string text);
@@ -522,7 +530,7 @@ module tb_directed;
     while (snp_accept_q.size() <= number) begin
       tick();
       if (++waited > ReqTimeout) begin
-        fail($sformatf("SNP %0d never accepted", number));
+        hang($sformatf("SNP %0d never accepted", number));
         accepted = -1;
         return;
       end
@@ -632,7 +640,7 @@ module tb_directed;
       end
       tick();
       if (++waited > timeout) begin
-        fail($sformatf("no REQ for line 0x%0h", line));
+        hang($sformatf("no REQ for line 0x%0h", line));
         m.msg = MsgNone;
         return;
       end
@@ -651,7 +659,7 @@ module tb_directed;
       end
       tick();
       if (++waited > timeout) begin
-        fail($sformatf("no answer for line 0x%0h", line));
+        hang($sformatf("no answer for line 0x%0h", line));
         m.msg = MsgNone;
         return;
       end
@@ -703,6 +711,7 @@ module tb_directed;
   int        cmd_rsp_cycle_q [$];
   int        cmd_accepted;
   int        cmd_answered;
+  int        cmd_accept_cycle;
 
   restart_t  restart_q [$];
   int        restart_cycle_q [$];
@@ -753,7 +762,14 @@ module tb_directed;
     end
   end
 
+  function automatic bit stuck(inout int waited, input string what);
+    if (++waited > 2 * ReqTimeout) hang($sformatf("%s never ready", what));
+    return 1'b0;
+  endfunction
+
   task automatic issue_load(int port, word_addr_t addr, logic tx, output int id);
+    int generation;
+    int waited = 0;
     while (ld_lock[port]) tick();
     ld_lock[port] = 1'b1;
     id = ld_next[port];
@@ -765,7 +781,9 @@ module tb_directed;
     ld_done[port][id] = 1'b0;
     ld_valid[port] <= 1'b1;
     ld_req[port]   <= '{addr: addr, id: load_id_t'(id), tx: tx};
-    do tick(); while (!(ld_valid[port] && ld_ready[port]));
+    generation = resets;
+    do tick(); while (!(ld_valid[port] && ld_ready[port]) && generation == resets && !stuck(waited, "load port"));
+    if (generation != resets) return;
     ld_valid[port] <= 1'b0;
     ld_lock[port] = 1'b0;
   endtask
@@ -773,10 +791,12 @@ module tb_directed;
   task automatic wait_load(int port, int id, output word_t data, output ld_status_e status,
                            input int timeout = 4 * ReqTimeout);
     int waited = 0;
+    int generation = resets;
     while (!ld_done[port][id]) begin
       tick();
+      if (generation != resets) return;
       if (++waited > timeout) begin
-        fail($sformatf("load port %0d ID %0d never answered", port, id));
+        hang($sformatf("load port %0d ID %0d never answered", port, id));
         data   = '0;
         status = LdAborted;
         return;
@@ -802,30 +822,37 @@ module tb_directed;
   endtask
 
   task automatic store(word_addr_t addr, word_t data, logic tx, byte_mask_t mask = '1);
+    int generation = resets;
+    int waited = 0;
     while (st_lock) tick();
     st_lock = 1'b1;
     st_valid <= 1'b1;
     st_req   <= '{addr: addr, mask: mask, data: data, tx: tx};
-    do tick(); while (!(st_valid && st_ready));
+    do tick(); while (!(st_valid && st_ready) && generation == resets && !stuck(waited, "store port"));
+    if (generation != resets) return;
     st_valid <= 1'b0;
     st_lock = 1'b0;
   endtask
 
   task automatic command(cmd_op_e op, output cmd_rsp_t rsp, input sw_code_t code = '0);
     int waited = 0;
-    int number;
+    int generation = resets;
     while (cmd_lock) tick();
     cmd_lock = 1'b1;
     cmd_valid <= 1'b1;
     cmd_req   <= '{op: op, code: code};
-    do tick(); while (!(cmd_valid && cmd_ready));
+    do tick(); while (!(cmd_valid && cmd_ready) && generation == resets && !stuck(waited, "command port"));
+    rsp = '{status: CmdError, depth: '1};
+    if (generation != resets) return;
     cmd_valid <= 1'b0;
-    number = cmd_accepted++;
+    cmd_accepted++;
+    cmd_accept_cycle = cycle;
     cmd_lock = 1'b0;
     while (cmd_rsp_q.size() == 0) begin
       tick();
+      if (generation != resets) return;
       if (++waited > ReqTimeout) begin
-        fail($sformatf("%s never answered", op.name()));
+        hang($sformatf("%s never answered", op.name()));
         rsp = '{status: CmdError, depth: '1};
         return;
       end
@@ -849,7 +876,7 @@ module tb_directed;
     while (restart_q.size() == 0) begin
       tick();
       if (++waited > timeout) begin
-        fail($sformatf("%s: no restart", what));
+        hang($sformatf("%s: no restart", what));
         return;
       end
     end
@@ -925,6 +952,7 @@ module tb_directed;
   task automatic reset_block(int low_cycles = 4);
     @(negedge clk);
     rst_n = 1'b0;
+    resets++;
     agent_clear = 1'b1;
     idle_inputs();
     ld_lock  = '{default: 1'b0};
@@ -996,6 +1024,7 @@ module tb_directed;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors            = 0;
+    resets            = 0;
     auto_delay        = 2;
     rsp_stall_percent = 0;
     req_stall_percent = 0;
