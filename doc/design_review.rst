@@ -49,7 +49,7 @@ covers it.
      - high
      - Probes and snoops use their own L1 tag copy and act only after a tag
        match. The L2 keeps only an L1-present hint, which may be stale.
-     - no test yet
+     - ``dr2_capacity_abort_forward``
    * - DR-3
      - A transactional store starts a clean-copy push of M line A. A FwdGetS
        for A is served first and both levels go to S. The push then makes A
@@ -58,7 +58,7 @@ covers it.
      - The L2 accepts a push only if the line is still owned and in the L1,
        a probe cancels a pending push, and the store checks permission again
        after the push.
-     - no test yet
+     - ``dr3_push_vs_fwdgets``
    * - DR-4
      - COMMIT is accepted in cycle t and the bits clear in t+1. A
        non-transactional FwdGetX for a W line resolves in t+1 and aborts, so
@@ -67,7 +67,7 @@ covers it.
      - The commit point is the commit event in the conflict resolution
        unit's fixed event order. A snoop decision before it makes the COMMIT
        ABORTED, and one after it sees the transaction committed.
-     - ``abort_commit_seed1`` (unit)
+     - ``dr4_commit_vs_snoop``, ``abort_commit_seed1``
    * - DR-5
      - An R-set L1 victim goes to the L2 and a snoop aborts the transaction
        one cycle later. The eviction then sets a tracked bit that nothing
@@ -77,7 +77,7 @@ covers it.
      - Victims carry their transaction's epoch and set a tracked bit only
        while it is current. Conflicts exist only while a transaction is
        active.
-     - no test yet
+     - ``dr5_rset_victim_abort``
    * - DR-6
      - C sends an Upgrade for X, shared by C and D. B's GetX invalidates C,
        which acknowledges, but D Nacks, so the home keeps C listed. C's
@@ -86,7 +86,7 @@ covers it.
      - An Inv that meets a pending Upgrade is acknowledged and the data is
        kept in a transient state that serves no load. Grant makes it M and
        Data replaces it.
-     - no test yet
+     - ``dr6_upgrade_grant``, ``dr6_upgrade_data``
    * - DR-7
      - A transactional load sets R in the same cycle that an Inv reads R
        clear and invalidates the line, so the read leaves the read set. An
@@ -95,7 +95,7 @@ covers it.
      - A probe is atomic against loads. Loads of the line wait from the set
        bit read to the action, loads already in the pipeline count as R, and
        a snoop waits for an L1 fill of its line in flight.
-     - no test yet
+     - ``dr7_txload_vs_inv``
    * - DR-8
      - Every L2 request came from one of the 16 L1 miss entries, so at most
        16 of the 32 L2 request entries could ever be used.
@@ -103,7 +103,7 @@ covers it.
      - The store buffer sends ownership requests straight to the L2 and
        writebacks have their own 8 entries, so 16 load or drain misses and 16
        ownership requests fill the 32 entries.
-     - no test yet
+     - ``dr8_outstanding_peak``
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the
@@ -120,7 +120,7 @@ covers it.
      - high
      - Answers without data pass queued data answers at each RSP message
        boundary. Answers for different lines may leave out of forward order.
-     - no test yet
+     - ``dr10_conflict_latency``
    * - DR-11
      - With banks on address bits [4:3] and two in-order load ports, random
        loads collide in a quarter of the cycles, which limits the rate to
@@ -129,7 +129,7 @@ covers it.
      - Each load port has a four-entry queue and a scheduler issues two
        bank-disjoint loads per cycle from both queues. The target is measured
        on random words of resident lines.
-     - no test yet
+     - ``l1_pipe_throughput``
    * - SR-1
      - A probe takes a line between a store drain's permission check and its
        bank write, so the write goes into a line the core no longer owns and
@@ -138,7 +138,7 @@ covers it.
      - Probes are atomic against the drain too. A drain past its permission
        check writes before the probe reads the state, and a drain before it
        waits and checks again.
-     - no test yet
+     - ``sr1_drain_vs_fwdgetx``
    * - SR-2
      - An Upgrade's line is invalidated while it is outstanding and the
        Upgrade is then Nacked. The data kept in the transient state stays
@@ -146,7 +146,7 @@ covers it.
      - high
      - A Nack in the transient state invalidates the kept copy before the
        request entry frees, and every retry goes as GetX.
-     - no test yet
+     - ``dr6_upgrade_nack``
    * - SR-3
      - A snoop waits in the L2 pipeline for an L1 fill of its line. The fill
        needs an L1 eviction, which needs the L2 pipeline, so both wait
@@ -154,7 +154,7 @@ covers it.
      - high
      - The waiting snoop is parked outside the L2 pipeline, which goes on
        serving the eviction and other lines.
-     - no test yet
+     - ``sr3_snoop_waits_fill``
    * - SR-4
      - A nested BEGIN is held while an abort is applied. Once the depth is 0
        it is accepted as the BEGIN of a new outer transaction, and the core's
@@ -162,7 +162,7 @@ covers it.
      - high
      - From the abort to the restart handshake every command is answered
        ABORTED and the depth stays 0.
-     - ``core_port_random`` (unit)
+     - ``sr4_nested_begin_abort``, ``core_port_random``
    * - SR-5
      - A conflicting forward whose answer needs data (the abort case) waits
        behind queued data answers of earlier forwards and misses the 8-cycle
@@ -171,4 +171,4 @@ covers it.
      - The answer of a conflicting forward passes queued non-conflicting
        data answers at the next message boundary, and its data read gets the
        same priority.
-     - no test yet
+     - ``sr5_conflict_data_latency``
