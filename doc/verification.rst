@@ -278,9 +278,12 @@ The state of each part of the plan is listed below.
 =============================== ==================================================
 Part                            State
 =============================== ==================================================
-Unit tests                      a testbench per unit, the L1 MSHRs' in progress
+Unit tests                      a testbench per unit, all 25 tests of the
+                                last full run passed under both simulators
 Reference model and home model  in progress
-Top-level tests                 in progress, directed testbench started
+Directed tests                  27 scenarios, 21 pass under the simulator
+                                (seed 1), the rest are known issues
+Top-level tests                 ``tb_top`` in progress
 Workload cases                  generator in progress
 Formal proofs                   CRU and abort proved, two in work, one planned
 Message model                   written, results not yet recorded here
