@@ -106,7 +106,8 @@ Testbench           Tests                        Checks
                                                  stale Puts, DAT stalls, random initial state
 ``tb_l2_snoop``     ``l2_random``,               L2 pipeline and snoop handler on the
                     ``l2_random_seed7``          non-transactional path
-``tb_l1_mshr``      in progress                  merging, fills, Nack backoff and retry
+``tb_l1_mshr``      ``l1m_random`` and six more  merging, full table, fills, Nack backoff, abort
+                                                 with retries pending, drain wake, backpressure
 library             ``fifo_random``,             the shared cells
                     ``arb_random``,
                     ``lfsr_period``,
