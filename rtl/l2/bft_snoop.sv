@@ -100,20 +100,17 @@ module bft_snoop
     logic  tracked;
   } l2_result_t;
 
-  typedef struct packed {
-    logic hit;
-    logic read_set;
-    logic write_set;
-  } l1_result_t;
 
   localparam int unsigned RspSources = SnpEntries + 1;
 
   logic [SnpEntries-1:0]  valid_q;
   request_t               req_q [SnpEntries];
   logic [SnpEntries-1:0]  after_q [SnpEntries];
-  epoch_t                 epoch_q [SnpEntries];
+  epoch_t [SnpEntries-1:0] epoch_q;
   l2_result_t             l2_q [SnpEntries];
-  l1_result_t             l1_q [SnpEntries];
+  logic [SnpEntries-1:0]  l1_hit_q;
+  logic [SnpEntries-1:0]  l1_read_q;
+  logic [SnpEntries-1:0]  l1_write_q;
   logic [SnpEntries-1:0]  issued_q;
   logic [SnpEntries-1:0]  locked_q;
   logic [SnpEntries-1:0]  l2_done_q;
@@ -273,7 +270,7 @@ module bft_snoop
                                && (req_q[update_idx].kind inside {KindFwdGetS, KindEvict});
       snp_l2p_pass_o.data       = {slot_data_q[req_q[update_idx].slot][1],
                                    slot_data_q[req_q[update_idx].slot][0]};
-      snp_l2p_pass_o.clear_hint = !l1_q[update_idx].hit;
+      snp_l2p_pass_o.clear_hint = !l1_hit_q[update_idx];
       unique case (req_q[update_idx].kind)
         KindFwdGetS: begin
           snp_l2p_pass_o.state = MesiS;
@@ -372,11 +369,11 @@ module bft_snoop
       is_evict[entry]   = req_q[entry].kind == KindEvict;
       bits_live[entry]  = tx_state_i.active && (tx_state_i.epoch == epoch_q[entry]);
       unique case (req_q[entry].kind)
-        KindFwdGetS: conflict[entry] = l1_q[entry].hit && l1_q[entry].write_set;
-        KindEvict:   conflict[entry] = l1_q[entry].hit
-                                    && (l1_q[entry].read_set || l1_q[entry].write_set);
-        default:     conflict[entry] = (l1_q[entry].hit
-                                        && (l1_q[entry].read_set || l1_q[entry].write_set))
+        KindFwdGetS: conflict[entry] = l1_hit_q[entry] && l1_write_q[entry];
+        KindEvict:   conflict[entry] = l1_hit_q[entry]
+                                    && (l1_read_q[entry] || l1_write_q[entry]);
+        default:     conflict[entry] = (l1_hit_q[entry]
+                                        && (l1_read_q[entry] || l1_write_q[entry]))
                                     || tracked[entry];
       endcase
       conflict[entry]     &= bits_live[entry];
@@ -426,7 +423,7 @@ module bft_snoop
 
   always_comb begin
     act_action = ProbeNone;
-    if (l1_q[act_head_idx].hit && !nack_q[act_head_idx] && !capacity_q[act_head_idx]) begin
+    if (l1_hit_q[act_head_idx] && !nack_q[act_head_idx] && !capacity_q[act_head_idx]) begin
       act_action = (req_q[act_head_idx].kind == KindFwdGetS) ? ProbeDowngrade : ProbeInv;
     end
   end
@@ -762,12 +759,9 @@ module bft_snoop
         };
       end
       if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
-        l1_q[entry] <= '{
-          hit:       l1_snp_look_i.hit,
-          read_set:  l1_snp_look_i.read_set,
-          write_set: l1_snp_look_i.write_set
-        };
-      end
+        l1_hit_q[entry]   <= l1_snp_look_i.hit;
+        l1_read_q[entry]  <= l1_snp_look_i.read_set;
+        l1_write_q[entry] <= l1_snp_look_i.write_set;      end
       if (cru_decide[entry]) begin
         nack_level_q[entry]  <= cru_snp_decide_i.nack_level;
         abort_epoch_q[entry] <= tx_state_i.epoch;

@@ -31,7 +31,13 @@ module bft_snoop_chk
   input line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
 
   input logic                        l2p_snp_pass_ready_i,
-  input logic                        act_order_ready
+  input logic                        act_order_ready,
+  input logic [SnpEntries-1:0]       l1_hit_q,
+  input logic [SnpEntries-1:0]       l1_write_q,
+  input epoch_t [SnpEntries-1:0]     epoch_q,
+  input snp_idx_t                    choice_idx,
+  input logic                        choice_compack,
+  input snp_idx_t                    act_head_idx
 );
 
   // ===========================================================================
@@ -140,6 +146,23 @@ module bft_snoop_chk
 
   decide_only_in_transaction : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_cru_decide_valid_o |-> tx_state_i.active);
+
+  // ===========================================================================
+  // No other core reads a write-set line before commit
+  // ===========================================================================
+
+  // The line was seen with W set by its look, in the epoch still running
+  function automatic logic write_live(snp_idx_t idx);
+    return l1_hit_q[idx] && l1_write_q[idx] && tx_state_i.active
+        && (tx_state_i.epoch == epoch_q[idx]);
+  endfunction
+
+  no_answer_over_write_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fab_rsp_valid_o && !choice_compack
+    && (snp_fab_rsp_o.hdr.msg inside {MsgAck, MsgAckData}) |-> !write_live(choice_idx));
+
+  no_speculative_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_act_valid_o && snp_l1_act_o.read_data |-> !write_live(act_head_idx));
 
 endmodule
 

@@ -1688,6 +1688,50 @@ module tb_l2_snoop;
   endtask
 
   // ===========================================================================
+  // Access offered in the first cycle after reset
+  // ===========================================================================
+
+  // SNP and an L1 request are offered from cycle 0 and must be taken once the
+  // sweep is done, within a few cycles
+  task automatic check_first_access();
+    longint unsigned release_cycle;
+    longint unsigned snp_cycle;
+    longint unsigned req_cycle;
+    fab_flit_t       flit;
+    bit              filled;
+    @(negedge clk);
+    release_cycle = cycle;
+    flit          = '0;
+    flit.hdr.msg  = MsgInv;
+    flit.hdr.addr = line_at(0, 60);
+    snoop_busy[flit.hdr.addr] = 1;
+    snp_queue.push_back(flit);
+    snp_cycle = 0;
+    req_cycle = 0;
+    fork
+      request(line_at(1, 61), ReqGetS, 1'b0, filled);
+      begin
+        while (!(fab_snp_valid && snp_fab_ready)) begin
+          if (l2_l1m_req_ready || snp_fab_ready || l2p_l2m_fill_ready || l2_l1_victim_ready
+              || l2_l1_push_ready || l2_sb_own_ready) begin
+            fail("port ready during the sweep");
+          end
+          @(negedge clk);
+        end
+        snp_cycle = cycle - release_cycle;
+      end
+      begin
+        while (!(l1m_l2_req_valid && l2_l1m_req_ready)) @(negedge clk);
+        req_cycle = cycle - release_cycle;
+      end
+    join
+    $display("first SNP taken %0d cycles after reset, first L1 request %0d", snp_cycle, req_cycle);
+    expect_that((snp_cycle >= L2Sets) && (snp_cycle <= L2Sets + 14), "SNP not taken right after the sweep");
+    expect_that((req_cycle >= L2Sets) && (req_cycle <= L2Sets + 14), "L1 request not taken right after the sweep");
+    wait_answer(flit.hdr.addr);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -1761,11 +1805,7 @@ module tb_l2_snoop;
       traffic_on = 0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
-      // Reset ends with every port closed until the sweep is done
-      @(posedge clk);
-      if (l2_l1m_req_ready || snp_fab_ready || l2p_l2m_fill_ready || l2_l1_victim_ready) begin
-        fail("port ready during the sweep");
-      end
+      check_first_access();
     end
 
     wait (init_done);
