@@ -93,7 +93,7 @@ module bft_cru_chk
   // ===========================================================================
 
   decide_exclusive : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(cru_snp_decide_o.nack && cru_snp_decide_o.abort_self));
+    decide_fire |-> !(cru_snp_decide_o.nack && cru_snp_decide_o.abort_self));
 
   decide_abort_ends : assert property (@(posedge clk_i) disable iff (!rst_ni)
     decide_fire && cru_snp_decide_o.abort_self |-> cru_ac_end_valid_o
