@@ -94,7 +94,7 @@ module bft_l1_mshr
   // ===========================================================================
 
   entry_state_e state_q        [Entries];
-  line_addr_t   line_q         [Entries];
+  line_addr_t   [Entries-1:0] line_q;
   req_kind_e    req_q          [Entries];
   backoff_t     count_q        [Entries];
   logic         ntx_load_q     [Entries];
@@ -512,7 +512,7 @@ module bft_l1_mshr
   slot_vec_t                   slot_valid_q;
   slot_vec_t                   slot_ready_q;
   slot_vec_t                   slot_dead_q;
-  l1_mshr_idx_t                slot_entry_q [Slots];
+  l1_mshr_idx_t [Slots-1:0]    slot_entry_q;
   logic [WordIdxWidth-1:0]     slot_word_q  [Slots];
   logic                        slot_tx_q    [Slots];
   epoch_t                      slot_epoch_q [Slots];

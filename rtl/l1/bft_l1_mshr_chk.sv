@@ -33,11 +33,11 @@ module bft_l1_mshr_chk
   input  logic [Entries-1:0]          busy,
   input  logic [Entries-1:0]          live_tx,
   input  logic [Entries-1:0]          live_ntx,
-  input  line_addr_t                  line_q [Entries],
+  input  line_addr_t [Entries-1:0]    line_q,
   input  logic                        has_drain_q [Entries],
   input  logic [NumLoadPorts*LoadIds-1:0] slot_valid_q,
   input  logic [NumLoadPorts*LoadIds-1:0] slot_ready_q,
-  input  l1_mshr_idx_t                slot_entry_q [NumLoadPorts*LoadIds]
+  input  l1_mshr_idx_t [NumLoadPorts*LoadIds-1:0] slot_entry_q
 );
 
   localparam int unsigned Slots = NumLoadPorts * LoadIds;

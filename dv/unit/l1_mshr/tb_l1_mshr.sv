@@ -250,6 +250,8 @@ module tb_l1_mshr;
   int unsigned  requests;
   int unsigned  nacks;
   int unsigned  retries_seen;
+  int unsigned  corner_hits;
+  int unsigned  need_corner;
 
   task automatic l2_step();
     int unsigned pick;
@@ -474,6 +476,16 @@ module tb_l1_mshr;
         end
       end
 
+      // Abort while one entry waits to retry and another receives its fill
+      if (gang.abort_clear && fill_fire) begin
+        foreach (entry_nacked[entry]) begin
+          if (entry_nacked[entry] && !entry_sending[entry] && (l1_mshr_idx_t'(entry) != fill.idx)) begin
+            corner_hits++;
+            break;
+          end
+        end
+      end
+
       if (gang.abort_clear) begin
         foreach (expect_stalled[entry]) expect_stalled[entry] = 0;
         for (int port = 0; port < NumLoadPorts; port++) begin
@@ -608,6 +620,7 @@ module tb_l1_mshr;
     void'($value$plusargs("fill_delay=%d", fill_delay));
     void'($value$plusargs("max_delay=%d", max_delay));
     void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("need_corner=%d", need_corner));
     void'($urandom(seed));
 
     drive_idle();
@@ -645,8 +658,10 @@ module tb_l1_mshr;
     if (stalled || tx_pending || fills_pending || req_valid || (ans_valid != '0)) begin
       fail("status not idle at the end");
     end
-    $display("loads %0d, aborted answers %0d, drains %0d, requests %0d, nacks %0d, retries %0d, aborts %0d, commits %0d",
-             loads_made, aborted_answers, drains_done, requests, nacks, retries_seen, aborts, commits);
+    if (corner_hits < need_corner) fail("no abort met a pending retry and an arriving fill");
+    $display("loads %0d, aborted answers %0d, drains %0d, requests %0d, nacks %0d, retries %0d, aborts %0d, commits %0d, abort corners %0d",
+             loads_made, aborted_answers, drains_done, requests, nacks, retries_seen, aborts, commits,
+             corner_hits);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
