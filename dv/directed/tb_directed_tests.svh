@@ -88,6 +88,12 @@
     return 1'b0;
   endfunction
 
+  function automatic int count_requests(msg_e msg);
+    int count = 0;
+    foreach (script_req_q[i]) count += (script_req_q[i].msg == msg);
+    return count;
+  endfunction
+
   task automatic expect_answer(line_addr_t line, msg_e msg, output message_t answer, input string what);
     expect_rsp(line, answer);
     if (answer.msg != msg) fail($sformatf("%s: answered %s, expected %s", what, answer.msg.name(), msg.name()));
@@ -484,7 +490,8 @@
     tick(300);
 
     peak = req_peak;
-    $display("DR-8 peak outstanding requests on REQ before any answer: %0d (expected 32)", peak);
+    $display("DR-8 peak outstanding requests on REQ before any answer: %0d (expected 32), %0d GetS and %0d GetX",
+             peak, count_requests(MsgGetS), count_requests(MsgGetX));
     if (peak != 32) fail($sformatf("peak outstanding requests %0d, expected 32", peak));
 
     serve_scripted(1000);
