@@ -285,40 +285,43 @@ module bft_l2_pipe
   assign fq_reserved = 2'(op_busy[OpReq]) + 2'(op_busy[OpFill]);
   assign fq_credit   = fq_free > FqCountWidth'(fq_reserved);
 
-  function automatic logic same_set(line_addr_t line);
-    return (p1_valid_q && (set_of(p1_line_q) == set_of(line)))
-        || (p2_valid_q && (set_of(p2_line_q) == set_of(line)));
-  endfunction
+  // Hazard and lock checks of every candidate. A request for a line that
+  // still sits in the writeback register waits, so its PutM or PutE is sent
+  // on REQ first.
+  logic              req_in_wb;
+  logic              own_in_wb;
+  logic [NumOps-1:0] cand_same_set;
+  logic [NumOps-1:0] cand_line_locked;
+  logic [NumOps-1:0] cand_set_locked;
 
-  function automatic logic line_locked(line_addr_t line);
-    logic locked;
-    locked = 1'b0;
-    for (int entry = 0; entry < SnpEntries; entry++) begin
-      locked |= snp_l2p_lock_i[entry].valid && (snp_l2p_lock_i[entry].line == line);
-    end
-    return locked;
-  endfunction
+  assign req_in_wb = wb_busy_q && (wb_line_q == cand_line[OpReq]);
+  assign own_in_wb = wb_busy_q && (wb_line_q == cand_line[OpOwn]);
 
-  function automatic logic set_locked(line_addr_t line);
-    logic locked;
-    locked = 1'b0;
-    for (int entry = 0; entry < SnpEntries; entry++) begin
-      locked |= snp_l2p_lock_i[entry].valid
-             && (set_of(snp_l2p_lock_i[entry].line) == set_of(line));
+  always_comb begin
+    for (int op = 0; op < NumOps; op++) begin
+      cand_same_set[op]    = (p1_valid_q && (set_of(p1_line_q) == set_of(cand_line[op])))
+                          || (p2_valid_q && (set_of(p2_line_q) == set_of(cand_line[op])));
+      cand_line_locked[op] = 1'b0;
+      cand_set_locked[op]  = 1'b0;
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        cand_line_locked[op] |= snp_l2p_lock_i[entry].valid
+                             && (snp_l2p_lock_i[entry].line == cand_line[op]);
+        cand_set_locked[op]  |= snp_l2p_lock_i[entry].valid
+                             && (set_of(snp_l2p_lock_i[entry].line) == set_of(cand_line[op]));
+      end
     end
-    return locked;
-  endfunction
+  end
 
   // An install may pick any line of its set, so fills wait while a snoop holds one
   always_comb begin
     for (int op = 0; op < NumOps; op++) begin
-      cand_ok[op] = init_done_q && cand_valid[op] && !op_busy[op] && !same_set(cand_line[op]);
+      cand_ok[op] = init_done_q && cand_valid[op] && !op_busy[op] && !cand_same_set[op];
     end
-    cand_ok[OpFill]   &= !set_locked(cand_line[OpFill]);
-    cand_ok[OpVictim] &= !line_locked(cand_line[OpVictim]);
-    cand_ok[OpPush]   &= !line_locked(cand_line[OpPush]);
-    cand_ok[OpReq]    &= !line_locked(cand_line[OpReq]);
-    cand_ok[OpOwn]    &= !line_locked(cand_line[OpOwn]);
+    cand_ok[OpFill]   &= !cand_set_locked[OpFill];
+    cand_ok[OpVictim] &= !cand_line_locked[OpVictim];
+    cand_ok[OpPush]   &= !cand_line_locked[OpPush];
+    cand_ok[OpReq]    &= !cand_line_locked[OpReq] && !req_in_wb;
+    cand_ok[OpOwn]    &= !cand_line_locked[OpOwn] && !own_in_wb;
   end
 
   bft_fp_arb #(
@@ -329,17 +332,18 @@ module bft_l2_pipe
   );
 
   always_comb begin
-    p0_op = OpSnoop;
+    p0_op   = OpSnoop;
+    p0_line = '0;
     for (int op = NumOps - 1; op >= 0; op--) begin
       if (grant[op]) begin
         p0_op = op_e'(op);
       end
+      p0_line |= {LineAddrWidth{grant[op]}} & cand_line[op];
     end
   end
 
   assign p0_fire              = grant != '0;
-  assign p0_line              = cand_line[p0_op];
-  assign l2p_snp_pass_ready_o = init_done_q && !same_set(cand_line[OpSnoop]);
+  assign l2p_snp_pass_ready_o = init_done_q && !cand_same_set[OpSnoop];
 
   // ===========================================================================
   // Tag, state and recent-use arrays
