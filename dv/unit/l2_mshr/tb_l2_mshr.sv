@@ -190,6 +190,10 @@ module tb_l2_mshr;
   int         dat_wait_max;
   bit         hold_answers;
   bit         hold_putacks;
+  bit         stale_started;
+  bit         lone_put_offered;
+  longint     stale_cycle;
+  int         same_cycle_follows;
   line_addr_t stale_line;
   bit         first_after_init;
   bit         was_init;
@@ -616,7 +620,7 @@ module tb_l2_mshr;
     alloc       <= next;
   endtask
 
-  task automatic drive_alloc(bit taken, bit wb_taken);
+  task automatic drive_alloc(bit taken);
     line_addr_t line;
     bit         busy = alloc_valid && !taken;
 
@@ -629,12 +633,6 @@ module tb_l2_mshr;
         line = pick_request_line();
         if (line != '1) begin
           new_alloc(line);
-        end
-      end
-      ModeStale: begin
-        // Request the line right behind its own unsent Put
-        if (wb_taken && (wb.line == stale_line)) begin
-          new_alloc(stale_line);
         end
       end
       ModeRandom, ModeHold: begin
@@ -665,17 +663,48 @@ module tb_l2_mshr;
       return;
     end
     wb_valid <= 1'b0;
-    if (((mode inside {ModeRandom, ModeHold}) && chance(wb_pct))
-        || ((mode == ModeStale) && (cycle == mode_start + 2))) begin
-      line = (mode == ModeStale) ? stale_line : pick_wb_line();
+    if ((mode inside {ModeRandom, ModeHold}) && chance(wb_pct)) begin
+      line = pick_wb_line();
       if ((line != '1) && !wbs.exists(line)) begin
         next.line  = line;
-        next.dirty = (mode == ModeStale) || chance(60);
+        next.dirty = chance(60);
         next.data  = random_line_data();
         wb_valid <= 1'b1;
         wb       <= next;
       end
     end
+  endtask
+
+  // A lone Put first, so that REQ arbitration favours requests next. Then a
+  // writeback and a request of one line in the same cycle, with REQ held so
+  // that both wait together.
+  task automatic drive_stale();
+    wb_req_t next;
+
+    if ((mode != ModeStale) || stale_started || alloc_valid || wb_valid
+        || (reqs.size() >= L2MshrEntries)) begin
+      return;
+    end
+    if (!lone_put_offered) begin
+      next.line  = stale_line + 1;
+      next.dirty = 1'b0;
+      next.data  = '0;
+      wb_valid <= 1'b1;
+      wb       <= next;
+      lone_put_offered = 1'b1;
+      return;
+    end
+    if (wbs.exists(stale_line + 1) && (wbs[stale_line + 1].sent != 2)) begin
+      return;
+    end
+    next.line  = stale_line;
+    next.dirty = 1'b1;
+    next.data  = random_line_data();
+    wb_valid <= 1'b1;
+    wb       <= next;
+    new_alloc(stale_line);
+    stale_started = 1'b1;
+    stale_cycle   = cycle;
   endtask
 
   task automatic drive_dat(bit taken);
@@ -886,6 +915,14 @@ module tb_l2_mshr;
     if (cru_take) begin
       take_cru();
     end
+    if (wb_take) begin
+      wbs[wb.line].entry = wb;
+      wbs[wb.line].sent   = 0;
+      wbs[wb.line].passed = 0;
+      if (alloc_take && (alloc.line == wb.line)) begin
+        same_cycle_follows++;
+      end
+    end
     if (alloc_take) begin
       entry.alloc      = alloc;
       entry.phase      = PhaseSend;
@@ -897,11 +934,6 @@ module tb_l2_mshr;
       entry.levels[expected_stamp()] = 1'b1;
       reqs[alloc.line] = entry;
     end
-    if (wb_take) begin
-      wbs[wb.line].entry = wb;
-      wbs[wb.line].sent   = 0;
-      wbs[wb.line].passed = 0;
-    end
 
     open = open_count();
     if (open > peak) begin
@@ -909,13 +941,15 @@ module tb_l2_mshr;
     end
 
     // Drivers
-    drive_alloc(alloc_take, wb_take);
+    drive_alloc(alloc_take);
     drive_wb(wb_take);
+    drive_stale();
     drive_dat(dat_take);
     drive_fill(fill_take);
     drive_tx_state();
     drive_looks();
-    req_ready     <= (mode == ModeStale) && (cycle < mode_start + 6) ? 1'b0 : chance(ready_pct);
+    req_ready     <= ((mode == ModeStale) && stale_started && (cycle < stale_cycle + 6))
+                     ? 1'b0 : chance(ready_pct);
     compack_ready <= chance(ready_pct);
     cru_ready     <= chance(ready_pct);
   endtask
@@ -976,6 +1010,9 @@ module tb_l2_mshr;
 
     errors       = 0;
     fills_taken  = 0;
+    same_cycle_follows = 0;
+    stale_started = 1'b0;
+    stale_cycle   = 0;
     nack_count   = 0;
     peak         = 0;
     dat_wait     = 0;
@@ -1014,7 +1051,10 @@ module tb_l2_mshr;
     // Put held at the home while the line is requested again and looked up
     start_mode(ModeStale);
     hold_putacks = 1'b0;
-    while ((cycle < mode_start + 10) || wbs.exists(stale_line) || reqs.exists(stale_line)) begin
+    stale_started    = 1'b0;
+    lone_put_offered = 1'b0;
+    while (!stale_started || (cycle < stale_cycle + 4) || wbs.exists(stale_line)
+           || reqs.exists(stale_line)) begin
       @(posedge clk);
       cycle++;
       step();
@@ -1095,6 +1135,7 @@ module tb_l2_mshr;
     $display("peak requests in flight: %0d", peak);
     $display("requests sent behind their own Put: %0d, looks of the held stale Put: %0d",
              followed_puts, stale_looks);
+    $display("writeback and request of one line taken together: %0d", same_cycle_follows);
     $display("longest DAT stall: %0d cycles", dat_wait_max);
     $display("completed %0d, Nacks to CRU %0d, dropped %0d, Puts %0d, look wb hits %0d, resets %0d",
              completed, nacks_to_cru, nacks_dropped, puts_done, look_wb_hits, resets_done);
@@ -1104,7 +1145,7 @@ module tb_l2_mshr;
     if (dat_wait_max != 0) begin
       fail("DAT stalled after init");
     end
-    if ((followed_puts == 0) || (stale_looks == 0)) begin
+    if ((followed_puts == 0) || (stale_looks == 0) || (same_cycle_follows == 0)) begin
       fail("stale Put case not exercised");
     end
     if (errors != 0) begin
