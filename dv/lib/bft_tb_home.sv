@@ -1,0 +1,507 @@
+// =============================================================================
+// bft_tb_home.sv : behavioural blocking directory home node
+// =============================================================================
+
+module bft_tb_home
+  import bft_pkg::*;
+  import bft_tb_pkg::*;
+  import bft_ref_pkg::requester_wins_all;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+
+  input  logic      [NumCores-1:0] req_valid_i,
+  output logic      [NumCores-1:0] req_ready_o,
+  input  fab_flit_t [NumCores-1:0] req_i,
+
+  input  logic      [NumCores-1:0] rsp_valid_i,
+  output logic      [NumCores-1:0] rsp_ready_o,
+  input  fab_flit_t [NumCores-1:0] rsp_i,
+
+  output logic      [NumCores-1:0] snp_valid_o,
+  input  logic      [NumCores-1:0] snp_ready_i,
+  output fab_flit_t [NumCores-1:0] snp_o,
+
+  output logic      [NumCores-1:0] dat_valid_o,
+  input  logic      [NumCores-1:0] dat_ready_i,
+  output fab_flit_t [NumCores-1:0] dat_o
+);
+
+  // ===========================================================================
+  // Directory
+  // ===========================================================================
+
+  typedef enum int {
+    DirI,
+    DirS,
+    DirOwned
+  } dir_state_e;
+
+  typedef struct {
+    fab_hdr_t   hdr;
+    int         sender;
+    line_data_t data;
+  } message_t;
+
+  typedef struct {
+    dir_state_e          state;
+    logic [NumCores-1:0] sharers;
+    int                  owner;
+    bit                  busy;
+    message_t            request;
+    bit                  grant_only;
+    logic [NumCores-1:0] waiting;
+    bit                  nacked;
+    fab_hdr_t            nack_hdr;
+    bit                  owner_answered_data;
+    bit                  wait_comp_ack;
+    dir_state_e          next_state;
+    logic [NumCores-1:0] next_sharers;
+    int                  next_owner;
+  } dir_entry_t;
+
+  dir_entry_t directory[line_addr_t];
+  message_t   pending[$];
+  message_t   req_partial[NumCores];
+  message_t   rsp_partial[NumCores];
+  fab_flit_t  snp_queue[NumCores][$];
+  fab_flit_t  dat_queue[NumCores][$];
+
+  function automatic dir_entry_t empty_entry();
+    dir_entry_t entry;
+    entry.state               = DirI;
+    entry.sharers             = '0;
+    entry.owner               = -1;
+    entry.busy                = 0;
+    entry.grant_only          = 0;
+    entry.waiting             = '0;
+    entry.nacked              = 0;
+    entry.nack_hdr            = '0;
+    entry.owner_answered_data = 0;
+    entry.wait_comp_ack       = 0;
+    entry.next_state          = DirI;
+    entry.next_sharers        = '0;
+    entry.next_owner          = -1;
+    return entry;
+  endfunction
+
+  function automatic line_data_t read_memory(line_addr_t line);
+    if (home_memory.exists(line)) return home_memory[line];
+    return init_line(line);
+  endfunction
+
+  function automatic bit idle();
+    if (pending.size() != 0) return 0;
+    foreach (directory[line]) begin
+      if (directory[line].busy) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Outgoing messages
+  // ===========================================================================
+
+  function automatic void send_snoop(int target, msg_e msg, message_t request);
+    fab_flit_t flit;
+    flit             = '0;
+    flit.hdr.msg     = msg;
+    flit.hdr.addr    = request.hdr.addr;
+    flit.hdr.core_id = core_id_t'(request.sender);
+    flit.hdr.level   = request.hdr.level;
+    flit.hdr.tx      = request.hdr.tx;
+    snp_queue[target].push_back(flit);
+  endfunction
+
+  function automatic void send_data(message_t request, mesi_e state, line_data_t data);
+    fab_flit_t flit;
+    for (int beat = 0; beat < BeatsPerLine; beat++) begin
+      flit             = '0;
+      flit.hdr.msg     = MsgData;
+      flit.hdr.addr    = request.hdr.addr;
+      flit.hdr.beat    = beat[0];
+      flit.hdr.state   = state;
+      flit.data        = data[beat*BeatWidth+:BeatWidth];
+      dat_queue[request.sender].push_back(flit);
+    end
+  endfunction
+
+  // Grant and PutAck carry only the line, a relayed Nack also the Nacker
+  function automatic void send_single(int target, msg_e msg, line_addr_t line, fab_hdr_t nacker);
+    fab_flit_t flit;
+    flit           = '0;
+    flit.hdr.msg   = msg;
+    flit.hdr.addr  = line;
+    flit.hdr.state = (msg == MsgGrant) ? MesiM : MesiI;
+    if (msg == MsgNack) begin
+      flit.hdr.core_id = nacker.core_id;
+      flit.hdr.level   = nacker.level;
+    end
+    dat_queue[target].push_back(flit);
+  endfunction
+
+  // ===========================================================================
+  // Request start
+  // ===========================================================================
+
+  function automatic void start_request(message_t request);
+    line_addr_t          line   = request.hdr.addr;
+    int                  sender = request.sender;
+    dir_entry_t          entry  = directory.exists(line) ? directory[line] : empty_entry();
+    logic [NumCores-1:0] others;
+
+    if (verbose) begin
+      $display("[%0d] home: %s %h from core %0d, %s sharers %h owner %0d", cycle,
+               request.hdr.msg.name(), line, sender, entry.state.name(), entry.sharers, entry.owner);
+    end
+    entry.request             = request;
+    entry.nacked              = 0;
+    entry.owner_answered_data = 0;
+    entry.waiting             = '0;
+    entry.grant_only          = 0;
+
+    case (request.hdr.msg)
+      MsgPutM, MsgPutE: begin
+        if (entry.state == DirOwned && entry.owner == sender) begin
+          if (request.hdr.msg == MsgPutM) home_memory[line] = request.data;
+          entry.state   = DirI;
+          entry.owner   = -1;
+          entry.sharers = '0;
+        end
+        send_single(sender, MsgPutAck, line, request.hdr);
+      end
+
+      MsgGetS: begin
+        entry.busy = 1;
+        if (entry.state == DirOwned) begin
+          if (entry.owner == sender) fail($sformatf("home: GetS %h from its owner %0d", line, sender));
+          entry.waiting[entry.owner] = 1'b1;
+          send_snoop(entry.owner, MsgFwdGetS, request);
+        end else if (entry.state == DirS && (entry.sharers & ~(NumCores'(1) << sender)) != '0) begin
+          send_data(request, MesiS, read_memory(line));
+          entry.wait_comp_ack = 1;
+          entry.next_state    = DirS;
+          entry.next_sharers  = entry.sharers | (NumCores'(1) << sender);
+          entry.next_owner    = -1;
+        end else begin
+          send_data(request, MesiE, read_memory(line));
+          entry.wait_comp_ack = 1;
+          entry.next_state    = DirOwned;
+          entry.next_sharers  = '0;
+          entry.next_owner    = sender;
+        end
+      end
+
+      MsgGetX, MsgUpgrade: begin
+        entry.busy       = 1;
+        entry.grant_only = (request.hdr.msg == MsgUpgrade) && (entry.state == DirS)
+                           && entry.sharers[sender];
+        if (entry.state == DirOwned) begin
+          if (entry.owner == sender) fail($sformatf("home: %s %h from its owner %0d",
+                                                    request.hdr.msg.name(), line, sender));
+          entry.waiting[entry.owner] = 1'b1;
+          send_snoop(entry.owner, MsgFwdGetX, request);
+        end else begin
+          others = (entry.state == DirS) ? (entry.sharers & ~(NumCores'(1) << sender)) : '0;
+          if (others != '0) begin
+            entry.waiting = others;
+            for (int core = 0; core < NumCores; core++) begin
+              if (others[core]) send_snoop(core, MsgInv, request);
+            end
+          end else begin
+            entry = finish_exclusive(entry);
+          end
+        end
+      end
+
+      default: fail($sformatf("home: %s on REQ from core %0d", request.hdr.msg.name(), sender));
+    endcase
+    directory[line] = entry;
+  endfunction
+
+  function automatic dir_entry_t finish_exclusive(dir_entry_t entry);
+    line_addr_t line = entry.request.hdr.addr;
+    if (entry.grant_only) begin
+      send_single(entry.request.sender, MsgGrant, line, entry.request.hdr);
+    end else begin
+      send_data(entry.request, MesiM, read_memory(line));
+    end
+    entry.wait_comp_ack = 1;
+    entry.next_state    = DirOwned;
+    entry.next_sharers  = '0;
+    entry.next_owner    = entry.request.sender;
+    return entry;
+  endfunction
+
+  // ===========================================================================
+  // Snoop answers and CompAck
+  // ===========================================================================
+
+  function automatic void take_response(message_t response);
+    line_addr_t line   = response.hdr.addr;
+    int         sender = response.sender;
+    dir_entry_t entry;
+
+    if (!directory.exists(line) || !directory[line].busy) begin
+      fail($sformatf("home: %s %h from core %0d for an idle line",
+                     response.hdr.msg.name(), line, sender));
+      return;
+    end
+    entry = directory[line];
+
+    if (response.hdr.msg == MsgCompAck) begin
+      if (!entry.wait_comp_ack || entry.request.sender != sender) begin
+        fail($sformatf("home: unexpected CompAck %h from core %0d", line, sender));
+        return;
+      end
+      entry.state         = entry.next_state;
+      entry.sharers       = entry.next_sharers;
+      entry.owner         = entry.next_owner;
+      entry.busy          = 0;
+      entry.wait_comp_ack = 0;
+      directory[line]     = entry;
+      return;
+    end
+
+    if (!(response.hdr.msg inside {MsgAck, MsgAckData, MsgNack}) || !entry.waiting[sender]) begin
+      fail($sformatf("home: unexpected %s %h from core %0d",
+                     response.hdr.msg.name(), line, sender));
+      return;
+    end
+    entry.waiting[sender] = 1'b0;
+
+    case (response.hdr.msg)
+      MsgNack: begin
+        if (!response.hdr.level.valid) begin
+          fail($sformatf("home: Nack %h from core %0d without a level", line, sender));
+        end
+        if (!entry.request.hdr.tx) begin
+          fail($sformatf("home: Nack %h from core %0d to a non-transactional request",
+                         line, sender));
+        end
+        if (requester_wins_all) begin
+          fail($sformatf("home: Nack %h from core %0d under the requester-wins policy",
+                         line, sender));
+        end
+        if (!entry.nacked || rank_above(entry.nack_hdr.level, entry.nack_hdr.core_id,
+                                        response.hdr.level, response.hdr.core_id)) begin
+          entry.nack_hdr = response.hdr;
+        end
+        entry.nacked = 1;
+      end
+      MsgAckData: begin
+        if (entry.state == DirOwned) begin
+          home_memory[line]         = response.data;
+          entry.owner_answered_data = 1;
+        end else begin
+          fail($sformatf("home: AckData %h from core %0d answers an Inv", line, sender));
+        end
+      end
+      default: begin
+        if (entry.state == DirOwned) begin
+          fail($sformatf("home: Ack %h from core %0d answers a forward", line, sender));
+        end
+      end
+    endcase
+
+    if (entry.waiting == '0) begin
+      if (entry.nacked) begin
+        // Relay the lowest-ranked Nacker and leave sharers and owner as they were
+        send_single(entry.request.sender, MsgNack, line, entry.nack_hdr);
+        entry.busy = 0;
+      end else if (entry.request.hdr.msg == MsgGetS) begin
+        send_data(entry.request, MesiS, read_memory(line));
+        entry.wait_comp_ack = 1;
+        entry.next_state    = DirS;
+        entry.next_sharers  = NumCores'(1) << entry.request.sender;
+        entry.next_sharers[entry.owner] = 1'b1;
+        entry.next_owner    = -1;
+      end else begin
+        entry = finish_exclusive(entry);
+      end
+    end
+    directory[line] = entry;
+  endfunction
+
+  // ===========================================================================
+  // Field rules
+  // ===========================================================================
+
+  function automatic void check_fields(bit response, fab_flit_t flit, int sender);
+    fab_hdr_t hdr      = flit.hdr;
+    bit       level_ok = 1;
+    bit       tx_ok    = 1;
+    bit       beat_ok  = 1;
+    bit       state_ok = 1;
+    bit       data_ok  = 1;
+    string    name     = hdr.msg.name();
+
+    if (!response && !(hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade, MsgPutM, MsgPutE})
+        || response && !(hdr.msg inside {MsgAck, MsgAckData, MsgNack, MsgCompAck})) begin
+      fail($sformatf("home: code %0d on %s from core %0d", hdr.msg, response ? "RSP" : "REQ",
+                     sender));
+      return;
+    end
+    if (hdr.core_id != core_id_t'(sender)) begin
+      fail($sformatf("home: %s from core %0d carries core ID %0d", name, sender, hdr.core_id));
+    end
+    case (hdr.msg)
+      MsgGetS, MsgGetX, MsgUpgrade: begin
+        level_ok = requester_wins_all ? hdr.level == '0 : (hdr.level.valid || hdr.level.value == '0);
+        beat_ok  = !hdr.beat;
+        state_ok = hdr.state == MesiI;
+        data_ok  = flit.data == '0;
+      end
+      MsgPutM, MsgAckData: begin
+        level_ok = hdr.level == '0;
+        tx_ok    = !hdr.tx;
+        state_ok = hdr.msg == MsgPutM ? hdr.state == MesiM : hdr.state inside {MesiM, MesiE};
+      end
+      MsgPutE: begin
+        level_ok = hdr.level == '0;
+        tx_ok    = !hdr.tx;
+        beat_ok  = !hdr.beat;
+        state_ok = hdr.state == MesiE;
+        data_ok  = flit.data == '0;
+      end
+      MsgNack: begin
+        tx_ok    = !hdr.tx;
+        beat_ok  = !hdr.beat;
+        state_ok = hdr.state == MesiI;
+        data_ok  = flit.data == '0;
+      end
+      default: begin
+        level_ok = hdr.level == '0;
+        tx_ok    = !hdr.tx;
+        beat_ok  = !hdr.beat;
+        state_ok = hdr.state == MesiI;
+        data_ok  = flit.data == '0;
+      end
+    endcase
+    if (!(level_ok && tx_ok && beat_ok && state_ok && data_ok)) begin
+      fail($sformatf("home: %s %h from core %0d has a bad field (level %0d tx %0d beat %0d state %0d data %0d)",
+                     name, hdr.addr, sender, level_ok, tx_ok, beat_ok, state_ok, data_ok));
+    end
+  endfunction
+
+  // One GetS, GetX or Upgrade per line and core, queued or in service
+  function automatic bit request_open(int sender, line_addr_t line);
+    foreach (pending[i]) begin
+      if (pending[i].sender == sender && pending[i].hdr.addr == line
+          && pending[i].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
+    end
+    if (directory.exists(line) && directory[line].busy && directory[line].request.sender == sender
+        && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Flit assembly and queues
+  // ===========================================================================
+
+  function automatic bit collect(bit response, fab_flit_t flit, int sender,
+                                 output message_t whole);
+    message_t partial     = response ? rsp_partial[sender] : req_partial[sender];
+    bit       in_message  = !partial.hdr.beat;
+    bit       second_beat = two_flit(flit.hdr.msg) && flit.hdr.beat;
+    bit       complete    = 1;
+
+    if (in_message && !(second_beat && partial.hdr.msg == flit.hdr.msg
+                        && partial.hdr.addr == flit.hdr.addr)) begin
+      fail($sformatf("home: %s beat %0d from core %0d inside %s %h", flit.hdr.msg.name(),
+                     flit.hdr.beat, sender, partial.hdr.msg.name(), partial.hdr.addr));
+    end else if (!in_message && second_beat) begin
+      fail($sformatf("home: second beat of %s %h from core %0d without its first",
+                     flit.hdr.msg.name(), flit.hdr.addr, sender));
+    end
+
+    if (two_flit(flit.hdr.msg) && !flit.hdr.beat) begin
+      partial.hdr                 = flit.hdr;
+      partial.sender              = sender;
+      partial.data[BeatWidth-1:0] = flit.data;
+      complete                    = 0;
+    end else if (second_beat) begin
+      whole                             = partial;
+      whole.data[LineWidth-1:BeatWidth] = flit.data;
+      partial.hdr.beat                  = 1'b1;
+    end else begin
+      whole.hdr    = flit.hdr;
+      whole.sender = sender;
+      whole.data   = '0;
+    end
+
+    if (response) rsp_partial[sender] = partial;
+    else req_partial[sender] = partial;
+    return complete;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      directory.delete();
+      pending.delete();
+      for (int core = 0; core < NumCores; core++) begin
+        snp_queue[core].delete();
+        dat_queue[core].delete();
+        req_partial[core].hdr.beat = 1'b1;
+        rsp_partial[core].hdr.beat = 1'b1;
+      end
+      req_ready_o <= '0;
+      rsp_ready_o <= '0;
+      snp_valid_o <= '0;
+      dat_valid_o <= '0;
+      snp_o       <= '0;
+      dat_o       <= '0;
+    end else begin
+      message_t   whole;
+      line_addr_t blocked[$];
+
+      blocked.delete();
+      // Answers first, then new requests
+      for (int core = 0; core < NumCores; core++) begin
+        if (rsp_valid_i[core] && rsp_ready_o[core]) begin
+          check_fields(1, rsp_i[core], core);
+          if (collect(1, rsp_i[core], core, whole)) take_response(whole);
+        end
+      end
+      for (int core = 0; core < NumCores; core++) begin
+        if (req_valid_i[core] && req_ready_o[core]) begin
+          check_fields(0, req_i[core], core);
+          if (req_i[core].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}
+              && request_open(core, req_i[core].hdr.addr)) begin
+            fail($sformatf("home: second %s %h from core %0d while one is open",
+                           req_i[core].hdr.msg.name(), req_i[core].hdr.addr, core));
+          end
+          if (collect(0, req_i[core], core, whole)) pending.push_back(whole);
+        end
+      end
+
+      // Start the oldest request of every idle line
+      for (int index = 0; index < pending.size(); index++) begin
+        automatic line_addr_t line = pending[index].hdr.addr;
+        automatic bit         skip = directory.exists(line) && directory[line].busy;
+        foreach (blocked[b]) if (blocked[b] == line) skip = 1;
+        if (skip) begin
+          blocked.push_back(line);
+        end else begin
+          blocked.push_back(line);
+          start_request(pending[index]);
+          pending.delete(index);
+          index--;
+        end
+      end
+
+      // Outputs
+      for (int core = 0; core < NumCores; core++) begin
+        if (snp_valid_o[core] && snp_ready_i[core]) void'(snp_queue[core].pop_front());
+        if (dat_valid_o[core] && dat_ready_i[core]) void'(dat_queue[core].pop_front());
+        snp_valid_o[core] <= snp_queue[core].size() != 0;
+        dat_valid_o[core] <= dat_queue[core].size() != 0;
+        if (snp_queue[core].size() != 0) snp_o[core] <= snp_queue[core][0];
+        if (dat_queue[core].size() != 0) dat_o[core] <= dat_queue[core][0];
+      end
+      req_ready_o <= '1;
+      rsp_ready_o <= '1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,425 @@
+// =============================================================================
+// bft_ref_pkg.sv : transaction-level reference model and checkers
+// =============================================================================
+
+package bft_ref_pkg;
+
+  import bft_pkg::*;
+  import bft_tb_pkg::*;
+
+  // ===========================================================================
+  // Memory order of plain loads and stores
+  // ===========================================================================
+
+  // Every store accepted at a store port, in acceptance order
+  typedef struct {
+    int              core;
+    longint unsigned accepted;
+    word_t           data;
+    byte_mask_t      mask;
+    logic            tx;
+  } write_t;
+
+  write_t write_log[word_addr_t][$];
+
+  // Home memory at the last reset; lines absent here hold init_line()
+  line_data_t base_memory[line_addr_t];
+
+  function automatic word_t base_word(word_addr_t addr);
+    line_addr_t line = word_to_line(addr);
+    if (base_memory.exists(line)) return base_memory[line][addr[WordIdxWidth-1:0]*WordWidth+:WordWidth];
+    return init_word(addr);
+  endfunction
+
+  // Cycles at which a core gave up its copy of a line (Ack or AckData to Inv
+  // or FwdGetX) and last received one (Data or Grant)
+  longint unsigned copy_lost[NumCores][line_addr_t];
+  longint unsigned copy_filled[NumCores][line_addr_t];
+
+  function automatic void reset_memory_order();
+    write_log.delete();
+    base_memory = home_memory;
+    foreach (copy_lost[core]) begin
+      copy_lost[core].delete();
+      copy_filled[core].delete();
+    end
+  endfunction
+
+  // A plain load accepted after its core gave up the line, answered before a
+  // new copy arrived, read a stale copy. Words with an own store are skipped
+  // because the store buffer may still forward them.
+  function automatic bit stale_copy(int core, word_addr_t addr, longint unsigned accepted);
+    line_addr_t      line = word_to_line(addr);
+    longint unsigned lost;
+    if (!copy_lost[core].exists(line)) return 0;
+    lost = copy_lost[core][line];
+    if (accepted <= lost) return 0;
+    if (copy_filled[core].exists(line) && copy_filled[core][line] > lost) return 0;
+    if (write_log.exists(addr)) begin
+      for (int i = 0; i < write_log[addr].size(); i++) begin
+        if (write_log[addr][i].core == core) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic void record_store(int core, st_req_t request);
+    write_t entry;
+    entry.core     = core;
+    entry.accepted = cycle;
+    entry.data     = request.data;
+    entry.mask     = request.mask;
+    entry.tx       = request.tx;
+    write_log[request.addr].push_back(entry);
+  endfunction
+
+  // A plain load returns, byte by byte, the youngest older store of its own core
+  // or a store of another core. With no older own store the value at the last
+  // reset is also allowed. A same-cycle own store is younger than the load.
+  function automatic bit check_plain_load(int core, word_addr_t addr, longint unsigned accepted,
+                                          word_t data, output string why);
+    for (int b = 0; b < ByteMaskWidth; b++) begin
+      byte allowed[$];
+      bit  own_found = 0;
+      byte own_value;
+      byte value = data[b*8+:8];
+      bit  hit = 0;
+
+      if (write_log.exists(addr)) begin
+        for (int i = 0; i < write_log[addr].size(); i++) begin
+          automatic write_t entry = write_log[addr][i];
+          if (!entry.mask[b]) continue;
+          if (entry.core == core) begin
+            if (entry.accepted < accepted) begin
+              own_found = 1;
+              own_value = entry.data[b*8+:8];
+            end
+          end else begin
+            allowed.push_back(entry.data[b*8+:8]);
+          end
+        end
+      end
+      if (own_found) allowed.push_back(own_value);
+      else allowed.push_back(base_word(addr)[b*8+:8]);
+
+      foreach (allowed[i]) if (allowed[i] == value) hit = 1;
+      if (!hit) begin
+        why = $sformatf("byte %0d is %02h, allowed %p", b, value, allowed);
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Command port and transaction state of one core
+  // ===========================================================================
+
+  typedef struct {
+    cmd_status_e status;
+    depth_t      depth;
+  } cmd_outcome_t;
+
+  class core_model;
+    int          core;
+    int unsigned depth;
+    bit          abort_seen;
+    bit          restart_due;
+    abort_cause_e expect_cause;
+    sw_code_t     expect_code;
+    bit           cause_fixed;
+    bit           requester_wins;
+    bit           drops_uncertain;
+
+    int unsigned commits;
+    int unsigned aborts[NumCauses];
+    int unsigned dropped_stores;
+
+    function new(int core_index);
+      core = core_index;
+      reset();
+      clear_counts();
+    endfunction
+
+    function void reset();
+      depth        = 0;
+      abort_seen   = 0;
+      restart_due  = 0;
+      cause_fixed  = 0;
+      expect_cause = CauseNone;
+      expect_code  = '0;
+    endfunction
+
+    function void clear_counts();
+      commits         = 0;
+      dropped_stores  = 0;
+      drops_uncertain = 0;
+      foreach (aborts[c]) aborts[c] = 0;
+    endfunction
+
+    function bit active();
+      return depth != 0;
+    endfunction
+
+    // Check a command response and move the model
+    function bit command(cmd_req_t request, cmd_rsp_t response, output string why);
+      cmd_outcome_t allowed[$];
+      cmd_outcome_t outcome;
+      bit           hit = 0;
+
+      case (request.op)
+        CmdBegin: begin
+          if (restart_due) allowed.push_back('{CmdAborted, 0});
+          else if (depth == DepthMax) allowed.push_back('{CmdAborted, 0});
+          else if (depth == 0) allowed.push_back('{CmdOk, 1});
+          else begin
+            allowed.push_back('{CmdOk, depth_t'(depth + 1)});
+            allowed.push_back('{CmdAborted, 0});
+          end
+        end
+        CmdCommit: begin
+          if (restart_due) allowed.push_back('{CmdAborted, 0});
+          else if (depth == 0) allowed.push_back('{CmdError, 0});
+          else begin
+            allowed.push_back('{CmdOk, depth_t'(depth - 1)});
+            allowed.push_back('{CmdAborted, 0});
+          end
+        end
+        default: begin
+          if (restart_due) allowed.push_back('{CmdAborted, 0});
+          else if (depth == 0) allowed.push_back('{CmdError, 0});
+          else allowed.push_back('{CmdAborted, 0});
+        end
+      endcase
+
+      foreach (allowed[i]) begin
+        if (allowed[i].status == response.status && allowed[i].depth == response.depth) hit = 1;
+      end
+      if (!hit) begin
+        why = $sformatf("%s at depth %0d answered %s depth %0d, allowed %p", request.op.name(),
+                        depth, response.status.name(), response.depth, allowed);
+        return 0;
+      end
+
+      // Explicit and nesting aborts fix the cause unless another abort came first
+      if (response.status == CmdAborted && !restart_due && depth != 0) begin
+        if (!abort_seen) begin
+          cause_fixed  = (request.op == CmdAbort) || (request.op == CmdBegin && depth == DepthMax);
+          expect_cause = (request.op == CmdAbort) ? CauseExplicit : CauseNesting;
+          expect_code  = (request.op == CmdAbort) ? request.code : '0;
+        end
+        restart_due = 1;
+      end
+      if (response.status == CmdOk) begin
+        if (request.op == CmdCommit && depth == 1) commits++;
+        depth = response.depth;
+      end else if (response.status == CmdAborted) begin
+        depth = 0;
+      end
+      return 1;
+    endfunction
+
+    // The restart handshake ends every abort, seen or not by a command
+    function bit restart(restart_t info, output string why);
+      aborts[info.cause]++;
+      if (!cause_fixed) drops_uncertain = 1;
+      if (info.cause == CauseNone || int'(info.cause) >= NumCauses) begin
+        why = $sformatf("restart with cause %0d", info.cause);
+        return 0;
+      end
+      if (cause_fixed && (info.cause != expect_cause || info.code != expect_code)) begin
+        why = $sformatf("restart cause %s code %0d, expected %s code %0d",
+                        info.cause.name(), info.code, expect_cause.name(), expect_code);
+        cause_fixed = 0;
+        return 0;
+      end
+      if (!cause_fixed && info.cause inside {CauseNesting, CauseExplicit}) begin
+        why = $sformatf("restart cause %s with no such command", info.cause.name());
+        return 0;
+      end
+      if (requester_wins && info.cause inside {CauseUnderflow, CauseNackOrder}) begin
+        why = $sformatf("restart cause %s under the requester-wins policy", info.cause.name());
+        return 0;
+      end
+      depth       = 0;
+      abort_seen  = 0;
+      restart_due = 0;
+      cause_fixed = 0;
+      return 1;
+    endfunction
+
+    function void abort_noticed();
+      abort_seen  = 1;
+      restart_due = 1;
+      depth       = 0;
+    endfunction
+  endclass
+
+  core_model cores[NumCores];
+
+  // ===========================================================================
+  // APB registers
+  // ===========================================================================
+
+  localparam int unsigned RegCtrl        = 'h000;
+  localparam int unsigned RegInitLevel   = 'h004;
+  localparam int unsigned RegBackoffMin  = 'h008;
+  localparam int unsigned RegBackoffMax  = 'h00C;
+  localparam int unsigned RegStatus      = 'h010;
+  localparam int unsigned RegLastAbort   = 'h014;
+  localparam int unsigned RegCommits     = 'h100;
+  localparam int unsigned RegAborts      = 'h104;
+  localparam int unsigned RegNacksSent   = 'h130;
+  localparam int unsigned RegNacksRecv   = 'h134;
+  localparam int unsigned RegRetries     = 'h138;
+  localparam int unsigned RegStall       = 'h13C;
+  localparam int unsigned RegFutile      = 'h140;
+  localparam int unsigned RegDropped     = 'h144;
+
+  // Under requester-wins no Nack is sent, received or retried
+  bit requester_wins_all;
+
+  class apb_model;
+    logic [31:0] ctrl;
+    logic [31:0] init_level;
+    logic [31:0] backoff_min;
+    logic [31:0] backoff_max;
+    logic [31:0] last_abort;
+    bit          exact_counts;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      ctrl         = 32'h1;
+      init_level   = 32'd32;
+      backoff_min  = 32'd4;
+      backoff_max  = 32'd64;
+      last_abort   = '0;
+      exact_counts = 1;
+    endfunction
+
+    function bit decoded(int unsigned addr);
+      if (addr inside {RegCtrl, RegInitLevel, RegBackoffMin, RegBackoffMax, RegStatus,
+                       RegLastAbort}) return 1;
+      if (addr > RegAborts + 4 * (NumCauses - 2) && addr < RegNacksSent) return 0;
+      return addr >= RegCommits && addr <= RegDropped && addr[1:0] == 2'b00;
+    endfunction
+
+    function void write(int unsigned addr, logic [31:0] data, core_model state);
+      case (addr)
+        RegCtrl:       ctrl        = data & 32'h1;
+        RegInitLevel:  init_level  = data & 32'h3F;
+        RegBackoffMin: backoff_min = data & 32'hFFFF;
+        RegBackoffMax: backoff_max = data & 32'hFFFF;
+        default: begin
+          if (addr == RegCommits) state.commits = 0;
+          else if (addr >= RegAborts && addr < RegNacksSent) state.aborts[(addr - RegAborts) / 4 + 1] = 0;
+          else if (addr == RegDropped) state.dropped_stores = 0;
+        end
+      endcase
+    endfunction
+
+    // Expected read data; known is cleared where the model cannot tell
+    function logic [31:0] read(int unsigned addr, core_model state, output bit known);
+      known = 1;
+      case (addr)
+        RegCtrl:       return ctrl;
+        RegInitLevel:  return init_level;
+        RegBackoffMin: return backoff_min;
+        RegBackoffMax: return backoff_max;
+        RegStatus: begin
+          known = !state.active();
+          return '0;
+        end
+        RegLastAbort:  return last_abort;
+        RegCommits:    begin
+          known = exact_counts;
+          return state.commits;
+        end
+        RegDropped:    begin
+          known = exact_counts && !state.drops_uncertain;
+          return state.dropped_stores;
+        end
+        default: begin
+          if (addr >= RegAborts && addr < RegNacksSent) begin
+            known = exact_counts;
+            return state.aborts[(addr - RegAborts) / 4 + 1];
+          end
+          known = exact_counts && requester_wins_all;
+          return '0;
+        end
+      endcase
+    endfunction
+  endclass
+
+  apb_model registers[NumCores];
+
+  // ===========================================================================
+  // Serializability of committed transactions
+  // ===========================================================================
+
+  typedef struct {
+    word_addr_t addr;
+    word_t      data;
+    bit         write;
+  } access_t;
+
+  typedef struct {
+    longint unsigned stamp;
+    int              core;
+    access_t         accesses[$];
+  } committed_t;
+
+  committed_t committed[$];
+
+  // Commits of one cycle replay in core ID order; a fallback body follows its lock
+  localparam int unsigned StampsPerCycle = 2 * NumCores;
+
+  function automatic longint unsigned commit_stamp(int core, bit fallback_body = 0);
+    return cycle * StampsPerCycle + 2 * core + fallback_body;
+  endfunction
+
+  function automatic void record_commit(longint unsigned stamp, int core, access_t accesses[$]);
+    committed_t entry;
+    entry.stamp    = stamp;
+    entry.core     = core;
+    entry.accesses = accesses;
+    committed.push_back(entry);
+    if (stamp / StampsPerCycle > last_commit && last_commit != 0) begin
+      if (stamp / StampsPerCycle - last_commit > max_commit_gap) begin
+        max_commit_gap = stamp / StampsPerCycle - last_commit;
+      end
+    end
+    last_commit = stamp / StampsPerCycle;
+  endfunction
+
+  // Replay in commit order on flat memory, counting mismatches
+  function automatic int unsigned check_serializable(ref word_t final_memory[word_addr_t]);
+    int unsigned mismatches = 0;
+    committed_t  ordered[$] = committed;
+    ordered.sort(entry) with (entry.stamp);
+    final_memory.delete();
+    foreach (ordered[t]) begin
+      foreach (ordered[t].accesses[a]) begin
+        access_t access = ordered[t].accesses[a];
+        word_t   current = final_memory.exists(access.addr) ? final_memory[access.addr]
+                                                             : base_word(access.addr);
+        if (access.write) begin
+          final_memory[access.addr] = access.data;
+        end else if (access.data != current) begin
+          mismatches++;
+          if (mismatches <= 10) begin
+            fail($sformatf("serializability: core %0d commit at %0d read %h = %h, replay has %h",
+                           ordered[t].core, ordered[t].stamp / StampsPerCycle, access.addr,
+                           access.data,
+                           current));
+          end
+        end
+      end
+    end
+    return mismatches;
+  endfunction
+
+endpackage
