@@ -1,0 +1,14 @@
+-f rtl/bft_top.f
+-f rtl/core/bft_core_port_chk.f
+-f rtl/l2/bft_l2_mshr_chk.f
+-f rtl/regs/bft_apb_regs_chk.f
+-f rtl/tx/bft_abort_commit_chk.f
+-f rtl/tx/bft_backoff_chk.f
+-f rtl/tx/bft_cru_chk.f
+dv/lib/bft_tb_pkg.sv
+dv/model/bft_ref_pkg.sv
+dv/lib/bft_tb_chan.sv
+dv/lib/bft_tb_net.sv
+dv/lib/bft_tb_home.sv
+dv/lib/bft_tb_core.sv
+dv/top/tb_top.sv

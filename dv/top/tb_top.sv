@@ -1,0 +1,857 @@
+// =============================================================================
+// tb_top.sv : sixteen subsystems with home node, network and cores
+// =============================================================================
+
+module tb_top;
+
+  import bft_pkg::*;
+  import bft_tb_pkg::*;
+  import bft_ref_pkg::*;
+
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ResetCycles  = 8;
+
+  bit check_first_access;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Subsystems
+  // ===========================================================================
+
+  ld_req_t   [NumCores-1:0][NumLoadPorts-1:0]  ld_req;
+  logic      [NumCores-1:0][NumLoadPorts-1:0]  ld_valid_core;
+  logic      [NumCores-1:0][NumLoadPorts-1:0]  ld_ready_core;
+  logic      [NumCores-1:0][NumLoadPorts-1:0]  ld_rsp_valid;
+  ld_rsp_t   [NumCores-1:0][NumLoadPorts-1:0]  ld_rsp;
+  logic      [NumCores-1:0]                    st_valid;
+  logic      [NumCores-1:0]                    st_ready;
+  st_req_t   [NumCores-1:0]                    st_req;
+  logic      [NumCores-1:0]                    cmd_valid;
+  logic      [NumCores-1:0]                    cmd_ready;
+  cmd_req_t  [NumCores-1:0]                    cmd_req;
+  logic      [NumCores-1:0]                    cmd_rsp_valid;
+  cmd_rsp_t  [NumCores-1:0]                    cmd_rsp;
+  logic      [NumCores-1:0]                    restart_valid;
+  logic      [NumCores-1:0]                    restart_ready;
+  restart_t  [NumCores-1:0]                    restart;
+  logic      [NumCores-1:0]                    psel;
+  logic      [NumCores-1:0]                    penable;
+  logic      [NumCores-1:0]                    pwrite;
+  logic      [NumCores-1:0][ApbAddrWidth-1:0]  paddr;
+  logic      [NumCores-1:0][31:0]              pwdata;
+  logic      [NumCores-1:0]                    pready;
+  logic      [NumCores-1:0][31:0]              prdata;
+  logic      [NumCores-1:0]                    pslverr;
+
+  logic      [NumCores-1:0] req_valid,  req_ready,  snp_valid,  snp_ready;
+  logic      [NumCores-1:0] rsp_valid,  rsp_ready,  dat_valid,  dat_ready;
+  fab_flit_t [NumCores-1:0] req_flit,   snp_flit,   rsp_flit,   dat_flit;
+
+  logic      [NumCores-1:0] home_req_valid, home_req_ready, home_snp_valid, home_snp_ready;
+  logic      [NumCores-1:0] home_rsp_valid, home_rsp_ready, home_dat_valid, home_dat_ready;
+  fab_flit_t [NumCores-1:0] home_req_flit,  home_snp_flit,  home_rsp_flit,  home_dat_flit;
+
+  for (genvar core = 0; core < NumCores; core++) begin : gen_core
+
+    bft_top #(
+      .L1Sets       (L1SetsTb),
+      .L2Sets       (L2SetsTb),
+      .ApbAddrWidth (ApbAddrWidth)
+    ) u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .core_id_i            (core_id_t'(core)),
+      .core_ld_valid_i      (ld_valid_core[core]),
+      .core_ld_ready_o      (ld_ready_core[core]),
+      .core_ld_req_i        (ld_req[core]),
+      .core_ld_rsp_valid_o  (ld_rsp_valid[core]),
+      .core_ld_rsp_o        (ld_rsp[core]),
+      .core_st_valid_i      (st_valid[core]),
+      .core_st_ready_o      (st_ready[core]),
+      .core_st_req_i        (st_req[core]),
+      .core_cmd_valid_i     (cmd_valid[core]),
+      .core_cmd_ready_o     (cmd_ready[core]),
+      .core_cmd_req_i       (cmd_req[core]),
+      .core_cmd_rsp_valid_o (cmd_rsp_valid[core]),
+      .core_cmd_rsp_o       (cmd_rsp[core]),
+      .core_restart_valid_o (restart_valid[core]),
+      .core_restart_ready_i (restart_ready[core]),
+      .core_restart_o       (restart[core]),
+      .apb_psel_i           (psel[core]),
+      .apb_penable_i        (penable[core]),
+      .apb_pwrite_i         (pwrite[core]),
+      .apb_paddr_i          (paddr[core]),
+      .apb_pwdata_i         (pwdata[core]),
+      .apb_pready_o         (pready[core]),
+      .apb_prdata_o         (prdata[core]),
+      .apb_pslverr_o        (pslverr[core]),
+      .fab_req_valid_o      (req_valid[core]),
+      .fab_req_ready_i      (req_ready[core]),
+      .fab_req_o            (req_flit[core]),
+      .fab_snp_valid_i      (snp_valid[core]),
+      .fab_snp_ready_o      (snp_ready[core]),
+      .fab_snp_i            (snp_flit[core]),
+      .fab_rsp_valid_o      (rsp_valid[core]),
+      .fab_rsp_ready_i      (rsp_ready[core]),
+      .fab_rsp_o            (rsp_flit[core]),
+      .fab_dat_valid_i      (dat_valid[core]),
+      .fab_dat_ready_o      (dat_ready[core]),
+      .fab_dat_i            (dat_flit[core])
+    );
+
+    bft_tb_core #(
+      .Core         (core),
+      .ApbAddrWidth (ApbAddrWidth)
+    ) u_core (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ld_valid_o      (ld_valid_core[core]),
+      .ld_ready_i      (ld_ready_core[core]),
+      .ld_req_o        (ld_req[core]),
+      .ld_rsp_valid_i  (ld_rsp_valid[core]),
+      .ld_rsp_i        (ld_rsp[core]),
+      .st_valid_o      (st_valid[core]),
+      .st_ready_i      (st_ready[core]),
+      .st_req_o        (st_req[core]),
+      .cmd_valid_o     (cmd_valid[core]),
+      .cmd_ready_i     (cmd_ready[core]),
+      .cmd_req_o       (cmd_req[core]),
+      .cmd_rsp_valid_i (cmd_rsp_valid[core]),
+      .cmd_rsp_i       (cmd_rsp[core]),
+      .restart_valid_i (restart_valid[core]),
+      .restart_ready_o (restart_ready[core]),
+      .restart_i       (restart[core]),
+      .apb_psel_o      (psel[core]),
+      .apb_penable_o   (penable[core]),
+      .apb_pwrite_o    (pwrite[core]),
+      .apb_paddr_o     (paddr[core]),
+      .apb_pwdata_o    (pwdata[core]),
+      .apb_pready_i    (pready[core]),
+      .apb_prdata_i    (prdata[core]),
+      .apb_pslverr_i   (pslverr[core])
+    );
+
+  end
+
+  bft_tb_net u_net (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .core_req_valid_i (req_valid),
+    .core_req_ready_o (req_ready),
+    .core_req_i       (req_flit),
+    .core_snp_valid_o (snp_valid),
+    .core_snp_ready_i (snp_ready),
+    .core_snp_o       (snp_flit),
+    .core_rsp_valid_i (rsp_valid),
+    .core_rsp_ready_o (rsp_ready),
+    .core_rsp_i       (rsp_flit),
+    .core_dat_valid_o (dat_valid),
+    .core_dat_ready_i (dat_ready),
+    .core_dat_o       (dat_flit),
+    .home_req_valid_o (home_req_valid),
+    .home_req_ready_i (home_req_ready),
+    .home_req_o       (home_req_flit),
+    .home_snp_valid_i (home_snp_valid),
+    .home_snp_ready_o (home_snp_ready),
+    .home_snp_i       (home_snp_flit),
+    .home_rsp_valid_o (home_rsp_valid),
+    .home_rsp_ready_i (home_rsp_ready),
+    .home_rsp_o       (home_rsp_flit),
+    .home_dat_valid_i (home_dat_valid),
+    .home_dat_ready_o (home_dat_ready),
+    .home_dat_i       (home_dat_flit)
+  );
+
+  bft_tb_home u_home (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .req_valid_i (home_req_valid),
+    .req_ready_o (home_req_ready),
+    .req_i       (home_req_flit),
+    .rsp_valid_i (home_rsp_valid),
+    .rsp_ready_o (home_rsp_ready),
+    .rsp_i       (home_rsp_flit),
+    .snp_valid_o (home_snp_valid),
+    .snp_ready_i (home_snp_ready),
+    .snp_o       (home_snp_flit),
+    .dat_valid_o (home_dat_valid),
+    .dat_ready_i (home_dat_ready),
+    .dat_o       (home_dat_flit)
+  );
+
+  // ===========================================================================
+  // Port rules and measurements
+  // ===========================================================================
+
+  function automatic void trace_flit(int core, string channel, fab_flit_t flit);
+    $display("[%0d] core %0d %s %s %h id %0d level %0d/%0d tx %0d beat %0d state %s", cycle,
+             core, channel, flit.hdr.msg.name(), flit.hdr.addr, flit.hdr.core_id,
+             flit.hdr.level.valid, flit.hdr.level.value, flit.hdr.tx, flit.hdr.beat,
+             flit.hdr.state.name());
+  endfunction
+
+  int unsigned         reset_cycles;
+  int unsigned         since_release;
+  longint unsigned     snoop_accepted[NumCores][line_addr_t];
+  msg_e                snoop_kind[NumCores][line_addr_t];
+  longint unsigned     snoop_answer_max;
+  longint unsigned     nack_answer_max;
+  logic [NumCores-1:0] rsp_in_message;
+  logic [NumCores-1:0] rsp_timed;
+  int                  first_accept_cycle[NumCores][4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_cycles++;
+      since_release  = 0;
+      rsp_in_message = '0;
+      rsp_timed      = '0;
+      foreach (snoop_accepted[core]) begin
+        snoop_accepted[core].delete();
+        snoop_kind[core].delete();
+      end
+    end else begin
+      reset_cycles = 0;
+      since_release++;
+    end
+
+    // Nothing is accepted or raised in reset and in the cycles of the L2 sweep
+    if ((!rst_n && reset_cycles > 1) || (rst_n && since_release <= L2SetsTb + 2)) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (ld_ready_core[core] != '0 || st_ready[core] || cmd_ready[core] || snp_ready[core]
+            || dat_ready[core] || pready[core] || ld_rsp_valid[core] != '0
+            || cmd_rsp_valid[core] || restart_valid[core] || req_valid[core]
+            || rsp_valid[core]) begin
+          fail($sformatf("subsystem %0d raises a ready or valid in cycle %0d after reset", core,
+                         int'(since_release) - 2));
+        end
+      end
+    end
+
+    // Every port with valid held from cycle 0 accepts by cycle L2Sets + 16
+    if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        automatic logic [3:0] accepted = {psel[core] && penable[core] && pready[core],
+                                st_valid[core] && st_ready[core],
+                                ld_valid_core[core] & ld_ready_core[core]};
+        for (int port = 0; port < 4; port++) begin
+          if (accepted[port] && first_accept_cycle[core][port] < 0) begin
+            first_accept_cycle[core][port] = since_release - 2;
+          end
+        end
+      end
+      if (check_first_access && since_release == L2SetsTb + 18) begin
+        for (int core = 0; core < NumCores; core++) begin
+          for (int port = 0; port < 4; port++) begin
+            if (first_accept_cycle[core][port] < 0) begin
+              fail($sformatf("subsystem %0d port %0d has not accepted its first access by cycle %0d",
+                             core, port, L2SetsTb + 16));
+            end
+          end
+        end
+      end
+    end else begin
+      foreach (first_accept_cycle[core, port]) first_accept_cycle[core][port] = -1;
+    end
+
+    // Fabric trace
+    if (rst_n && verbose) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (req_valid[core] && req_ready[core]) trace_flit(core, "REQ", req_flit[core]);
+        if (snp_valid[core] && snp_ready[core]) trace_flit(core, "SNP", snp_flit[core]);
+        if (rsp_valid[core] && rsp_ready[core]) trace_flit(core, "RSP", rsp_flit[core]);
+        if (dat_valid[core] && dat_ready[core]) trace_flit(core, "DAT", dat_flit[core]);
+      end
+    end
+
+    if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (snp_valid[core] && snp_ready[core]) begin
+          snoop_accepted[core][snp_flit[core].hdr.addr] = cycle;
+          snoop_kind[core][snp_flit[core].hdr.addr]     = snp_flit[core].hdr.msg;
+        end
+        if (dat_valid[core] && dat_ready[core] && dat_flit[core].hdr.msg inside {MsgData, MsgGrant}) begin
+          copy_filled[core][dat_flit[core].hdr.addr] = cycle;
+        end
+        if (rsp_valid[core] && rsp_ready[core] && !rsp_in_message[core]
+            && rsp_flit[core].hdr.msg inside {MsgAck, MsgAckData}
+            && snoop_kind[core].exists(rsp_flit[core].hdr.addr)
+            && snoop_kind[core][rsp_flit[core].hdr.addr] inside {MsgInv, MsgFwdGetX}) begin
+          copy_lost[core][rsp_flit[core].hdr.addr] = cycle;
+        end
+
+        // Latency to the first cycle the answer is valid
+        if (rsp_valid[core] && !rsp_in_message[core] && !rsp_timed[core]
+            && rsp_flit[core].hdr.msg != MsgCompAck
+            && snoop_accepted[core].exists(rsp_flit[core].hdr.addr)) begin
+          automatic longint unsigned latency = cycle - snoop_accepted[core][rsp_flit[core].hdr.addr];
+          if (latency > snoop_answer_max) snoop_answer_max = latency;
+          if (rsp_flit[core].hdr.msg == MsgNack && latency > nack_answer_max) begin
+            nack_answer_max = latency;
+          end
+          rsp_timed[core] = 1'b1;
+        end
+        if (rsp_valid[core] && rsp_ready[core]) begin
+          if (!rsp_in_message[core] && rsp_flit[core].hdr.msg != MsgCompAck) begin
+            snoop_accepted[core].delete(rsp_flit[core].hdr.addr);
+          end
+          rsp_in_message[core] = two_flit(rsp_flit[core].hdr.msg) && !rsp_flit[core].hdr.beat;
+          rsp_timed[core]      = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Watchdog: every subsystem must keep answering
+  longint unsigned last_progress;
+  longint unsigned last_progress_cycle;
+  longint unsigned max_cycles = 400000;
+
+  always @(posedge clk) begin
+    if (progress != last_progress || !rst_n) begin
+      last_progress       <= progress;
+      last_progress_cycle <= cycle;
+    end else if (cycle - last_progress_cycle > progress_limit) begin
+      $fatal(1, "[%0d] watchdog: no progress for %0d cycles", cycle, progress_limit);
+    end
+    if (cycle > max_cycles) $fatal(1, "[%0d] watchdog: cycle limit reached", cycle);
+  end
+
+  // ===========================================================================
+  // Address pools
+  // ===========================================================================
+
+  // Line n of the shared pool; lines 32 and up share L2 set 3 to force L2 victims
+  function automatic line_addr_t pool_line(int unsigned n);
+    if (n < 32) return line_addr_t'('h1000 + n);
+    return line_addr_t'('h2003 + 16 * (n - 32));
+  endfunction
+
+  function automatic word_addr_t pool_word(int unsigned n, int unsigned word);
+    return {pool_line(n), 3'(word)};
+  endfunction
+
+  function automatic word_addr_t private_word(int core, int unsigned n);
+    return {line_addr_t'('h4000 + core * 64 + n / 8), 3'(n % 8)};
+  endfunction
+
+  // ===========================================================================
+  // Test sequencing
+  // ===========================================================================
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    bit all_done;
+    do begin
+      @(posedge clk);
+      all_done = u_home.idle();
+      for (int core = 0; core < NumCores; core++) begin
+        if (!core_done[core] || program_queue[core].size() != 0) all_done = 0;
+      end
+    end while (!all_done);
+    wait_cycles(4);
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    for (int core = 0; core < NumCores; core++) program_queue[core].delete();
+    wait_cycles(ResetCycles);
+    reset_memory_order();
+    foreach (cores[core]) cores[core].clear_counts();
+    foreach (registers[core]) registers[core].reset();
+  endtask
+
+  task automatic release_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  // Counters and status at quiescence
+  task automatic check_counters(int core);
+    push_apb_read(core, RegCommits);
+    for (int cause = 1; cause < NumCauses; cause++) push_apb_read(core, RegAborts + 4 * (cause - 1));
+    push_apb_read(core, RegDropped);
+    push_apb_read(core, RegStatus);
+  endtask
+
+  function automatic word_t unique_data(int core, int unsigned serial);
+    return {8'(core), 8'hD0, 16'(serial), 32'($urandom)};
+  endfunction
+
+  // ===========================================================================
+  // Non-transactional tests
+  // ===========================================================================
+
+  task automatic test_smoke();
+    word_addr_t a = pool_word(0, 1);
+    word_addr_t b = pool_word(1, 2);
+    word_addr_t c = pool_word(2, 3);
+    word_addr_t d = pool_word(3, 4);
+
+    // One load, one store, load after store
+    push_expect_load(0, a, init_word(a));
+    push_store(0, a, 64'h1111_2222_3333_4444);
+    push_expect_load(0, a, 64'h1111_2222_3333_4444);
+    wait_idle();
+
+    // The store becomes visible to another core
+    push_expect_load(1, a, 64'h1111_2222_3333_4444);
+    wait_idle();
+
+    // Two cores share a line, then one writes it
+    push_expect_load(1, b, init_word(b));
+    push_expect_load(2, b, init_word(b));
+    wait_idle();
+    push_store(2, b, 64'h5555);
+    push_expect_load(2, b, 64'h5555);
+    push_expect_load(1, b, 64'h5555);
+    wait_idle();
+
+    // Migratory write across four cores
+    for (int core = 0; core < 4; core++) begin
+      push_expect_load(core, c, (core == 0) ? init_word(c) : word_t'(core));
+      push_store(core, c, word_t'(core + 1));
+      push_expect_load(core, c, word_t'(core + 1));
+      wait_idle();
+    end
+
+    // Byte masks
+    push_store(3, d, 64'hAAAA_AAAA_AAAA_AAAA, 8'h0F);
+    push_expect_load(3, d, apply_mask(init_word(d), 64'hAAAA_AAAA_AAAA_AAAA, 8'h0F));
+    push_store(3, d, 64'hBBBB_BBBB_BBBB_BBBB, 8'hC0);
+    wait_idle();
+    push_expect_load(5, d, apply_mask(apply_mask(init_word(d), 64'hAAAA_AAAA_AAAA_AAAA, 8'h0F),
+                                      64'hBBBB_BBBB_BBBB_BBBB, 8'hC0));
+    wait_idle();
+
+    // Both load ports at once
+    for (int n = 0; n < 8; n++) begin
+      push_load(6, pool_word(4, n), 1'b0, n % 2);
+    end
+    push_wait(6);
+    wait_idle();
+    check_counters(0);
+    wait_idle();
+  endtask
+
+  task automatic random_traffic(int unsigned ops_per_core, int unsigned pool_lines);
+    for (int core = 0; core < NumCores; core++) begin
+      for (int unsigned n = 0; n < ops_per_core; n++) begin
+        int unsigned choice = $urandom_range(99, 0);
+        word_addr_t  addr;
+        if ($urandom_range(3, 0) == 0) addr = private_word(core, $urandom_range(127, 0));
+        else addr = pool_word($urandom_range(pool_lines - 1, 0), $urandom_range(7, 0));
+        if (choice < 55) begin
+          push_load(core, addr, 1'b0, -1);
+        end else if (choice < 90) begin
+          push_store(core, addr, unique_data(core, n));
+        end else if (choice < 97) begin
+          push_store(core, addr, unique_data(core, n), byte_mask_t'($urandom_range(255, 1)));
+        end else begin
+          push_wait(core);
+        end
+      end
+      push_wait(core);
+    end
+  endtask
+
+  task automatic test_random();
+    random_traffic(300, 56);
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) check_counters(core);
+    wait_idle();
+  endtask
+
+  task automatic test_reset();
+    random_traffic(400, 56);
+    wait_cycles($urandom_range(1200, 600));
+    apply_reset();
+
+    // An access waits at every port from the first cycle after reset ends
+    stall_pct_core     = 0;
+    check_first_access = 1;
+    for (int core = 0; core < NumCores; core++) begin
+      push_load(core, pool_word(core % 4, core % 8), 1'b0, 0);
+      push_load(core, pool_word(core % 4 + 4, core % 8), 1'b0, 1);
+      push_store(core, private_word(core, 3), unique_data(core, 9999));
+      push_apb_read(core, RegCtrl);
+    end
+    release_reset();
+    wait_cycles(L2SetsTb + 20);
+    check_first_access = 0;
+    void'($value$plusargs("stall_core=%d", stall_pct_core));
+    random_traffic(150, 56);
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) check_counters(core);
+    wait_idle();
+  endtask
+
+  task automatic test_registers();
+    for (int core = 0; core < NumCores; core += 5) begin
+      push_apb_read(core, RegCtrl);
+      push_apb_read(core, RegInitLevel);
+      push_apb_read(core, RegBackoffMin);
+      push_apb_read(core, RegBackoffMax);
+      push_apb_read(core, RegStatus);
+      push_apb_read(core, RegLastAbort);
+      check_counters(core);
+      push_apb_write(core, RegCtrl, 64'hFFFF_FFFE);
+      push_apb_write(core, RegInitLevel, 64'h0000_01FF);
+      push_apb_write(core, RegBackoffMin, 64'h0001_0002);
+      push_apb_write(core, RegBackoffMax, 64'h0000_0100);
+      push_apb_read(core, RegCtrl);
+      push_apb_read(core, RegInitLevel);
+      push_apb_read(core, RegBackoffMin);
+      push_apb_read(core, RegBackoffMax);
+      push_apb_write(core, RegStatus, 64'hFFFF);
+      push_apb_read(core, RegStatus);
+      push_apb_read(core, 'h018);
+      push_apb_read(core, 'h0FC);
+      push_apb_read(core, 'h148);
+      push_apb_read(core, 'hFFC);
+      push_apb_write(core, 'h200, 64'h1);
+      push_apb_write(core, RegCommits, 64'h1);
+      push_apb_read(core, RegCommits);
+      push_apb_write(core, RegCtrl, 64'h1);
+      push_apb_write(core, RegInitLevel, 64'd32);
+      push_apb_read(core, RegCtrl);
+    end
+    wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Transactional tests
+  // ===========================================================================
+
+  function automatic int unsigned add_txn(txn_body_t body);
+    txn_table.push_back(body);
+    return txn_table.size() - 1;
+  endfunction
+
+  task automatic test_restart_window();
+    word_addr_t  a = pool_word(8, 0);
+    word_addr_t  b = pool_word(9, 0);
+    step_t       step;
+    txn_body_t   body;
+
+    // Commands outside a transaction
+    push_cmd(0, CmdCommit);
+    push_cmd(0, CmdAbort, 8'h11);
+    push_load(0, a, 1'b1, 0);
+    push_store(0, b, 64'hDEAD, '1, 1'b1);
+    push_wait(0);
+
+    // Nesting and the outermost commit
+    push_cmd(0, CmdBegin);
+    push_cmd(0, CmdBegin);
+    push_cmd(0, CmdCommit);
+    push_cmd(0, CmdCommit);
+    push_cmd(0, CmdCommit);
+
+    // Nesting overflow at depth 15
+    for (int n = 0; n < DepthMax + 1; n++) push_cmd(0, CmdBegin);
+    push_idle(0, 40);
+
+    // Explicit abort with a software code
+    push_cmd(0, CmdBegin);
+    push_cmd(0, CmdBegin);
+    push_cmd(0, CmdAbort, 8'h5A);
+    push_idle(0, 40);
+    wait_idle();
+
+    // A transaction commits a store seen by another core
+    step = '{StepRead, a, 0, '0};
+    body.push_back(step);
+    step = '{StepWrite, b, 0, 64'h10};
+    body.push_back(step);
+    push_txn(1, add_txn(body));
+    wait_idle();
+    push_expect_load(2, b, init_word(a) + 64'h10);
+    wait_idle();
+    for (int core = 0; core < 3; core++) check_counters(core);
+    wait_idle();
+  endtask
+
+  // Generated workloads: one transaction per T ... E group
+  task automatic load_workload(string path, output word_addr_t conserved[$]);
+    int          fd = $fopen(path, "r");
+    string       line;
+    string       kind;
+    int          core;
+    longint      addr;
+    int          reg_index;
+    longint      add;
+    txn_body_t   body;
+    step_t       step;
+    int          fields;
+
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      fields = $sscanf(line, "%s", kind);
+      case (kind)
+        "T": begin
+          fields = $sscanf(line, "%s %d", kind, core);
+          body.delete();
+        end
+        "R": begin
+          fields = $sscanf(line, "%s %h %d", kind, addr, reg_index);
+          step   = '{StepRead, word_addr_t'(addr), reg_index, '0};
+          body.push_back(step);
+        end
+        "W": begin
+          fields = $sscanf(line, "%s %h %d %h", kind, addr, reg_index, add);
+          step   = '{StepWrite, word_addr_t'(addr), reg_index, word_t'(add)};
+          body.push_back(step);
+        end
+        "E": push_txn(core, add_txn(body));
+        "C": begin
+          fields = $sscanf(line, "%s %h", kind, addr);
+          conserved.push_back(word_addr_t'(addr));
+        end
+        "L": begin
+          fields = $sscanf(line, "%s %h", kind, addr);
+          lock_addr = word_addr_t'(addr);
+          set_memory_word(lock_addr, '0);
+          base_memory[word_to_line(lock_addr)] = home_memory[word_to_line(lock_addr)];
+        end
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic test_workload(string name);
+    word_addr_t  conserved[$];
+    word_t       final_memory[word_addr_t];
+    word_t       total_before = '0;
+    word_t       total_after  = '0;
+    int unsigned reader = 0;
+
+    int unsigned policy = 1;
+
+    // Requester-wins runs write CTRL first, taking effect at the next BEGIN
+    void'($value$plusargs("policy=%d", policy));
+    if (policy == 0) begin
+      requester_wins_all = 1;
+      for (int core = 0; core < NumCores; core++) begin
+        cores[core].requester_wins = 1;
+        push_apb_write(core, RegCtrl, '0);
+      end
+      wait_idle();
+    end
+
+    load_workload({"dv/tests/cases/", name, ".txt"}, conserved);
+    wait_idle();
+    void'(check_serializable(final_memory));
+
+    // Committed values must be what every core now loads
+    foreach (final_memory[addr]) begin
+      push_expect_load(reader, addr, final_memory[addr]);
+      reader = (reader + 1) % NumCores;
+    end
+    foreach (conserved[i]) begin
+      total_before += base_word(conserved[i]);
+      total_after  += final_memory.exists(conserved[i]) ? final_memory[conserved[i]]
+                                                        : base_word(conserved[i]);
+    end
+    if (total_before != total_after) begin
+      fail($sformatf("balance total %h, expected %h", total_after, total_before));
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) check_counters(core);
+    wait_idle();
+    $display("RESULT %s: %0d transactions committed, longest gap between commits %0d cycles",
+             name, committed.size(), max_commit_gap);
+  endtask
+
+  task automatic test_contention();
+    test_workload("counter");
+    if (max_commit_gap >= 4000) begin
+      fail($sformatf("contention: %0d cycles without a commit", max_commit_gap));
+    end
+  endtask
+
+  // ===========================================================================
+  // Measurements
+  // ===========================================================================
+
+  task automatic test_throughput();
+    int unsigned     lines = 16;
+    longint unsigned cycles;
+    real             rate;
+
+    stall_pct_net  = 0;
+    max_delay_net  = 0;
+    stall_pct_core = 0;
+
+    // Warm 16 lines into the L1, then stream random words of them
+    for (int n = 0; n < lines; n++) push_load(0, pool_word(n, 0), 1'b0, n % 2);
+    push_wait(0);
+    push_cmd(0, CmdBegin);
+    wait_idle();
+    gen_core[0].u_core.first_accept   = 0;
+    gen_core[0].u_core.loads_answered = 0;
+    gen_core[0].u_core.measuring      = 1;
+    for (int n = 0; n < 4096; n++) begin
+      push_load(0, pool_word($urandom_range(lines - 1, 0), $urandom_range(7, 0)), n % 4 >= 2,
+                n % 2);
+    end
+    push_wait(0);
+    wait_idle();
+    gen_core[0].u_core.measuring = 0;
+    cycles = gen_core[0].u_core.last_response - gen_core[0].u_core.first_accept + 1;
+    rate   = real'(gen_core[0].u_core.loads_answered) / real'(cycles);
+    $display("RESULT throughput: %0d loads in %0d cycles, %0.3f loads per cycle (target 1.9)",
+             gen_core[0].u_core.loads_answered, cycles, rate);
+    if (rate < 1.9) fail("throughput: below 1.9 loads per cycle");
+    push_cmd(0, CmdCommit);
+    wait_idle();
+  endtask
+
+  task automatic test_commit_latency();
+    // Write sets of 0 to 32 lines, the whole L1, each committed with nothing pending
+    for (int size = 0; size <= L1SetsTb * L1Ways; size = (size == 0) ? 1 : size * 2) begin
+      push_cmd(0, CmdBegin);
+      for (int n = 0; n < size; n++) push_store(0, pool_word(n, n % 8), word_t'(size), '1, 1'b1);
+      push_wait(0);
+      push_idle(0, 300);
+      push_cmd(0, CmdCommit);
+      wait_idle();
+      push_expect_load(1, pool_word(0, 0), (size == 0) ? init_word(pool_word(0, 0)) : word_t'(1));
+      wait_idle();
+    end
+    $display("RESULT commit_latency: COMMIT answered %0d cycles after acceptance (target 3)",
+             gen_core[0].u_core.commit_latency_max);
+    if (gen_core[0].u_core.commit_latency_max > 3) fail("commit_latency: above 3 cycles");
+    check_counters(0);
+    wait_idle();
+  endtask
+
+  task automatic test_abort_latency();
+    longint unsigned latency;
+    longint unsigned worst = 0;
+
+    // Explicit aborts with a read set, a write set and nothing in flight
+    for (int round = 0; round < 4; round++) begin
+      push_cmd(1, CmdBegin);
+      for (int n = 0; n < 4 * round; n++) push_load(1, pool_word(n, 1), 1'b1, n % 2);
+      for (int n = 0; n < round; n++) push_store(1, pool_word(20 + n, 1), word_t'(n), '1, 1'b1);
+      push_wait(1);
+      push_idle(1, 100);
+      push_cmd(1, CmdAbort, 8'(8'h30 + round));
+      wait_idle();
+      latency = gen_core[1].u_core.abort_cycle - gen_core[1].u_core.abort_sent_cycle;
+      if (latency > worst) worst = latency;
+    end
+    $display("RESULT abort_latency: restart raised %0d cycles after the ABORT (limit 30, target 24 from the abort point)",
+             worst);
+    if (worst > 30) fail("abort_latency: restart later than 30 cycles after the ABORT");
+    check_counters(1);
+    wait_idle();
+  endtask
+
+  task automatic test_snoop_latency();
+    txn_body_t body;
+    step_t     step;
+
+    stall_pct_net  = 0;
+    max_delay_net  = 0;
+    stall_pct_core = 0;
+
+    // Core 0 holds dirty lines and a read set. Other cores read the dirty lines
+    // and write the read-set lines, so conflicting forwards meet data answers.
+    for (int n = 0; n < 8; n++) push_store(0, pool_word(16 + n, 0), word_t'(n));
+    push_wait(0);
+    push_idle(0, 300);
+    push_cmd(0, CmdBegin);
+    for (int n = 0; n < 8; n++) push_load(0, pool_word(n, 0), 1'b1, n % 2);
+    push_wait(0);
+    push_idle(0, 1500);
+    push_cmd(0, CmdCommit);
+    wait_cycles(800);
+    snoop_answer_max = 0;
+    nack_answer_max  = 0;
+    for (int core = 1; core < 16; core++) begin
+      if (core % 2 == 1) begin
+        step = '{StepWrite, pool_word(core / 2, 1), ZeroReg, word_t'(core)};
+        body.delete();
+        body.push_back(step);
+        push_txn(core, add_txn(body));
+      end else begin
+        push_load(core, pool_word(16 + core / 2, 0), 1'b0, 0);
+      end
+    end
+    wait_idle();
+    $display("RESULT snoop_latency: first RSP flit %0d cycles after the SNP, %0d for a Nack (target 8)",
+             snoop_answer_max, nack_answer_max);
+    if (nack_answer_max > 8) fail("snoop_latency: conflicting forward answered after 8 cycles");
+    if (nack_answer_max == 0) fail("snoop_latency: no conflicting forward was answered with a Nack");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string       test;
+    automatic int unsigned seed = 1;
+
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("stall_net=%d", stall_pct_net));
+    void'($value$plusargs("delay_net=%d", max_delay_net));
+    void'($value$plusargs("stall_core=%d", stall_pct_core));
+    void'($value$plusargs("retries=%d", max_retries));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($urandom(seed));
+    verbose = $test$plusargs("verbose");
+    $display("tb_top: test %s seed %0d", test, seed);
+
+    rst_n = 1'b0;
+    set_memory_word(lock_addr, '0);
+    reset_memory_order();
+    wait_cycles(ResetCycles);
+    foreach (cores[core]) cores[core].requester_wins = 0;
+    release_reset();
+
+    case (test)
+      "smoke":          test_smoke();
+      "random":         test_random();
+      "randinit":       test_random();
+      "reset":          test_reset();
+      "registers":      test_registers();
+      "restart_window": test_restart_window();
+      "bank_transfer":  test_workload("bank");
+      "hot_counter":    test_workload("counter");
+      "zipf_mix":       test_workload("zipf");
+      "contention":     test_contention();
+      "throughput":     test_throughput();
+      "commit_latency": test_commit_latency();
+      "abort_latency":  test_abort_latency();
+      "snoop_latency":  test_snoop_latency();
+      default:          fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
