@@ -1,4 +1,5 @@
 rtl/pkg/bft_l2_pkg.sv
 rtl/l2/bft_l2_victim_sel.sv
 rtl/l2/bft_l2_fill_queue.sv
+rtl/l2/bft_l2_req_buf.sv
 rtl/l2/bft_l2_pipe.sv

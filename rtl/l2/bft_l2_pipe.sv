@@ -241,13 +241,50 @@ module bft_l2_pipe
   assign gang_clear = ac_gang_i.commit_clear || ac_gang_i.abort_clear;
 
   // ===========================================================================
+  // L1 MSHR request buffer
+  // ===========================================================================
+
+  localparam int unsigned ReqBufDepth    = 4;
+  localparam int unsigned ReqIdxWidth    = $clog2(ReqBufDepth);
+
+  logic                   req_cand_valid;
+  line_addr_t             req_cand_line;
+  logic [ReqIdxWidth-1:0] req_cand_idx;
+  logic [ReqIdxWidth-1:0] p1_req_idx_q;
+  logic [ReqIdxWidth-1:0] p2_req_idx_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The line travels in p2_line_q
+  l1_req_t                p2_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   req_done;
+  logic [NumOps-1:0]      grant;
+
+  bft_l2_req_buf #(
+    .Depth (ReqBufDepth)
+  ) u_req_buf (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_done_i        (init_done_q),
+    .l1m_l2_req_valid_i (l1m_l2_req_valid_i),
+    .l2_l1m_req_ready_o (l2_l1m_req_ready_o),
+    .l1m_l2_req_i       (l1m_l2_req_i),
+    .cand_valid_o       (req_cand_valid),
+    .cand_line_o        (req_cand_line),
+    .cand_idx_o         (req_cand_idx),
+    .issue_i            (grant[OpReq]),
+    .p2_valid_i         (p2_valid_q && (p2_op_q == OpReq)),
+    .p2_idx_i           (p2_req_idx_q),
+    .p2_done_i          (req_done),
+    .p2_req_o           (p2_req)
+  );
+
+  // ===========================================================================
   // P0: candidates and arbitration
   // ===========================================================================
 
   line_addr_t        cand_line [NumOps];
   logic [NumOps-1:0] cand_valid;
   logic [NumOps-1:0] cand_ok;
-  logic [NumOps-1:0] grant;
   logic [NumOps-1:0] op_busy;
   logic [1:0]        fq_reserved;
   logic              fq_credit;
@@ -259,17 +296,18 @@ module bft_l2_pipe
   assign cand_line[OpFill]   = l2m_l2p_fill_i.line;
   assign cand_line[OpVictim] = l1_l2_victim_i.line;
   assign cand_line[OpPush]   = l1_l2_push_i.line;
-  assign cand_line[OpReq]    = l1m_l2_req_i.line;
+  assign cand_line[OpReq]    = req_cand_line;
   assign cand_line[OpOwn]    = sb_l2_own_i.line;
 
   assign cand_valid[OpSnoop]  = snp_l2p_pass_valid_i;
   assign cand_valid[OpFill]   = l2m_l2p_fill_valid_i && !fill_wait_q && fq_credit;
   assign cand_valid[OpVictim] = l1_l2_victim_valid_i;
   assign cand_valid[OpPush]   = l1_l2_push_valid_i;
-  assign cand_valid[OpReq]    = l1m_l2_req_valid_i && fq_credit;
+  assign cand_valid[OpReq]    = req_cand_valid && fq_credit;
   assign cand_valid[OpOwn]    = sb_l2_own_valid_i;
 
-  // One operation of each channel in P1 or P2 at a time
+  // A channel that is answered in P2 has one operation in P1 or P2 at a time;
+  // snoop passes and buffered L1 requests are not limited
   always_comb begin
     op_busy = '0;
     if (p1_valid_q) begin
@@ -279,10 +317,12 @@ module bft_l2_pipe
       op_busy[p2_op_q] = 1'b1;
     end
     op_busy[OpSnoop] = 1'b0;
+    op_busy[OpReq]   = 1'b0;
   end
 
   // Fill queue entries that P1 and P2 may still take
-  assign fq_reserved = 2'(op_busy[OpReq]) + 2'(op_busy[OpFill]);
+  assign fq_reserved = 2'(p1_valid_q && (p1_op_q inside {OpReq, OpFill}))
+                     + 2'(p2_valid_q && (p2_op_q inside {OpReq, OpFill}));
   assign fq_credit   = fq_free > FqCountWidth'(fq_reserved);
 
   // Hazard and lock checks of every candidate. A request for a line that
@@ -450,10 +490,12 @@ module bft_l2_pipe
 
   always_ff @(posedge clk_i) begin
     if (p0_fire) begin
-      p1_line_q <= p0_line;
+      p1_line_q    <= p0_line;
+      p1_req_idx_q <= req_cand_idx;
       p1_pass_q <= snp_l2p_pass_i;
     end
     if (p1_valid_q) begin
+      p2_req_idx_q     <= p1_req_idx_q;
       p2_line_q        <= p1_line_q;
       p2_pass_q        <= p1_pass_q;
       p2_entries_q     <= tag_rdata;
@@ -616,7 +658,7 @@ module bft_l2_pipe
       // -----------------------------------------------------------------------
       OpReq: begin
         if (p2_hit_q && !hit_entry.kept
-            && ((l1m_l2_req_i.req == ReqGetS) || owned(hit_entry.state))) begin
+            && ((p2_req.req == ReqGetS) || owned(hit_entry.state))) begin
           consume                  = 1'b1;
           tag_we                   = 1'b1;
           tag_wdata[p2_way_q].hint = 1'b1;
@@ -628,12 +670,12 @@ module bft_l2_pipe
         end else if (!l2m_l2p_match_i.mshr_hit && l2m_l2p_alloc_ready_i) begin
           consume       = 1'b1;
           want_alloc    = 1'b1;
-          alloc.tx      = l1m_l2_req_i.tx;
-          alloc.epoch   = l1m_l2_req_i.epoch;
+          alloc.tx      = p2_req.tx;
+          alloc.epoch   = p2_req.epoch;
           alloc.origin  = OriginL1;
-          alloc.l1_idx  = l1m_l2_req_i.idx;
-          alloc.req     = (l1m_l2_req_i.req == ReqGetS) ? ReqGetS : ReqGetX;
-          if (p2_hit_q && !hit_entry.kept && (l1m_l2_req_i.req != ReqGetS)) begin
+          alloc.l1_idx  = p2_req.idx;
+          alloc.req     = (p2_req.req == ReqGetS) ? ReqGetS : ReqGetX;
+          if (p2_hit_q && !hit_entry.kept && (p2_req.req != ReqGetS)) begin
             alloc.req                    = ReqUpgrade;
             tag_we                       = 1'b1;
             tag_wdata[p2_way_q].inflight = 1'b1;
@@ -794,7 +836,7 @@ module bft_l2_pipe
   assign l2p_l2m_fill_ready_o  = consume && (p2_op_q == OpFill);
   assign l2_l1_victim_ready_o  = consume && (p2_op_q == OpVictim);
   assign l2_l1_push_ready_o    = consume && (p2_op_q == OpPush);
-  assign l2_l1m_req_ready_o    = consume && (p2_op_q == OpReq);
+  assign req_done              = consume && (p2_op_q == OpReq);
   assign l2_sb_own_ready_o     = consume && (p2_op_q == OpOwn);
 
   assign l2p_l2m_fill_done_valid_o = fill_done;
@@ -901,7 +943,7 @@ module bft_l2_pipe
     .alloc_ptr_o        (fq_alloc_ptr),
     .free_o             (fq_free),
     .alloc_valid_i      (fq_alloc),
-    .alloc_idx_i        ((p2_op_q == OpFill) ? l2m_l2p_fill_i.l1_idx : l1m_l2_req_i.idx),
+    .alloc_idx_i        ((p2_op_q == OpFill) ? l2m_l2p_fill_i.l1_idx : p2_req.idx),
     .alloc_line_i       (p2_line_q),
     .alloc_state_i      (fq_state),
     .alloc_data_valid_i (fq_with_data),

@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 18
+cover: mode cover
+cover: depth 16
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --top bft_snoop_formal bft_pkg.sv bft_l2_pkg.sv bft_fifo.sv bft_fp_arb.sv bft_rr_arb.sv bft_snoop.sv bft_snoop_formal.sv
+prep -top bft_snoop_formal
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/bft_pkg.sv
+rtl/pkg/bft_l2_pkg.sv
+rtl/lib/bft_fifo.sv
+rtl/lib/bft_fp_arb.sv
+rtl/lib/bft_rr_arb.sv
+rtl/l2/bft_snoop.sv
+formal/snoop/bft_snoop_formal.sv
