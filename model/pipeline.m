@@ -1,0 +1,1949 @@
+-- =============================================================================
+-- pipeline.m : L2 and snoop pipelines, cycle level
+-- =============================================================================
+
+-- =============================================================================
+-- Constants
+-- =============================================================================
+
+const
+  NumLines   : 2;     -- lines of the one L1 set and the one L2 set
+  L2Ways     : 2;
+  NumValues  : 3;     -- data values modulo 3
+  Accesses   : 3;     -- loads and stores of the core per round
+  FabBudget  : 2;     -- requests of other cores per round
+  SnpEntries : 2;
+  NumLocks   : 2;
+  FqDepth    : 2;
+  ReqDepth   : 3;
+  RspDepth   : 2;
+  SnpDepth   : 2;
+
+-- =============================================================================
+-- Types
+-- =============================================================================
+
+type
+  line_t  : 0..NumLines-1;
+  way_t   : 0..L2Ways-1;
+  value_t : 0..NumValues-1;
+  epoch_t : 0..1;
+  entry_t : 0..SnpEntries-1;
+
+  mesi_e  : enum { MI, MS, ME, MM };
+  req_e   : enum { ReqGetS, ReqGetX, ReqUpgrade };
+
+  -- L1 side, one way
+  l1_line_t : record
+    state   : mesi_e;
+    line    : line_t;
+    value   : value_t;
+    rset    : boolean;
+    wset    : boolean;
+    leaving : boolean;
+  end;
+
+  ld_stage_e : enum { LdIdle, LdQueue, LdL0, LdL1, LdMiss };
+
+  load_t : record
+    stage : ld_stage_e;
+    line  : line_t;
+    tx    : boolean;
+    epoch : epoch_t;
+  end;
+
+  sb_stage_e : enum { SbIdle, SbReady, SbD1, SbD2, SbMiss };
+  dec_e      : enum { DecRetry, DecWrite, DecMiss, DecDrop };
+
+  store_t : record
+    stage      : sb_stage_e;
+    line       : line_t;
+    tx         : boolean;
+    epoch      : epoch_t;
+    decision   : dec_e;
+    tx_write   : boolean;
+    abort_seen : boolean;
+  end;
+
+  push_e : enum { PushIdle, PushRead, PushSend, PushWait };
+
+  push_t : record
+    state : push_e;
+    line  : line_t;
+    value : value_t;
+    clean : boolean;
+  end;
+
+  fu_e : enum { FuIdle, FuChoose, FuVictim, FuSend, FuWrite };
+
+  fill_unit_t : record
+    state : fu_e;
+    line  : line_t;
+    mesi  : mesi_e;
+    value : value_t;
+  end;
+
+  victim_t : record
+    valid : boolean;
+    line  : line_t;
+    mesi  : mesi_e;
+    rset  : boolean;
+    epoch : epoch_t;
+    value : value_t;
+  end;
+
+  fq_entry_t : record
+    line  : line_t;
+    mesi  : mesi_e;
+    value : value_t;
+    ready : boolean;
+  end;
+
+  fq_t : record
+    count : 0..FqDepth;
+    slot  : array [0..FqDepth-1] of fq_entry_t;
+  end;
+
+  l1m_e : enum { MFree, MSend, MWait, MNacked };
+
+  l1m_t : record
+    state : l1m_e;
+    req   : req_e;
+    ld    : boolean;
+    st    : boolean;
+    tx    : boolean;
+    epoch : epoch_t;
+  end;
+
+  -- L2 side, one set
+  l2_way_t : record
+    state    : mesi_e;
+    kept     : boolean;
+    hint     : boolean;
+    tracked  : boolean;
+    inflight : boolean;
+    line     : line_t;
+    value    : value_t;
+  end;
+
+  op_e    : enum { OpLook, OpUpdate, OpFill, OpVictim, OpPush, OpReq };
+  vkind_e : enum { VictimNone, VictimFree, VictimClean, VictimHinted, VictimTracked };
+  dest_e  : enum { DestFill, DestSnoop, DestWb };
+
+  stage_t : record
+    valid   : boolean;
+    op      : op_e;
+    line    : line_t;
+    idx     : entry_t;
+    ustate  : mesi_e;
+    ukept   : boolean;
+    uclear  : boolean;
+    uwrite  : boolean;
+    uvalue  : value_t;
+    hit     : boolean;
+    way     : way_t;
+    vkind   : vkind_e;
+    vway    : way_t;
+    current : boolean;
+    counted : boolean;
+  end;
+
+  p3_t : record
+    valid : boolean;
+    dest  : dest_e;
+    idx   : entry_t;
+    value : value_t;
+  end;
+
+  wbr_t : record
+    busy  : boolean;
+    ready : boolean;
+    line  : line_t;
+    dirty : boolean;
+    value : value_t;
+  end;
+
+  wbe_t : record
+    valid : boolean;
+    line  : line_t;
+    dirty : boolean;
+    value : value_t;
+  end;
+
+  dat_e : enum { DatNone, DatData, DatGrant, DatNack };
+
+  l2m_t : record
+    valid   : boolean;
+    req     : req_e;
+    tx      : boolean;
+    epoch   : epoch_t;
+    dat     : dat_e;
+    mesi    : mesi_e;
+    value   : value_t;
+    compack : boolean;
+  end;
+
+  -- Snoop handler
+  kind_e : enum { KindFwdGetS, KindFwdGetX, KindInv, KindEvict };
+
+  snp_t : record
+    valid       : boolean;
+    kind        : kind_e;
+    line        : line_t;
+    tx          : boolean;
+    after       : array [entry_t] of boolean;
+    issued      : boolean;
+    locked      : boolean;
+    epoch       : epoch_t;
+    l2_done     : boolean;
+    l2_hit      : boolean;
+    l2_state    : mesi_e;
+    l2_tracked  : boolean;
+    wb_hit      : boolean;
+    upgrade     : boolean;
+    l1_done     : boolean;
+    l1_hit      : boolean;
+    l1_r        : boolean;
+    l1_w        : boolean;
+    decided     : boolean;
+    nack        : boolean;
+    abort_wait  : boolean;
+    abort_epoch : epoch_t;
+    conflict    : boolean;
+    capacity    : boolean;
+    act_done    : boolean;
+    dirty       : boolean;
+    update      : boolean;
+    answer      : boolean;
+    answer_data : boolean;
+    answered    : boolean;
+    beats       : boolean;
+    value       : value_t;
+  end;
+
+  lock_t : record
+    line     : line_t;
+    idx      : entry_t;
+    resolved : boolean;
+    hit      : boolean;
+  end;
+
+  locks_t : record
+    count : 0..NumLocks;
+    slot  : array [0..NumLocks-1] of lock_t;
+  end;
+
+  look_t : record
+    valid : boolean;
+    idx   : entry_t;
+    line  : line_t;
+  end;
+
+  act_rsp_t : record
+    valid : boolean;
+    idx   : entry_t;
+    dirty : boolean;
+    value : value_t;
+  end;
+
+  -- Fabric
+  msg_e : enum { GetS, GetX, Upgrade, PutM, PutE, Ack, AckData, Nack, CompAck };
+
+  msg_t : record
+    kind  : msg_e;
+    line  : line_t;
+    tx    : boolean;
+    value : value_t;
+  end;
+
+  req_q_t : record
+    count : 0..ReqDepth;
+    slot  : array [0..ReqDepth-1] of msg_t;
+  end;
+
+  rsp_q_t : record
+    count : 0..RspDepth;
+    slot  : array [0..RspDepth-1] of msg_t;
+  end;
+
+  snp_msg_t : record
+    kind : kind_e;
+    line : line_t;
+    tx   : boolean;
+  end;
+
+  snp_q_t : record
+    count : 0..SnpDepth;
+    slot  : array [0..SnpDepth-1] of snp_msg_t;
+  end;
+
+  blk_e    : enum { HI, HS, HO };
+  others_e : enum { ONone, OShare, OOwn };
+  busy_e   : enum { HIdle, HBlock, HSnoop };
+
+  home_t : record
+    blk    : blk_e;
+    others : others_e;
+    busy   : busy_e;
+    skind  : kind_e;
+    stx    : boolean;
+  end;
+
+  sys_t : record
+    -- transaction state
+    active     : boolean;
+    epoch      : epoch_t;
+    commit_req : boolean;
+    l1cap      : boolean;
+    l2cap      : boolean;
+    -- L1
+    l1         : l1_line_t;
+    ld         : load_t;
+    sb         : store_t;
+    push       : push_t;
+    fu         : fill_unit_t;
+    victim     : victim_t;
+    fq         : fq_t;
+    l1m        : array [line_t] of l1m_t;
+    locks      : locks_t;
+    look       : look_t;
+    act_rsp    : act_rsp_t;
+    -- L2
+    way        : array [way_t] of l2_way_t;
+    current    : boolean;
+    p1         : stage_t;
+    p2         : stage_t;
+    p3         : p3_t;
+    wbr        : wbr_t;
+    wbe        : wbe_t;
+    l2m        : array [line_t] of l2m_t;
+    fill_wait  : boolean;
+    evict      : boolean;
+    evict_line : line_t;
+    snp        : array [entry_t] of snp_t;
+    -- fabric
+    req_q      : req_q_t;
+    rsp_q      : rsp_q_t;
+    snp_q      : snp_q_t;
+    home       : array [line_t] of home_t;
+    -- budgets and ghosts
+    acc_left   : 0..Accesses;
+    tx_left    : 0..1;
+    fab_left   : 0..FabBudget;
+    golden     : array [line_t] of value_t;
+    rs         : array [line_t] of boolean;
+    ws         : array [line_t] of boolean;
+  end;
+
+-- =============================================================================
+-- State
+-- =============================================================================
+
+var
+  s : sys_t;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+function owned(m : mesi_e) : boolean;
+begin
+  return m = ME | m = MM;
+end;
+
+function way_valid(w : l2_way_t) : boolean;
+begin
+  return w.state != MI | w.kept;
+end;
+
+function l1_has(o : sys_t; l : line_t) : boolean;
+begin
+  return o.l1.state != MI & o.l1.line = l;
+end;
+
+function locked_line(o : sys_t; l : line_t) : boolean;
+begin
+  for i : 0..NumLocks-1 do
+    if i < o.locks.count then
+      if o.locks.slot[i].line = l then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Lines held by a snoop entry from its lookup pass to its update pass
+function snp_locked(o : sys_t; l : line_t) : boolean;
+begin
+  for e : entry_t do
+    if o.snp[e].valid then
+      if o.snp[e].locked & o.snp[e].line = l then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function snp_any_locked(o : sys_t) : boolean;
+begin
+  for e : entry_t do
+    if o.snp[e].valid then
+      if o.snp[e].locked then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function snp_busy(o : sys_t; l : line_t) : boolean;
+begin
+  for e : entry_t do
+    if o.snp[e].valid then
+      if o.snp[e].line = l then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function in_pipe(o : sys_t; l : line_t) : boolean;
+begin
+  return (o.p1.valid & o.p1.line = l) | (o.p2.valid & o.p2.line = l);
+end;
+
+function fq_has(o : sys_t; l : line_t) : boolean;
+begin
+  for i : 0..FqDepth-1 do
+    if i < o.fq.count then
+      if o.fq.slot[i].line = l then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Lines with an L1 fill on its way, which snoops wait for
+function fill_busy(o : sys_t; l : line_t) : boolean;
+begin
+  return fq_has(o, l) | (o.fu.state != FuIdle & o.fu.line = l);
+end;
+
+-- Loads and drains of the set wait while the fill chooses its way or finishes
+function set_hold(o : sys_t) : boolean;
+begin
+  return o.fu.state = FuChoose | o.fu.state = FuWrite;
+end;
+
+function busy_line(o : sys_t; l : line_t) : boolean;
+begin
+  return fill_busy(o, l) | (o.wbr.busy & o.wbr.line = l);
+end;
+
+function tx_live(o : sys_t; e : epoch_t) : boolean;
+begin
+  return o.active & o.epoch = e;
+end;
+
+function next_value(v : value_t) : value_t;
+begin
+  return (v + 1) % NumValues;
+end;
+
+procedure clear_way(var w : l2_way_t);
+begin
+  w.state := MI;
+  w.kept := false;
+  w.hint := false;
+  w.tracked := false;
+  w.inflight := false;
+  undefine w.line;
+  undefine w.value;
+end;
+
+procedure clear_l1(var l : l1_line_t);
+begin
+  l.state := MI;
+  l.rset := false;
+  l.wset := false;
+  l.leaving := false;
+  undefine l.line;
+  undefine l.value;
+end;
+
+procedure clear_stage(var p : stage_t);
+begin
+  undefine p;
+  p.valid := false;
+end;
+
+procedure clear_entry(var e : snp_t);
+begin
+  undefine e;
+  e.valid := false;
+end;
+
+procedure clear_l1m(var m : l1m_t);
+begin
+  undefine m;
+  m.state := MFree;
+end;
+
+procedure clear_l2m(var m : l2m_t);
+begin
+  undefine m;
+  m.valid := false;
+end;
+
+procedure clear_load(var l : load_t);
+begin
+  undefine l;
+  l.stage := LdIdle;
+end;
+
+procedure clear_store(var t : store_t);
+begin
+  undefine t;
+  t.stage := SbIdle;
+end;
+
+procedure pop_fq(var q : fq_t);
+begin
+  for i : 0..FqDepth-2 do q.slot[i] := q.slot[i+1]; endfor;
+  undefine q.slot[FqDepth-1];
+  q.count := q.count - 1;
+end;
+
+procedure pop_locks(var q : locks_t);
+begin
+  for i : 0..NumLocks-2 do q.slot[i] := q.slot[i+1]; endfor;
+  undefine q.slot[NumLocks-1];
+  q.count := q.count - 1;
+end;
+
+procedure push_req(var q : req_q_t; m : msg_t);
+begin
+  if q.count = ReqDepth then error "REQ overflow"; endif;
+  q.slot[q.count] := m;
+  q.count := q.count + 1;
+end;
+
+procedure push_rsp(var q : rsp_q_t; m : msg_t);
+begin
+  if q.count = RspDepth then error "RSP overflow"; endif;
+  q.slot[q.count] := m;
+  q.count := q.count + 1;
+end;
+
+function make_msg(k : msg_e; l : line_t) : msg_t;
+var m : msg_t;
+begin
+  undefine m;
+  m.kind := k;
+  m.line := l;
+  m.tx := false;
+  return m;
+end;
+
+-- Load answered LdOk: checks the value and records the read set
+procedure load_ok(var t : sys_t; o : sys_t; l : line_t; v : value_t; own_spec : boolean);
+begin
+  if !own_spec & v != o.golden[l] then error "load returns a stale value"; endif;
+  if o.ld.tx then
+    if !tx_live(o, o.ld.epoch) then error "LdOk for an ended transaction"; endif;
+    t.rs[l] := true;
+  endif;
+  clear_load(t.ld);
+end;
+
+-- =============================================================================
+-- Start state
+-- =============================================================================
+
+procedure initialize();
+begin
+  undefine s;
+  s.active := false;
+  s.epoch := 0;
+  s.commit_req := false;
+  s.l1cap := false;
+  s.l2cap := false;
+  clear_l1(s.l1);
+  clear_load(s.ld);
+  clear_store(s.sb);
+  undefine s.push;
+  s.push.state := PushIdle;
+  undefine s.fu;
+  s.fu.state := FuIdle;
+  undefine s.victim;
+  s.victim.valid := false;
+  s.fq.count := 0;
+  for l : line_t do
+    clear_l1m(s.l1m[l]);
+    clear_l2m(s.l2m[l]);
+    s.golden[l] := 0;
+    s.rs[l] := false;
+    s.ws[l] := false;
+    s.home[l].blk := HI;
+    s.home[l].others := ONone;
+    s.home[l].busy := HIdle;
+  endfor;
+  s.locks.count := 0;
+  undefine s.look;
+  s.look.valid := false;
+  undefine s.act_rsp;
+  s.act_rsp.valid := false;
+  for w : way_t do clear_way(s.way[w]); endfor;
+  s.current := false;
+  clear_stage(s.p1);
+  clear_stage(s.p2);
+  undefine s.p3;
+  s.p3.valid := false;
+  undefine s.wbr;
+  s.wbr.busy := false;
+  undefine s.wbe;
+  s.wbe.valid := false;
+  s.fill_wait := false;
+  s.evict := false;
+  for e : entry_t do clear_entry(s.snp[e]); endfor;
+  s.req_q.count := 0;
+  s.rsp_q.count := 0;
+  s.snp_q.count := 0;
+  s.acc_left := Accesses;
+  s.tx_left := 1;
+  s.fab_left := FabBudget;
+end;
+
+startstate "start"
+  initialize();
+endstartstate;
+
+-- =============================================================================
+-- Core
+-- =============================================================================
+
+rule "begin"
+  !s.active & s.tx_left > 0
+==>
+  s.active := true;
+  s.tx_left := 0;
+endrule;
+
+ruleset l : line_t do
+
+  rule "load"
+    s.ld.stage = LdIdle & s.acc_left > 0
+  ==>
+    s.ld.stage := LdQueue;
+    s.ld.line := l;
+    s.ld.tx := s.active;
+    s.ld.epoch := s.epoch;
+    s.acc_left := s.acc_left - 1;
+  endrule;
+
+  rule "store"
+    s.sb.stage = SbIdle & s.acc_left > 0
+  ==>
+    clear_store(s.sb);
+    s.sb.stage := SbReady;
+    s.sb.line := l;
+    s.sb.tx := s.active;
+    s.sb.epoch := s.epoch;
+    s.acc_left := s.acc_left - 1;
+  endrule;
+
+  -- Retry of a Nacked miss after its backoff delay
+  rule "backoff"
+    s.l1m[l].state = MNacked
+  ==>
+    s.l1m[l].state := MSend;
+  endrule;
+
+endruleset;
+
+rule "commit"
+  s.active & !s.commit_req & s.ld.stage = LdIdle
+==>
+  s.commit_req := true;
+endrule;
+
+-- =============================================================================
+-- Home and other cores
+-- =============================================================================
+
+ruleset l : line_t; write : boolean; tx : boolean do
+  rule "other request"
+    s.fab_left > 0 & s.home[l].busy = HIdle & s.snp_q.count < SnpDepth
+  ==>
+  var h : home_t; m : snp_msg_t;
+  begin
+    h := s.home[l];
+    s.fab_left := s.fab_left - 1;
+    if h.blk = HO | (h.blk = HS & write) then
+      m.line := l;
+      m.tx := tx;
+      if h.blk = HS then
+        m.kind := KindInv;
+      elsif write then
+        m.kind := KindFwdGetX;
+      else
+        m.kind := KindFwdGetS;
+      endif;
+      s.snp_q.slot[s.snp_q.count] := m;
+      s.snp_q.count := s.snp_q.count + 1;
+      s.home[l].busy := HSnoop;
+      s.home[l].skind := m.kind;
+      s.home[l].stx := tx;
+    elsif write then
+      if s.active & (s.rs[l] | s.ws[l]) then error "transaction line taken without a snoop"; endif;
+      s.home[l].others := OOwn;
+      s.golden[l] := next_value(s.golden[l]);
+    else
+      s.home[l].others := OShare;
+    endif;
+  endrule;
+endruleset;
+
+-- Requests are served per line in arrival order. A Nack goes only to a
+-- transactional request while another core holds the line.
+function may_nack(m : msg_t) : boolean;
+begin
+  return m.kind != PutM & m.kind != PutE & m.tx & s.home[m.line].others != ONone;
+end;
+
+ruleset i : 0..ReqDepth-1; nack : boolean do
+  rule "home request"
+    i < s.req_q.count & s.home[s.req_q.slot[i].line].busy = HIdle &
+    (!nack | may_nack(s.req_q.slot[i])) &
+    (forall j : 0..ReqDepth-1 do j < i -> s.req_q.slot[j].line != s.req_q.slot[i].line endforall)
+  ==>
+  var m : msg_t; l : line_t;
+  begin
+    m := s.req_q.slot[i];
+    l := m.line;
+    for j : 0..ReqDepth-2 do
+      if j >= i then s.req_q.slot[j] := s.req_q.slot[j+1]; endif;
+    endfor;
+    undefine s.req_q.slot[ReqDepth-1];
+    s.req_q.count := s.req_q.count - 1;
+
+    if m.kind = PutM | m.kind = PutE then
+      if s.home[l].blk = HO then
+        if m.kind = PutM & m.value != s.golden[l] then error "PutM of a stale value"; endif;
+        s.home[l].blk := HI;
+      endif;
+      if !s.wbe.valid | s.wbe.line != l then error "PutAck without a writeback"; endif;
+      undefine s.wbe;
+      s.wbe.valid := false;
+    else
+      if s.home[l].blk = HO then error "request from the owner"; endif;
+      if !s.l2m[l].valid | s.l2m[l].dat != DatNone then error "request without an MSHR"; endif;
+      if nack then
+        s.l2m[l].dat := DatNack;
+      elsif m.kind = Upgrade & s.home[l].blk = HS then
+        s.l2m[l].dat := DatGrant;
+        s.l2m[l].mesi := MM;
+        s.home[l].blk := HO;
+        s.home[l].others := ONone;
+        s.home[l].busy := HBlock;
+      else
+        s.l2m[l].dat := DatData;
+        s.l2m[l].value := s.golden[l];
+        if m.kind = GetS & s.home[l].others != ONone then
+          s.l2m[l].mesi := MS;
+          s.home[l].blk := HS;
+          s.home[l].others := OShare;
+        else
+          s.l2m[l].mesi := (m.kind = GetS) ? ME : MM;
+          s.home[l].blk := HO;
+          s.home[l].others := ONone;
+        endif;
+        s.home[l].busy := HBlock;
+      endif;
+    endif;
+  endrule;
+endruleset;
+
+-- An Inv round of a transactional requester may still fail on another sharer's Nack
+ruleset third : boolean do
+  rule "home answer"
+    s.rsp_q.count > 0 &
+    (!third | (s.rsp_q.slot[0].kind = Ack & s.home[s.rsp_q.slot[0].line].busy = HSnoop &
+               s.home[s.rsp_q.slot[0].line].stx))
+  ==>
+  var m : msg_t; l : line_t; h : home_t;
+  begin
+    m := s.rsp_q.slot[0];
+    l := m.line;
+    h := s.home[l];
+    for j : 0..RspDepth-2 do s.rsp_q.slot[j] := s.rsp_q.slot[j+1]; endfor;
+    undefine s.rsp_q.slot[RspDepth-1];
+    s.rsp_q.count := s.rsp_q.count - 1;
+
+    if m.kind = CompAck then
+      if h.busy != HBlock then error "unexpected CompAck"; endif;
+      s.home[l].busy := HIdle;
+    else
+
+    if h.busy != HSnoop then error "unexpected snoop answer"; endif;
+    if m.kind = Ack & h.skind != KindInv then error "Ack in answer to a forward"; endif;
+    if m.kind = AckData & h.skind = KindInv then error "AckData in answer to Inv"; endif;
+    if m.kind = Nack & !h.stx then error "Nack to a non-transactional requester"; endif;
+    if m.kind = AckData & m.value != s.golden[l] then error "answer carries a stale or speculative value"; endif;
+    s.home[l].busy := HIdle;
+    undefine s.home[l].skind;
+    undefine s.home[l].stx;
+
+    if m.kind = Nack | (third & h.stx & h.skind = KindInv) then
+      -- nothing changes
+    elsif h.skind = KindFwdGetS then
+      if s.active & s.ws[l] then error "write-set line handed to a reader"; endif;
+      s.home[l].blk := HS;
+      s.home[l].others := OShare;
+    else
+      if s.active & s.rs[l] then error "read-set line lost while active"; endif;
+      if s.active & s.ws[l] then error "write-set line handed to a writer"; endif;
+      s.home[l].blk := HI;
+      s.home[l].others := OOwn;
+      s.golden[l] := next_value(s.golden[l]);
+    endif;
+    endif;
+  endrule;
+endruleset;
+
+-- =============================================================================
+-- Clock
+-- =============================================================================
+
+function work(o : sys_t) : boolean;
+begin
+  if o.ld.stage != LdIdle & o.ld.stage != LdMiss then return true; endif;
+  if o.sb.stage != SbIdle & o.sb.stage != SbMiss then return true; endif;
+  if o.push.state != PushIdle | o.fu.state != FuIdle | o.victim.valid | o.fq.count > 0 then
+    return true;
+  endif;
+  if o.locks.count > 0 | o.look.valid | o.act_rsp.valid then return true; endif;
+  if o.p1.valid | o.p2.valid | o.p3.valid | o.wbr.busy | o.evict | o.snp_q.count > 0 then
+    return true;
+  endif;
+  if o.commit_req | o.l1cap | o.l2cap then return true; endif;
+  for l : line_t do
+    if o.l1m[l].state = MSend then return true; endif;
+    if o.l2m[l].valid & (o.l2m[l].dat != DatNone | o.l2m[l].compack) then return true; endif;
+  endfor;
+  for e : entry_t do
+    if o.snp[e].valid then return true; endif;
+  endfor;
+  return false;
+end;
+
+function tx_pending(o : sys_t) : boolean;
+begin
+  if o.sb.stage != SbIdle & o.sb.tx then return true; endif;
+  for l : line_t do
+    if o.l1m[l].state != MFree & o.l1m[l].tx then return true; endif;
+    if o.l2m[l].valid & o.l2m[l].tx then return true; endif;
+  endfor;
+  return false;
+end;
+
+function proceed(o : sys_t; e : entry_t) : boolean;
+begin
+  return o.snp[e].decided & !(o.snp[e].abort_wait & o.epoch = o.snp[e].abort_epoch);
+end;
+
+function is_forward(k : kind_e) : boolean;
+begin
+  return k = KindFwdGetS | k = KindFwdGetX;
+end;
+
+function holds_data(n : snp_t) : boolean;
+begin
+  return n.l2_done & ((n.l2_hit & n.l2_state != MI) | n.wb_hit);
+end;
+
+ruleset nack_pick : boolean; keep : boolean; pick : way_t do
+rule "clock"
+  work(s)
+==>
+var
+  o            : sys_t;
+  gang_abort   : boolean;
+  gang_commit  : boolean;
+  event        : boolean;
+  l2_arrive    : boolean;
+  arrive_idx   : entry_t;
+  look_fire    : boolean;
+  look_idx     : entry_t;
+  pass_fire    : boolean;
+  conflict     : array [entry_t] of boolean;
+  ready        : array [entry_t] of boolean;
+  live         : boolean;
+  tracked      : boolean;
+  cru_done     : boolean;
+  p            : stage_t;
+  w            : way_t;
+  hit          : boolean;
+  n            : snp_t;
+  l            : line_t;
+  act_line     : line_t;
+  act_fire     : boolean;
+  act_arrive   : array [entry_t] of boolean;
+  chosen       : boolean;
+  finishing    : array [entry_t] of boolean;
+  mark_tracked : boolean;
+  nack_event   : boolean;
+  nack_abort   : boolean;
+  found        : boolean;
+  kind         : vkind_e;
+  msg          : msg_t;
+  holds        : boolean;
+  writable     : boolean;
+  dec          : dec_e;
+  d1_hold      : boolean;
+  fill_q       : fq_entry_t;
+  credit       : boolean;
+  set_r        : boolean;
+  cand         : array [way_t] of boolean;
+  keep_retry   : boolean;
+begin
+  o := s;
+  gang_abort := false;
+  gang_commit := false;
+  mark_tracked := false;
+  nack_event := false;
+  nack_abort := false;
+
+  -- ===========================================================================
+  -- L2 P2 lookup result, used by S3 in the same cycle
+  -- ===========================================================================
+
+  l2_arrive := o.p2.valid & o.p2.op = OpLook;
+  if l2_arrive then
+    arrive_idx := o.p2.idx;
+    n := o.snp[arrive_idx];
+    s.snp[arrive_idx].l2_done := true;
+    s.snp[arrive_idx].l2_hit := o.p2.hit;
+    if o.p2.hit then
+      s.snp[arrive_idx].l2_state := o.way[o.p2.way].state;
+      s.snp[arrive_idx].l2_tracked := o.p2.counted;
+    else
+      s.snp[arrive_idx].l2_state := MI;
+      s.snp[arrive_idx].l2_tracked := false;
+    endif;
+    s.snp[arrive_idx].wb_hit := !o.p2.hit & o.wbe.valid & o.wbe.line = n.line;
+    if !o.p2.hit & o.wbe.valid & o.wbe.line = n.line & is_forward(n.kind) then
+      s.snp[arrive_idx].value := o.wbe.value;
+    endif;
+    s.snp[arrive_idx].upgrade := o.l2m[n.line].valid & o.l2m[n.line].req = ReqUpgrade;
+  endif;
+
+  -- ===========================================================================
+  -- S3: conflict check and the CRU decision
+  -- ===========================================================================
+
+  cru_done := false;
+  for e : entry_t do
+    n := o.snp[e];
+    conflict[e] := false;
+    ready[e] := false;
+    if n.valid then
+      if l2_arrive & arrive_idx = e then
+        tracked := o.p2.hit & o.p2.counted;
+      else
+        tracked := n.l2_done & n.l2_hit & n.l2_tracked;
+      endif;
+      live := n.issued & tx_live(o, n.epoch);
+      ready[e] := n.l1_done & (n.l2_done | (l2_arrive & arrive_idx = e)) & !n.decided;
+      if ready[e] then
+        if n.kind = KindFwdGetS then
+          conflict[e] := n.l1_hit & n.l1_w;
+        elsif n.kind = KindEvict then
+          conflict[e] := n.l1_hit & (n.l1_r | n.l1_w);
+        else
+          conflict[e] := (n.l1_hit & (n.l1_r | n.l1_w)) | tracked;
+        endif;
+        conflict[e] := conflict[e] & live;
+      endif;
+    endif;
+  endfor;
+
+  for e : entry_t do
+    if ready[e] then
+      if conflict[e] & o.snp[e].kind != KindEvict then
+        if !cru_done then
+          cru_done := true;
+          s.snp[e].decided := true;
+          s.snp[e].conflict := true;
+          s.snp[e].capacity := false;
+          s.snp[e].abort_epoch := o.epoch;
+          if o.snp[e].tx & nack_pick then
+            s.snp[e].nack := true;
+            s.snp[e].abort_wait := false;
+            s.snp[e].answer := true;
+            s.snp[e].answer_data := false;
+            s.snp[e].answered := true;
+          else
+            s.snp[e].nack := false;
+            s.snp[e].abort_wait := true;
+            gang_abort := true;
+          endif;
+        endif;
+      else
+        s.snp[e].decided := true;
+        s.snp[e].conflict := false;
+        s.snp[e].nack := false;
+        s.snp[e].abort_wait := false;
+        s.snp[e].capacity := conflict[e];
+        if conflict[e] then s.l2cap := true; endif;
+      endif;
+    endif;
+  endfor;
+
+  -- ===========================================================================
+  -- S4: act in look order
+  -- ===========================================================================
+
+  act_fire := false;
+  for e : entry_t do act_arrive[e] := false; endfor;
+  if o.act_rsp.valid then
+    act_arrive[o.act_rsp.idx] := true;
+  endif;
+
+  if o.locks.count > 0 & !o.act_rsp.valid then
+    if o.locks.slot[0].resolved & proceed(o, o.locks.slot[0].idx) then
+      act_fire := true;
+      n := o.snp[o.locks.slot[0].idx];
+      act_line := o.locks.slot[0].line;
+      s.act_rsp.valid := true;
+      s.act_rsp.idx := o.locks.slot[0].idx;
+      s.act_rsp.dirty := o.locks.slot[0].hit & l1_has(o, act_line) & o.l1.state = MM &
+                         n.kind != KindInv & !n.nack & !n.capacity;
+      if s.act_rsp.dirty then
+        s.act_rsp.value := o.l1.value;
+      else
+        undefine s.act_rsp.value;
+      endif;
+      pop_locks(s.locks);
+    endif;
+  endif;
+  if o.act_rsp.valid & !act_fire then
+    undefine s.act_rsp;
+    s.act_rsp.valid := false;
+  endif;
+
+  -- Act answer: the data answer and the L2 update can go
+  if o.act_rsp.valid then
+    n := o.snp[o.act_rsp.idx];
+    s.snp[o.act_rsp.idx].act_done := true;
+    s.snp[o.act_rsp.idx].dirty := o.act_rsp.dirty;
+    if o.act_rsp.dirty & n.kind != KindInv then
+      s.snp[o.act_rsp.idx].value := o.act_rsp.value;
+    endif;
+    if (n.l2_hit & !n.nack & !n.capacity) | (o.act_rsp.dirty & n.kind = KindFwdGetS) then
+      s.snp[o.act_rsp.idx].update := true;
+    else
+      s.snp[o.act_rsp.idx].locked := false;
+    endif;
+  endif;
+
+  -- ===========================================================================
+  -- Answers and finish
+  -- ===========================================================================
+
+  for e : entry_t do
+    n := o.snp[e];
+    if n.valid then
+      holds := holds_data(n);
+      if proceed(o, e) & !n.answered & !n.nack & n.kind != KindEvict &
+         !(is_forward(n.kind) & holds) then
+        s.snp[e].answered := true;
+        s.snp[e].answer := true;
+        s.snp[e].answer_data := false;
+      endif;
+      if proceed(o, e) & !n.answered & is_forward(n.kind) & holds &
+         (n.act_done | act_arrive[e]) & (!(n.l2_hit & n.l2_state != MI) | n.beats) then
+        s.snp[e].answered := true;
+        s.snp[e].answer := true;
+        s.snp[e].answer_data := true;
+      endif;
+      if n.decided & n.abort_wait & proceed(o, e) then
+        s.snp[e].abort_wait := false;
+      endif;
+    endif;
+  endfor;
+
+  -- RSP: dataless answers and CompAck first, then conflicting data answers
+  if o.rsp_q.count < RspDepth then
+    chosen := false;
+    for e : entry_t do
+      if !chosen & o.snp[e].valid & o.snp[e].answer & !o.snp[e].answer_data then
+        chosen := true;
+        msg := make_msg(o.snp[e].nack ? Nack : Ack, o.snp[e].line);
+        push_rsp(s.rsp_q, msg);
+        s.snp[e].answer := false;
+      endif;
+    endfor;
+    for k : line_t do
+      if !chosen & o.l2m[k].valid & o.l2m[k].compack then
+        chosen := true;
+        push_rsp(s.rsp_q, make_msg(CompAck, k));
+        clear_l2m(s.l2m[k]);
+      endif;
+    endfor;
+    for e : entry_t do
+      if !chosen & o.snp[e].valid & o.snp[e].answer & o.snp[e].answer_data & o.snp[e].conflict then
+        chosen := true;
+        msg := make_msg(AckData, o.snp[e].line);
+        msg.value := o.snp[e].value;
+        push_rsp(s.rsp_q, msg);
+        s.snp[e].answer := false;
+      endif;
+    endfor;
+    for e : entry_t do
+      if !chosen & o.snp[e].valid & o.snp[e].answer & o.snp[e].answer_data then
+        chosen := true;
+        msg := make_msg(AckData, o.snp[e].line);
+        msg.value := o.snp[e].value;
+        push_rsp(s.rsp_q, msg);
+        s.snp[e].answer := false;
+      endif;
+    endfor;
+  endif;
+
+  for e : entry_t do
+    n := o.snp[e];
+    finishing[e] := false;
+    if n.valid & n.decided & n.act_done & !n.locked & !n.update & !n.answer &
+       (n.answered | n.kind = KindEvict) then
+      finishing[e] := true;
+      if n.kind = KindEvict then
+        s.fill_wait := false;
+      endif;
+      clear_entry(s.snp[e]);
+      for f : entry_t do
+        if s.snp[f].valid then s.snp[f].after[e] := false; endif;
+      endfor;
+    endif;
+  endfor;
+
+  -- ===========================================================================
+  -- L1 look answer, one cycle after the look
+  -- ===========================================================================
+
+  if o.look.valid then
+    l := o.look.line;
+    hit := l1_has(o, l);
+    s.snp[o.look.idx].l1_done := true;
+    s.snp[o.look.idx].l1_hit := hit;
+    s.snp[o.look.idx].l1_r := (hit & o.l1.rset) |
+      ((o.ld.stage = LdL0 | o.ld.stage = LdL1) & o.ld.tx & o.ld.line = l & tx_live(o, o.ld.epoch));
+    s.snp[o.look.idx].l1_w := hit & o.l1.wset;
+    for i : 0..NumLocks-1 do
+      if i < o.locks.count then
+        if o.locks.slot[i].idx = o.look.idx & !o.locks.slot[i].resolved then
+          -- the act above may have shifted the list
+          if act_fire then
+            s.locks.slot[i-1].resolved := true;
+            s.locks.slot[i-1].hit := hit;
+          else
+            s.locks.slot[i].resolved := true;
+            s.locks.slot[i].hit := hit;
+          endif;
+        endif;
+      endif;
+    endfor;
+    undefine s.look;
+    s.look.valid := false;
+  endif;
+
+  -- ===========================================================================
+  -- L2 P3: second beat
+  -- ===========================================================================
+
+  if o.p3.valid then
+    if o.p3.dest = DestFill then
+      for i : 0..FqDepth-1 do
+        if i < s.fq.count then s.fq.slot[i].ready := true; endif;
+      endfor;
+    elsif o.p3.dest = DestSnoop then
+      s.snp[o.p3.idx].beats := true;
+      if !(o.act_rsp.valid & o.act_rsp.idx = o.p3.idx & o.act_rsp.dirty) &
+         !o.snp[o.p3.idx].dirty then
+        s.snp[o.p3.idx].value := o.p3.value;
+      endif;
+    else
+      s.wbr.ready := true;
+    endif;
+    undefine s.p3;
+    s.p3.valid := false;
+  endif;
+
+  -- ===========================================================================
+  -- L2 P2: state write, data, allocation and answers
+  -- ===========================================================================
+
+  if o.p2.valid then
+    p := o.p2;
+    l := p.line;
+    if p.hit then w := p.way; endif;
+    switch p.op
+
+    case OpLook:
+      if o.snp[p.idx].kind != KindInv & o.snp[p.idx].kind != KindEvict & p.hit then
+        if o.way[w].state != MI then
+          s.p3.valid := true;
+          s.p3.dest := DestSnoop;
+          s.p3.idx := p.idx;
+          s.p3.value := o.way[w].value;
+        endif;
+      endif;
+
+    case OpUpdate:
+      if p.hit then
+        s.way[w].state := p.ustate;
+        s.way[w].kept := p.ukept;
+        s.way[w].hint := o.way[w].hint & !p.uclear;
+        if p.uwrite then s.way[w].value := p.uvalue; endif;
+        if p.ustate = MI & !p.ukept then
+          clear_way(s.way[w]);
+        endif;
+      endif;
+
+    -- A victim whose line a probe has already taken finds the hint clear
+    case OpVictim:
+      if p.hit & o.way[w].hint then
+        s.way[w].hint := fill_busy(o, l);
+        if o.victim.mesi = MM & owned(o.way[w].state) then
+          s.way[w].state := MM;
+          s.way[w].value := o.victim.value;
+        endif;
+        if o.victim.rset & tx_live(o, o.victim.epoch) then
+          mark_tracked := true;
+          if !p.current then
+            for v : way_t do s.way[v].tracked := false; endfor;
+          endif;
+          s.way[w].tracked := true;
+        endif;
+      endif;
+      undefine s.victim;
+      s.victim.valid := false;
+      -- victim gone from the L1
+      if o.l1.leaving then
+        clear_l1(s.l1);
+      endif;
+      s.fu.state := FuWrite;
+
+    case OpPush:
+      if p.hit & !o.way[w].kept & o.way[w].hint & owned(o.way[w].state) then
+        s.way[w].state := MM;
+        s.way[w].value := o.push.value;
+        if o.push.state = PushWait & o.push.clean & l1_has(o, l) & o.l1.state = MM then
+          s.l1.state := ME;
+        endif;
+      endif;
+      -- The drain looks for the answer only in PushWait, which it enters at this
+      -- same edge, so the answer of a push taken from PushSend is lost.
+      if o.push.state = PushWait then
+        undefine s.push;
+        s.push.state := PushIdle;
+      else
+        s.push.state := PushWait;
+      endif;
+
+    case OpReq:
+      if p.hit & !o.way[w].kept & (o.l1m[l].req = ReqGetS | owned(o.way[w].state)) then
+        s.way[w].hint := true;
+        fill_q.line := l;
+        fill_q.mesi := owned(o.way[w].state) ? ME : MS;
+        fill_q.value := o.way[w].value;
+        fill_q.ready := false;
+        s.fq.slot[s.fq.count] := fill_q;
+        s.fq.count := s.fq.count + 1;
+        s.p3.valid := true;
+        s.p3.dest := DestFill;
+        s.l1m[l].state := MWait;
+      elsif !o.l2m[l].valid & o.req_q.count < ReqDepth then
+        s.l1m[l].state := MWait;
+        s.l2m[l].valid := true;
+        s.l2m[l].tx := o.l1m[l].tx;
+        s.l2m[l].epoch := o.l1m[l].epoch;
+        s.l2m[l].dat := DatNone;
+        s.l2m[l].compack := false;
+        s.l2m[l].req := (o.l1m[l].req = ReqGetS) ? ReqGetS : ReqGetX;
+        if p.hit & !o.way[w].kept & o.l1m[l].req != ReqGetS then
+          s.l2m[l].req := ReqUpgrade;
+          s.way[w].inflight := true;
+        endif;
+        msg := make_msg(GetS, l);
+        if s.l2m[l].req = ReqGetX then msg.kind := GetX; endif;
+        if s.l2m[l].req = ReqUpgrade then msg.kind := Upgrade; endif;
+        msg.tx := o.l1m[l].tx;
+        push_req(s.req_q, msg);
+      endif;
+
+    case OpFill:
+      switch o.l2m[l].dat
+      case DatNack:
+        if p.hit then
+          s.way[w].inflight := false;
+          if o.way[w].kept then clear_way(s.way[w]); endif;
+        endif;
+        if o.l1m[l].state = MWait then
+          s.l1m[l].state := MNacked;
+          if o.l2m[l].tx & tx_live(o, o.l2m[l].epoch) then
+            nack_event := true;
+            nack_abort := !keep;
+          else
+            -- ended transaction: retried only for non-transactional work
+            keep_retry := (o.l1m[l].ld & o.ld.stage = LdMiss & !o.ld.tx) |
+                          (o.l1m[l].st & o.sb.stage != SbIdle & !o.sb.tx);
+            if keep_retry then
+              s.l1m[l].tx := false;
+            else
+              if o.l1m[l].ld & o.ld.stage = LdMiss then clear_load(s.ld); endif;
+              if o.l1m[l].st & o.sb.stage = SbMiss then clear_store(s.sb); endif;
+              clear_l1m(s.l1m[l]);
+            endif;
+          endif;
+        endif;
+        clear_l2m(s.l2m[l]);
+      case DatGrant:
+        s.l2m[l].dat := DatNone;
+        s.l2m[l].compack := true;
+        if p.hit then
+          if o.way[w].value != o.golden[l] then error "Grant makes a stale copy M"; endif;
+          s.way[w].state := MM;
+          s.way[w].kept := false;
+          s.way[w].inflight := false;
+          s.way[w].hint := true;
+          fill_q.line := l;
+          fill_q.mesi := ME;
+          fill_q.value := o.way[w].value;
+          fill_q.ready := false;
+          s.fq.slot[s.fq.count] := fill_q;
+          s.fq.count := s.fq.count + 1;
+          s.p3.valid := true;
+          s.p3.dest := DestFill;
+        else
+          error "Grant without a kept copy";
+        endif;
+      case DatData:
+        kind := p.vkind;
+        if p.hit | kind = VictimFree | (kind = VictimClean & o.way[p.vway].state = MS) then
+          if !p.hit then w := p.vway; endif;
+          s.l2m[l].dat := DatNone;
+          s.l2m[l].compack := true;
+          s.way[w].state := o.l2m[l].mesi;
+          s.way[w].kept := false;
+          s.way[w].inflight := false;
+          s.way[w].line := l;
+          s.way[w].value := o.l2m[l].value;
+          if p.hit then
+            s.way[w].hint := true;
+          else
+            s.way[w].hint := true;
+            s.way[w].tracked := false;
+          endif;
+          fill_q.line := l;
+          fill_q.mesi := owned(o.l2m[l].mesi) ? ME : MS;
+          fill_q.value := o.l2m[l].value;
+          fill_q.ready := true;
+          s.fq.slot[s.fq.count] := fill_q;
+          s.fq.count := s.fq.count + 1;
+        elsif kind = VictimClean then
+          if !o.wbr.busy then
+            s.wbr.busy := true;
+            s.wbr.ready := false;
+            s.wbr.line := o.way[p.vway].line;
+            s.wbr.dirty := o.way[p.vway].state = MM;
+            s.wbr.value := o.way[p.vway].value;
+            clear_way(s.way[p.vway]);
+            s.p3.valid := true;
+            s.p3.dest := DestWb;
+          endif;
+        elsif kind = VictimHinted then
+          if !o.evict & !o.fill_wait then
+            s.evict := true;
+            s.evict_line := o.way[p.vway].line;
+            s.fill_wait := true;
+          endif;
+        elsif kind = VictimTracked then
+          s.l2cap := true;
+        endif;
+      else
+        error "fill without a DAT message";
+      endswitch;
+
+    endswitch;
+  endif;
+
+  if mark_tracked then s.current := true; endif;
+
+  -- ===========================================================================
+  -- L2 P1: tag compare and victim choice
+  -- ===========================================================================
+
+  clear_stage(s.p2);
+  if o.p1.valid then
+    p := o.p1;
+    p.hit := false;
+    p.current := o.current;
+    for v : way_t do
+      if way_valid(o.way[v]) & o.way[v].line = p.line then
+        p.hit := true;
+        p.way := v;
+      endif;
+    endfor;
+    if p.hit then
+      p.counted := o.way[p.way].tracked & o.current;
+    else
+      undefine p.way;
+      p.counted := false;
+    endif;
+
+    -- victim classes in order, a tie goes either way
+    p.vkind := VictimNone;
+    for pass : 0..3 do
+      if p.vkind = VictimNone then
+        for v : way_t do
+          if pass = 0 then
+            found := !way_valid(o.way[v]);
+          elsif way_valid(o.way[v]) & !o.way[v].inflight & !o.way[v].kept then
+            if pass = 1 then
+              found := !o.way[v].hint & !(o.way[v].tracked & o.current);
+            elsif pass = 2 then
+              found := o.way[v].hint & !(o.way[v].tracked & o.current);
+            else
+              found := o.way[v].tracked & o.current;
+            endif;
+          else
+            found := false;
+          endif;
+          cand[v] := found;
+        endfor;
+        if exists v : way_t do cand[v] endexists then
+          switch pass
+          case 0: p.vkind := VictimFree;
+          case 1: p.vkind := VictimClean;
+          case 2: p.vkind := VictimHinted;
+          else    p.vkind := VictimTracked;
+          endswitch;
+          if cand[pick] then
+            p.vway := pick;
+          else
+            for v : way_t do
+              if cand[v] then p.vway := v; endif;
+            endfor;
+          endif;
+        endif;
+      endif;
+    endfor;
+    if p.vkind = VictimNone then undefine p.vway; endif;
+    s.p2 := p;
+  endif;
+
+  -- ===========================================================================
+  -- L2 P0 and S1: arbitration, snoop passes first
+  -- ===========================================================================
+
+  clear_stage(s.p1);
+  look_fire := false;
+  pass_fire := false;
+  credit := o.fq.count < FqDepth;
+  if !o.p1.valid & !o.p2.valid then
+    -- update pass
+    for e : entry_t do
+      n := o.snp[e];
+      if !pass_fire & n.valid & n.update then
+        pass_fire := true;
+        s.snp[e].update := false;
+        s.snp[e].locked := false;
+        p.valid := true;
+        p.op := OpUpdate;
+        p.line := n.line;
+        p.idx := e;
+        p.uclear := !n.l1_hit;
+        p.ukept := false;
+        p.uwrite := n.dirty & (n.kind = KindFwdGetS | n.kind = KindEvict);
+        if p.uwrite then p.uvalue := n.value; else undefine p.uvalue; endif;
+        switch n.kind
+        case KindFwdGetS:
+          p.ustate := MS;
+        case KindEvict:
+          p.ustate := n.dirty ? MM : n.l2_state;
+          p.uclear := true;
+        case KindInv:
+          p.ustate := MI;
+          p.ukept := n.upgrade & n.l2_state = MS;
+        else
+          p.ustate := MI;
+        endswitch;
+        s.p1 := p;
+      endif;
+    endfor;
+
+    -- lookup pass together with the L1 look
+    if !pass_fire & o.locks.count < NumLocks then
+      for e : entry_t do
+        n := o.snp[e];
+        if !pass_fire & n.valid & !n.issued & !busy_line(o, n.line) &
+           (forall f : entry_t do !n.after[f] endforall) then
+          pass_fire := true;
+          look_fire := true;
+          look_idx := e;
+          s.snp[e].issued := true;
+          s.snp[e].locked := true;
+          s.snp[e].epoch := o.epoch;
+          clear_stage(p);
+          p.valid := true;
+          p.op := OpLook;
+          p.line := n.line;
+          p.idx := e;
+          s.p1 := p;
+          s.look.valid := true;
+          s.look.idx := e;
+          s.look.line := n.line;
+          s.locks.slot[s.locks.count].line := n.line;
+          s.locks.slot[s.locks.count].idx := e;
+          s.locks.slot[s.locks.count].resolved := false;
+          undefine s.locks.slot[s.locks.count].hit;
+          s.locks.count := s.locks.count + 1;
+        endif;
+      endfor;
+    endif;
+
+    -- fills, victims and pushes, then L1 misses
+    if !pass_fire then
+      clear_stage(p);
+      for k : line_t do
+        if !pass_fire & o.l2m[k].valid & o.l2m[k].dat != DatNone & !o.fill_wait & credit &
+           !snp_any_locked(o) then
+          pass_fire := true;
+          p.op := OpFill;
+          p.line := k;
+        endif;
+      endfor;
+      if !pass_fire & o.fu.state = FuSend & o.victim.valid then
+        if !snp_locked(o, o.victim.line) then
+          pass_fire := true;
+          p.op := OpVictim;
+          p.line := o.victim.line;
+        endif;
+      endif;
+      if !pass_fire & o.push.state = PushSend then
+        if !snp_locked(o, o.push.line) then
+          pass_fire := true;
+          p.op := OpPush;
+          p.line := o.push.line;
+        endif;
+      endif;
+      for k : line_t do
+        if !pass_fire & o.l1m[k].state = MSend & credit & !snp_locked(o, k) then
+          pass_fire := true;
+          p.op := OpReq;
+          p.line := k;
+        endif;
+      endfor;
+      if pass_fire then
+        p.valid := true;
+        s.p1 := p;
+      endif;
+    endif;
+  endif;
+
+  -- ===========================================================================
+  -- S0: accept one SNP message or one inclusion probe
+  -- ===========================================================================
+
+  found := false;
+  for e : entry_t do
+    if !found & !o.snp[e].valid & (o.evict | o.snp_q.count > 0) then
+      found := true;
+      clear_entry(s.snp[e]);
+      s.snp[e].valid := true;
+      if o.evict then
+        s.snp[e].kind := KindEvict;
+        s.snp[e].line := o.evict_line;
+        s.snp[e].tx := false;
+        s.evict := false;
+        undefine s.evict_line;
+      else
+        s.snp[e].kind := o.snp_q.slot[0].kind;
+        s.snp[e].line := o.snp_q.slot[0].line;
+        s.snp[e].tx := o.snp_q.slot[0].tx;
+        for j : 0..SnpDepth-2 do s.snp_q.slot[j] := s.snp_q.slot[j+1]; endfor;
+        undefine s.snp_q.slot[SnpDepth-1];
+        s.snp_q.count := s.snp_q.count - 1;
+      endif;
+      for f : entry_t do
+        s.snp[e].after[f] := o.snp[f].valid & !finishing[f] & o.snp[f].line = s.snp[e].line;
+      endfor;
+      s.snp[e].issued := false;
+      s.snp[e].locked := false;
+      s.snp[e].l2_done := false;
+      s.snp[e].l1_done := false;
+      s.snp[e].decided := false;
+      s.snp[e].act_done := false;
+      s.snp[e].update := false;
+      s.snp[e].answer := false;
+      s.snp[e].answered := false;
+      s.snp[e].beats := false;
+      s.snp[e].dirty := false;
+      s.snp[e].nack := false;
+      s.snp[e].capacity := false;
+      s.snp[e].conflict := false;
+      s.snp[e].abort_wait := false;
+      s.snp[e].wb_hit := false;
+    endif;
+  endfor;
+
+  -- ===========================================================================
+  -- Writeback register to the writeback entry
+  -- ===========================================================================
+
+  if o.wbr.busy & o.wbr.ready & !o.wbe.valid & o.req_q.count < ReqDepth then
+    s.wbe.valid := true;
+    s.wbe.line := o.wbr.line;
+    s.wbe.dirty := o.wbr.dirty;
+    s.wbe.value := o.wbr.value;
+    msg := make_msg(o.wbr.dirty ? PutM : PutE, o.wbr.line);
+    msg.value := o.wbr.value;
+    push_req(s.req_q, msg);
+    undefine s.wbr;
+    s.wbr.busy := false;
+  endif;
+
+  -- ===========================================================================
+  -- CRU: Nack and other aborts, then commit
+  -- ===========================================================================
+
+  event := cru_done;
+  if nack_event & nack_abort & !gang_abort then
+    gang_abort := true;
+  endif;
+  event := event | nack_event;
+  if !event & o.active & (o.l1cap | o.l2cap) then
+    event := true;
+    gang_abort := true;
+  endif;
+  if !event & o.active & o.commit_req & !tx_pending(o) then
+    event := true;
+    gang_commit := true;
+  endif;
+
+  -- ===========================================================================
+  -- L1 fill unit
+  -- ===========================================================================
+
+  switch o.fu.state
+  case FuIdle:
+    if o.fq.count > 0 then
+      if o.fq.slot[0].ready then
+        s.fu.state := FuChoose;
+        s.fu.line := o.fq.slot[0].line;
+        s.fu.mesi := o.fq.slot[0].mesi;
+        s.fu.value := o.fq.slot[0].value;
+        pop_fq(s.fq);
+      endif;
+    endif;
+  case FuChoose:
+    if o.locks.count > 0 then
+      -- wait for the probes of the set
+    elsif l1_has(o, o.fu.line) then
+      if !o.l1.leaving then s.fu.state := FuWrite; endif;
+    elsif o.l1.state = MI then
+      s.fu.state := FuWrite;
+    elsif o.l1.wset then
+      if o.active then s.l1cap := true; endif;
+    elsif (o.sb.stage = SbD2 & o.sb.decision = DecWrite & o.sb.line = o.l1.line) |
+          (o.push.state != PushIdle & o.push.line = o.l1.line) then
+      -- the way being written or pushed is not a victim
+    else
+      s.l1.leaving := true;
+      s.victim.line := o.l1.line;
+      s.fu.state := FuVictim;
+    endif;
+  case FuVictim:
+    s.victim.valid := true;
+    s.victim.mesi := o.l1.state;
+    s.victim.rset := o.l1.rset;
+    s.victim.epoch := o.epoch;
+    if o.l1.state = MM then s.victim.value := o.l1.value; endif;
+    s.fu.state := FuSend;
+  case FuSend:
+    -- the L2 takes the victim in P2
+  case FuWrite:
+    l := o.fu.line;
+    set_r := o.l1m[l].state != MFree & o.l1m[l].ld & o.ld.stage = LdMiss & o.ld.tx &
+             tx_live(o, o.ld.epoch);
+    s.l1.state := o.fu.mesi;
+    s.l1.line := l;
+    s.l1.value := o.fu.value;
+    s.l1.rset := set_r;
+    s.l1.wset := false;
+    s.l1.leaving := false;
+    undefine s.fu;
+    s.fu.state := FuIdle;
+    -- fill done: answer the merged load, wake the drain
+    if o.l1m[l].state != MFree then
+      if o.l1m[l].ld & o.ld.stage = LdMiss then
+        if o.ld.tx & !tx_live(o, o.ld.epoch) then
+          clear_load(s.ld);
+        else
+          load_ok(s, o, l, o.fu.value, false);
+        endif;
+      endif;
+      if o.l1m[l].st & o.sb.stage = SbMiss then
+        s.sb.stage := SbReady;
+      endif;
+      clear_l1m(s.l1m[l]);
+    endif;
+  endswitch;
+
+  -- ===========================================================================
+  -- L1 load pipeline
+  -- ===========================================================================
+
+  switch o.ld.stage
+  case LdQueue:
+    if !locked_line(o, o.ld.line) & !fill_busy(o, o.ld.line) & !set_hold(o) &
+       !(l1_has(o, o.ld.line) & o.l1.leaving) then
+      s.ld.stage := LdL0;
+    endif;
+  case LdL0:
+    s.ld.stage := LdL1;
+  case LdL1:
+    l := o.ld.line;
+    if o.ld.tx & (!tx_live(o, o.ld.epoch) | gang_abort) then
+      clear_load(s.ld);
+    elsif locked_line(o, l) | fill_busy(o, l) | set_hold(o) | (l1_has(o, l) & o.l1.leaving) then
+      s.ld.stage := LdQueue;
+    elsif l1_has(o, l) then
+      load_ok(s, o, l, o.l1.value, o.l1.wset);
+      if o.ld.tx & !gang_abort & !gang_commit then s.l1.rset := true; endif;
+    elsif s.l1m[l].state = MFree then
+      -- an entry freed in this cycle is not merged into
+      s.l1m[l].state := MSend;
+      s.l1m[l].req := ReqGetS;
+      s.l1m[l].ld := true;
+      s.l1m[l].st := false;
+      s.l1m[l].tx := o.ld.tx;
+      s.l1m[l].epoch := o.ld.epoch;
+      s.ld.stage := LdMiss;
+    else
+      s.l1m[l].ld := true;
+      s.ld.stage := LdMiss;
+    endif;
+  else
+  endswitch;
+
+  -- ===========================================================================
+  -- Store drain D0 to D2 and the clean-copy push
+  -- ===========================================================================
+
+  switch o.sb.stage
+  case SbReady:
+    l := o.sb.line;
+    if !locked_line(o, l) & !fill_busy(o, l) & !set_hold(o) & o.push.state = PushIdle &
+       !(l1_has(o, l) & o.l1.leaving) then
+      s.sb.stage := SbD1;
+    endif;
+  case SbD1:
+    l := o.sb.line;
+    hit := l1_has(o, l);
+    d1_hold := locked_line(o, l) | (look_fire & o.snp[look_idx].line = l) | fill_busy(o, l) |
+               set_hold(o);
+    writable := hit & owned(o.l1.state);
+    if o.sb.tx & !tx_live(o, o.sb.epoch) then
+      dec := DecDrop;
+    elsif d1_hold | o.push.state != PushIdle | (hit & o.l1.leaving) then
+      dec := DecRetry;
+    elsif writable then
+      if o.sb.tx & o.l1.state = MM & !o.l1.wset then
+        dec := DecRetry;
+        s.push.state := PushRead;
+        s.push.line := l;
+        s.push.clean := true;
+      else
+        dec := DecWrite;
+      endif;
+    elsif s.l1m[l].state = MFree then
+      dec := DecMiss;
+      s.l1m[l].state := MSend;
+      s.l1m[l].req := hit ? ReqUpgrade : ReqGetX;
+      s.l1m[l].ld := false;
+      s.l1m[l].st := true;
+      s.l1m[l].tx := o.sb.tx;
+      s.l1m[l].epoch := o.sb.epoch;
+    elsif s.l1m[l].req != ReqGetS then
+      dec := DecMiss;
+      s.l1m[l].st := true;
+    else
+      dec := DecRetry;
+    endif;
+    s.sb.stage := SbD2;
+    s.sb.decision := dec;
+    s.sb.tx_write := o.sb.tx | (hit & o.l1.wset & o.active);
+    s.sb.abort_seen := gang_abort;
+  case SbD2:
+    l := o.sb.line;
+    dec := o.sb.decision;
+    if dec = DecWrite & o.sb.tx_write & (o.sb.abort_seen | gang_abort) then
+      dec := o.sb.tx ? DecDrop : DecRetry;
+    endif;
+    switch dec
+    case DecWrite:
+      if !l1_has(o, l) | !owned(o.l1.state) | o.home[l].blk != HO then
+        error "store written without ownership";
+      endif;
+      s.l1.state := MM;
+      s.l1.value := next_value(o.l1.value);
+      if o.sb.tx_write then
+        if !gang_abort & !gang_commit then
+          s.l1.wset := true;
+          s.ws[l] := true;
+        endif;
+      else
+        s.golden[l] := next_value(o.l1.value);
+      endif;
+      clear_store(s.sb);
+    case DecMiss:
+      -- a miss whose entry was freed meanwhile is sent again
+      if s.l1m[l].state != MFree & s.l1m[l].st then
+        s.sb.stage := SbMiss;
+      else
+        s.sb.stage := SbReady;
+      endif;
+    case DecDrop:
+      clear_store(s.sb);
+    else
+      s.sb.stage := SbReady;
+    endswitch;
+  else
+  endswitch;
+
+  if o.push.state = PushRead then
+    if !l1_has(o, o.push.line) then error "push of a line not in the L1"; endif;
+    s.push.value := o.l1.value;
+    s.push.state := PushSend;
+  endif;
+
+  -- A probe act on the line keeps the answer from marking it clean
+  if act_fire & o.push.state != PushIdle then
+    if o.push.line = act_line then s.push.clean := false; endif;
+  endif;
+
+  -- ===========================================================================
+  -- L1 probe act, applied after the other state writes
+  -- ===========================================================================
+
+  if act_fire & o.locks.slot[0].hit & l1_has(o, act_line) then
+    n := o.snp[o.locks.slot[0].idx];
+    if l1_has(s, act_line) & !n.nack & !n.capacity & n.l1_hit then
+      if n.kind = KindFwdGetS then
+        s.l1.state := MS;
+      else
+        clear_l1(s.l1);
+      endif;
+    endif;
+  endif;
+
+  -- ===========================================================================
+  -- Gang operations at the end of the cycle
+  -- ===========================================================================
+
+  if gang_commit | gang_abort then
+    if gang_commit then
+      if s.l1.state != MI & s.l1.wset then s.golden[s.l1.line] := s.l1.value; endif;
+    elsif s.l1.state != MI & s.l1.wset then
+      if s.l1.leaving then error "leaving line with W set"; endif;
+      clear_l1(s.l1);
+    endif;
+    s.l1.rset := false;
+    s.l1.wset := false;
+    s.current := false;
+    s.active := false;
+    s.commit_req := false;
+    s.l1cap := false;
+    s.l2cap := false;
+    s.epoch := (o.epoch + 1) % 2;
+    for k : line_t do
+      s.rs[k] := false;
+      s.ws[k] := false;
+    endfor;
+    if gang_abort then
+      if s.sb.stage != SbIdle & s.sb.stage != SbD1 & s.sb.stage != SbD2 & s.sb.tx then
+        clear_store(s.sb);
+      endif;
+      for k : line_t do
+        if s.l1m[k].state = MNacked & s.l1m[k].tx & !(s.l1m[k].st & s.sb.stage = SbMiss) &
+           !(s.l1m[k].ld & s.ld.stage = LdMiss & !s.ld.tx) then
+          if s.l1m[k].ld & s.ld.stage = LdMiss then clear_load(s.ld); endif;
+          clear_l1m(s.l1m[k]);
+        endif;
+      endfor;
+    endif;
+  endif;
+  if !s.active then s.l2cap := false; endif;
+endrule;
+endruleset;
+
+-- =============================================================================
+-- Completion: start a new round, so only a stuck state counts as deadlock
+-- =============================================================================
+
+rule "finished"
+  s.acc_left = 0 & s.tx_left = 0 & s.fab_left = 0 & !s.active & !work(s) &
+  s.ld.stage = LdIdle & s.sb.stage = SbIdle & s.req_q.count = 0 & s.rsp_q.count = 0 &
+  !s.wbe.valid &
+  forall l : line_t do
+    s.l1m[l].state = MFree & !s.l2m[l].valid & s.home[l].busy = HIdle
+  endforall
+==>
+  s.acc_left := Accesses;
+  s.tx_left := 1;
+  s.fab_left := FabBudget;
+  s.epoch := 0;
+endrule;
+
+-- =============================================================================
+-- Properties
+-- =============================================================================
+
+invariant "owned copies only with the home's ownership"
+  forall l : line_t do
+    ((s.l1.state = ME | s.l1.state = MM) & s.l1.line = l ->
+       s.home[l].blk = HO | snp_busy(s, l)) &
+    forall w : way_t do
+      (owned(s.way[w].state) & s.way[w].line = l) ->
+        s.home[l].blk = HO | snp_busy(s, l) | in_pipe(s, l)
+    endforall
+  endforall;
+
+invariant "L1 copies are included in the L2"
+  s.l1.state != MI ->
+    exists w : way_t do way_valid(s.way[w]) & s.way[w].line = s.l1.line endexists;
+
+invariant "readable L1 copies hold the last committed value"
+  (s.l1.state != MI & !s.l1.wset & !snp_busy(s, s.l1.line)) -> s.l1.value = s.golden[s.l1.line];
+
+invariant "L2 copies hold the last committed value"
+  forall w : way_t do
+    (s.way[w].state != MI & !locked_line(s, s.way[w].line) &
+     !(s.l1.state = MM & s.l1.line = s.way[w].line) &
+     !(s.victim.valid & s.victim.line = s.way[w].line) &
+     !(s.fu.state = FuSend & s.victim.line = s.way[w].line) &
+     !snp_busy(s, s.way[w].line) &
+     !in_pipe(s, s.way[w].line)) ->
+      s.way[w].value = s.golden[s.way[w].line]
+  endforall;
+
+invariant "write-set lines keep the value before the transaction in the L2"
+  (s.l1.state != MI & s.l1.wset) ->
+    (s.active & s.l1.state = MM &
+     exists w : way_t do
+       owned(s.way[w].state) & s.way[w].line = s.l1.line & s.way[w].value = s.golden[s.l1.line]
+     endexists);
+
+invariant "read-set bits only in the active transaction"
+  s.l1.state != MI & s.l1.rset -> s.active & s.rs[s.l1.line];
+
+invariant "counted tracked bits belong to the active read set"
+  forall w : way_t do
+    (way_valid(s.way[w]) & s.way[w].tracked & s.current) -> (s.active & s.rs[s.way[w].line])
+  endforall;
