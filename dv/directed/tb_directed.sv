@@ -703,8 +703,6 @@ module tb_directed;
   ld_status_e ld_status [NumLoadPorts][16];
   int        ld_cycle  [NumLoadPorts][16];
   int        ld_next   [NumLoadPorts];
-  bit        ld_lock   [NumLoadPorts];
-  bit        st_lock;
   bit        cmd_lock;
 
   cmd_rsp_t  cmd_rsp_q [$];
@@ -762,30 +760,71 @@ module tb_directed;
     end
   end
 
+  // Each port has one driver process, so a request follows the previous one
+  // back to back without two assignments to its valid in one time step.
+  ld_req_t   ld_q         [NumLoadPorts][$];
+  int        ld_pushed    [NumLoadPorts];
+  int        ld_taken     [NumLoadPorts];
+  int        ld_accept_cycle [NumLoadPorts];
+  st_req_t   st_q         [$];
+  int        st_pushed;
+  int        st_taken;
+  int        st_accept_cycle;
+  cmd_req_t  cmd_q        [$];
+
+  always @(posedge clk) begin
+    if (!rst_n || agent_clear) begin
+      ld_valid  <= '0;
+      st_valid  <= 1'b0;
+      cmd_valid <= 1'b0;
+    end else begin
+      for (int p = 0; p < NumLoadPorts; p++) begin
+        if (ld_valid[p] && ld_ready[p]) begin
+          void'(ld_q[p].pop_front());
+          ld_taken[p]++;
+          ld_accept_cycle[p] = cycle;
+        end
+        ld_valid[p] <= ld_q[p].size() > 0;
+        if (ld_q[p].size() > 0) ld_req[p] <= ld_q[p][0];
+      end
+
+      if (st_valid && st_ready) begin
+        void'(st_q.pop_front());
+        st_taken++;
+        st_accept_cycle = cycle;
+      end
+      st_valid <= st_q.size() > 0;
+      if (st_q.size() > 0) st_req <= st_q[0];
+
+      if (cmd_valid && cmd_ready) begin
+        void'(cmd_q.pop_front());
+        cmd_accepted++;
+        cmd_accept_cycle = cycle;
+      end
+      cmd_valid <= cmd_q.size() > 0;
+      if (cmd_q.size() > 0) cmd_req <= cmd_q[0];
+    end
+  end
+
   function automatic bit stuck(inout int waited, input string what);
     if (++waited > 2 * ReqTimeout) hang($sformatf("%s never ready", what));
     return 1'b0;
   endfunction
 
   task automatic issue_load(int port, word_addr_t addr, logic tx, output int id);
-    int generation;
-    int waited = 0;
-    while (ld_lock[port]) tick();
-    ld_lock[port] = 1'b1;
+    int generation = resets;
+    int waited     = 0;
+    int ticket;
+
     id = ld_next[port];
-    while (ld_busy[port][id]) begin
-      id = (id + 1) % 16;
-    end
+    while (ld_busy[port][id]) id = (id + 1) % 16;
     ld_next[port] = (id + 1) % 16;
     ld_busy[port][id] = 1'b1;
     ld_done[port][id] = 1'b0;
-    ld_valid[port] <= 1'b1;
-    ld_req[port]   <= '{addr: addr, id: load_id_t'(id), tx: tx};
-    generation = resets;
-    do tick(); while (!(ld_valid[port] && ld_ready[port]) && generation == resets && !stuck(waited, "load port"));
-    if (generation != resets) return;
-    ld_valid[port] <= 1'b0;
-    ld_lock[port] = 1'b0;
+
+    ticket = ld_pushed[port]++;
+    ld_q[port].push_back('{addr: addr, id: load_id_t'(id), tx: tx});
+    while (ld_taken[port] <= ticket && generation == resets && !stuck(waited, "load port")) tick();
   endtask
 
   task automatic wait_load(int port, int id, output word_t data, output ld_status_e status,
@@ -823,42 +862,32 @@ module tb_directed;
 
   task automatic store(word_addr_t addr, word_t data, logic tx, byte_mask_t mask = '1);
     int generation = resets;
-    int waited = 0;
-    while (st_lock) tick();
-    st_lock = 1'b1;
-    st_valid <= 1'b1;
-    st_req   <= '{addr: addr, mask: mask, data: data, tx: tx};
-    do tick(); while (!(st_valid && st_ready) && generation == resets && !stuck(waited, "store port"));
-    if (generation != resets) return;
-    st_valid <= 1'b0;
-    st_lock = 1'b0;
+    int waited     = 0;
+    int ticket     = st_pushed++;
+    st_q.push_back('{addr: addr, mask: mask, data: data, tx: tx});
+    while (st_taken <= ticket && generation == resets && !stuck(waited, "store port")) tick();
   endtask
 
   task automatic command(cmd_op_e op, output cmd_rsp_t rsp, input sw_code_t code = '0);
-    int waited = 0;
+    int waited     = 0;
     int generation = resets;
+    int ticket;
+
+    rsp = '{status: CmdError, depth: '1};
     while (cmd_lock) tick();
     cmd_lock = 1'b1;
-    cmd_valid <= 1'b1;
-    cmd_req   <= '{op: op, code: code};
-    do tick(); while (!(cmd_valid && cmd_ready) && generation == resets && !stuck(waited, "command port"));
-    rsp = '{status: CmdError, depth: '1};
-    if (generation != resets) return;
-    cmd_valid <= 1'b0;
-    cmd_accepted++;
-    cmd_accept_cycle = cycle;
-    cmd_lock = 1'b0;
-    while (cmd_rsp_q.size() == 0) begin
+    ticket = cmd_accepted;
+    cmd_q.push_back('{op: op, code: code});
+    while (cmd_accepted <= ticket && generation == resets && !stuck(waited, "command port")) tick();
+    waited = 0;
+    while (cmd_rsp_q.size() == 0 && generation == resets) begin
       tick();
-      if (generation != resets) return;
-      if (++waited > ReqTimeout) begin
-        hang($sformatf("%s never answered", op.name()));
-        rsp = '{status: CmdError, depth: '1};
-        return;
-      end
+      if (++waited > ReqTimeout) hang($sformatf("%s never answered", op.name()));
     end
+    if (generation != resets) return;
     rsp = cmd_rsp_q.pop_front();
     void'(cmd_rsp_cycle_q.pop_front());
+    cmd_lock = 1'b0;
   endtask
 
   task automatic command_expect(cmd_op_e op, cmd_status_e status, int depth, string what,
@@ -932,11 +961,8 @@ module tb_directed;
   // ===========================================================================
 
   task automatic idle_inputs();
-    ld_valid    <= '0;
     ld_req      <= '0;
-    st_valid    <= 1'b0;
     st_req      <= '0;
-    cmd_valid   <= 1'b0;
     cmd_req     <= '0;
     apb_psel    <= 1'b0;
     apb_penable <= 1'b0;
@@ -949,15 +975,25 @@ module tb_directed;
 
   // The core, the home and their queues are cleared with the block, as a
   // neighbour that is reset together with it.
-  task automatic reset_block(int low_cycles = 4);
+  task automatic reset_block(int low_cycles = 4, bit release_reset = 1'b1);
     @(negedge clk);
     rst_n = 1'b0;
     resets++;
     agent_clear = 1'b1;
     idle_inputs();
-    ld_lock  = '{default: 1'b0};
-    st_lock  = 1'b0;
     cmd_lock = 1'b0;
+    for (int p = 0; p < NumLoadPorts; p++) begin
+      ld_q[p].delete();
+      ld_pushed[p]       = 0;
+      ld_taken[p]        = 0;
+      ld_accept_cycle[p] = -1;
+    end
+    st_q.delete();
+    st_pushed       = 0;
+    st_taken        = 0;
+    st_accept_cycle = -1;
+    cmd_q.delete();
+    cmd_accept_cycle = -1;
     forget_core();
     for (int p = 0; p < NumLoadPorts; p++) begin
       for (int i = 0; i < 16; i++) begin
@@ -976,7 +1012,7 @@ module tb_directed;
     snp_sent = 0;
     repeat (low_cycles) @(negedge clk);
     agent_clear = 1'b0;
-    rst_n = 1'b1;
+    if (release_reset) rst_n = 1'b1;
   endtask
 
   task automatic wait_ready();

@@ -974,47 +974,27 @@
     line_addr_t line   = line_at(300, 1);
     message_t answer;
 
-    @(negedge clk);
-    rst_n = 1'b0;
-    resets++;
-    repeat (3) @(negedge clk);
-    ld_valid      = 2'b11;
-    ld_req[0]     = '{addr: word_at(line, 0), id: 4'd0, tx: 1'b0};
-    ld_req[1]     = '{addr: word_at(line_at(301, 2), 0), id: 4'd0, tx: 1'b0};
+    reset_block(4, 1'b0);
+    ld_q[0].push_back('{addr: word_at(line, 0), id: 4'd0, tx: 1'b0});
+    ld_q[1].push_back('{addr: word_at(line_at(301, 2), 0), id: 4'd0, tx: 1'b0});
     ld_busy[0][0] = 1'b1;
     ld_busy[1][0] = 1'b1;
-    st_valid      = 1'b1;
-    st_req        = '{addr: word_at(line_at(302, 3), 0), mask: '1, data: 64'hF00D, tx: 1'b0};
-    cmd_valid     = 1'b1;
-    cmd_req       = '{op: CmdBegin, code: '0};
-    apb_psel      = 1'b1;
-    apb_penable   = 1'b0;
-    apb_pwrite    = 1'b0;
-    apb_paddr     = 12'h000;
+    st_q.push_back('{addr: word_at(line_at(302, 3), 0), mask: '1, data: 64'hF00D, tx: 1'b0});
+    cmd_q.push_back('{op: CmdBegin, code: '0});
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = 12'h000;
     void'(send_snp(MsgInv, line_at(303, 4), HigherId, '0, 1'b0));
     rst_n = 1'b1;
 
+    // Valid is raised at the first edge out of reset and held until taken
     while (cycle < int'(LatestCycle) + 4) begin
       @(posedge clk);
       if (cycle == 0) apb_penable <= 1'b1;
       if (cycle < int'(FirstCycle)
           && (|ld_ready || st_ready || cmd_ready || snp_ready || dat_ready || apb_pready)) begin
         fail($sformatf("ready before cycle %0d", FirstCycle));
-      end
-      for (int p = 0; p < 2; p++) begin
-        if (ld_valid[p] && ld_ready[p]) begin
-          accepted_load[p] = cycle;
-          ld_valid[p] <= 1'b0;
-        end
-      end
-      if (st_valid && st_ready) begin
-        accepted_store = cycle;
-        st_valid <= 1'b0;
-      end
-      if (cmd_valid && cmd_ready) begin
-        accepted_cmd = cycle;
-        cmd_valid <= 1'b0;
-        cmd_accepted++;
       end
       if (snp_valid && snp_ready && accepted_snp < 0) accepted_snp = cycle;
       if (apb_psel && apb_penable && apb_pready) begin
@@ -1025,6 +1005,9 @@
       end
       if (dat_ready && dat_up < 0) dat_up = cycle;
     end
+    accepted_load  = ld_accept_cycle;
+    accepted_store = st_accept_cycle;
+    accepted_cmd   = cmd_accept_cycle;
 
     $display("first accepting cycles: load %0d %0d, store %0d, command %0d, SNP %0d, APB %0d, DAT ready %0d",
              accepted_load[0], accepted_load[1], accepted_store, accepted_cmd, accepted_snp, accepted_apb, dat_up);
