@@ -411,9 +411,11 @@
   // DR-7 transactional load racing an Inv
   // ===========================================================================
 
-  task automatic dr7_txload_vs_inv();
-    for (int offset = -3; offset <= 9; offset++) begin
-      line_addr_t line = line_at(70 + offset + 3, 5);
+  task automatic dr7_txload_vs_inv(bit from_l2 = 1'b0);
+    int first = from_l2 ? -12 : -3;
+    int last  = from_l2 ? 3 : 9;
+    for (int offset = first; offset <= last; offset++) begin
+      line_addr_t line = line_at((from_l2 ? 90 : 70) + offset - first, 5);
       line_data_t after = pattern(line, 9);
       message_t   answer;
       int         number;
@@ -426,6 +428,14 @@
 
       gets_state[line] = MesiS;
       fetch_line(line, "shared copy");
+
+      // Eight lines of other L2 sets push the line out of the L1 set
+      if (from_l2) begin
+        for (int k = 0; k < 8; k++) begin
+          line_addr_t filler = line_at(400 + k, k % 2 == 0 ? 9 : 13);
+          load_expect(word_at(filler, 0), 1'b0, word_of(memory_of(filler), 0), "filler");
+        end
+      end
       command_expect(CmdBegin, CmdOk, 1, "begin");
 
       fork
@@ -448,8 +458,8 @@
       tick(60);
       aborted = restart_q.size() > 0;
       fetched = request_sent(line, MsgGetS, accepted);
-      note($sformatf("offset %0d: load %s 0x%0h, abort %0b, refetch %0b", offset, status.name(), data,
-                     aborted, fetched));
+      note($sformatf("offset %0d: load %s 0x%0h in cycle %0d, Inv accepted in cycle %0d, abort %0b, refetch %0b",
+                     offset, status.name(), data, ld_cycle[0][id], accepted, aborted, fetched));
       if (aborted) begin
         expect_restart(CauseConflictNtx, $sformatf("offset %0d", offset));
       end else begin
@@ -1054,6 +1064,7 @@
       "dr6_upgrade_data":          dr6_upgrade("data");
       "dr6_upgrade_nack":          dr6_upgrade("nack");
       "dr7_txload_vs_inv":         dr7_txload_vs_inv();
+      "dr7_l2_fill_vs_inv":        dr7_txload_vs_inv(1'b1);
       "dr8_outstanding_peak":      dr8_outstanding_peak();
       "dr10_conflict_latency":     dr10_conflict_latency(1'b0);
       "sr5_conflict_data_latency": dr10_conflict_latency(1'b1);
