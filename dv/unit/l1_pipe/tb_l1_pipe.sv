@@ -28,6 +28,7 @@ module tb_l1_pipe;
   int unsigned reset_at;
   bit          verbose;
   bit          fill_exclusive;
+  int unsigned fill_delay_min;
   int unsigned push_delay_max;
 
   longint unsigned cycle;
@@ -383,6 +384,7 @@ module tb_l1_pipe;
     epoch_t     epoch;
     bit         done;
     bit         dead;
+    int unsigned sent;
   } sb_entry_t;
 
   sb_entry_t  sb_entries[SbEntries];
@@ -459,6 +461,7 @@ module tb_l1_pipe;
       head_next = sb_head;
 
       if (drain_valid && drain_ready) begin
+        sb_entries[sb_send_ptr[3:0]].sent++;
         sb_send_ptr = sb_send_ptr + 1'b1;
         sb_in_flight++;
       end
@@ -471,7 +474,7 @@ module tb_l1_pipe;
           if ((sb_ptr_t'(ptr - sb_head) < sb_ptr_t'(sb_tail - sb_head))
               && sb_entries[ptr[3:0]].tx && !sb_entries[ptr[3:0]].done) begin
             sb_entries[ptr[3:0]].dead = 1;
-            if (sb_ptr_t'(ptr - sb_head) >= sb_ptr_t'(sb_send_ptr - sb_head)) begin
+            if (sb_entries[ptr[3:0]].sent == 0) begin
               sb_entries[ptr[3:0]].done = 1;
             end
           end
@@ -482,12 +485,13 @@ module tb_l1_pipe;
         sb_entry_t entry;
         entry = sb_entries[drain_rsp.ptr[3:0]];
         sb_in_flight--;
+        sb_entries[drain_rsp.ptr[3:0]].sent--;
         if (entry.done) begin
           fail($sformatf("drain answer for finished entry %0d", drain_rsp.ptr));
         end
         if (entry.dead) begin
           // Written before the abort and discarded by it, or dropped
-          sb_entries[drain_rsp.ptr[3:0]].done = 1;
+          if (entry.sent == 1) sb_entries[drain_rsp.ptr[3:0]].done = 1;
         end else unique case (drain_rsp.status)
           DrainDone: begin
             word_t old_word;
@@ -698,7 +702,7 @@ module tb_l1_pipe;
             mshr_drain[target] = 0;
             mshr_tx[target]    = 0;
             mshr_sent[target]  = 0;
-            mshr_delay[target] = $urandom_range(2, 12);
+            mshr_delay[target] = $urandom_range(fill_delay_min, fill_delay_min + 10);
           end else if (miss[index].req != ReqGetS) begin
             mshr_req[target] = miss[index].req;
           end
@@ -1086,6 +1090,7 @@ module tb_l1_pipe;
     entry.epoch = '0;
     entry.done  = 0;
     entry.dead  = 0;
+    entry.sent  = 0;
     store_queue.push_back(entry);
   endtask
 
@@ -1459,6 +1464,32 @@ module tb_l1_pipe;
     end
   endtask
 
+  // A drain miss of a transactional store, later stores squashed, then an abort drops it
+  task automatic test_squash_abort();
+    line_addr_t tx_line;
+    line_addr_t plain_line;
+    tx_line    = pool_line(9);
+    plain_line = pool_line(10);
+    load(0, {plain_line, 3'd0});
+    settle();
+    fill_delay_min = 40;
+    start_tx();
+    store({tx_line, 3'd1}, 64'h1111, '1, 1'b1);
+    for (int unsigned index = 0; index < 4; index++) begin
+      store({plain_line, 3'(index)}, 64'(index) + 64'h7000);
+    end
+    repeat (20) @(posedge clk);
+    if (!u_dut.u_drain.squash_q) fail("later stores not held behind the drain miss");
+    end_tx(0);
+    fill_delay_min = 2;
+    settle();
+    if (u_dut.u_drain.squash_q) fail("squash held after its store was dropped");
+    for (int unsigned index = 0; index < 4; index++) begin
+      expect_load(index % 2, {plain_line, 3'(index)}, 64'(index) + 64'h7000, "store after drop");
+    end
+    expect_load(0, {tx_line, 3'd1}, init_word({tx_line, 3'd1}), "dropped store");
+  endtask
+
   // Every way of a set in the write set: capacity until the abort
   task automatic test_capacity();
     line_addr_t victim_line;
@@ -1588,6 +1619,7 @@ module tb_l1_pipe;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     push_delay_max = 6;
     fill_exclusive = 0;
+    fill_delay_min = 2;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
 
@@ -1626,6 +1658,7 @@ module tb_l1_pipe;
       "probe_load":   test_probe_load();
       "probe_drain":  test_probe_drain();
       "capacity":     test_capacity();
+      "squash_abort": test_squash_abort();
       "gang":         test_gang();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
