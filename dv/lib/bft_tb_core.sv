@@ -80,6 +80,7 @@ module bft_tb_core
   int unsigned  generation;
   int unsigned  loads_in_flight;
   int unsigned  restart_wait;
+  st_req_t      tx_stores[$];
 
   // Measurements
   bit              measuring;
@@ -172,7 +173,8 @@ module bft_tb_core
       // Store port
       if (st_valid_o && st_ready_i) begin
         if (!st_req_o.tx) record_store(Core, st_req_o);
-        else if (!model.active() && !model.restart_due) model.dropped_stores++;
+        else if (!model.active()) model.dropped_stores++;
+        else tx_stores.push_back(st_req_o);
         void'(store_queue.pop_front());
         progress++;
       end
@@ -202,6 +204,12 @@ module bft_tb_core
                      cmd_rsp_i.status.name(), cmd_rsp_i.depth);
           end
           if (!model.command(request, cmd_rsp_i, why)) fail($sformatf("core %0d: %s", Core, why));
+
+          // Transactional stores become visible at the commit point
+          if (request.op == CmdCommit && cmd_rsp_i.status == CmdOk && cmd_rsp_i.depth == 0) begin
+            foreach (tx_stores[i]) record_store(Core, tx_stores[i]);
+          end
+          if (cmd_rsp_i.depth == 0) tx_stores.delete();
           cmd_last_rsp = cmd_rsp_i;
           cmd_answers++;
           progress++;
@@ -226,6 +234,7 @@ module bft_tb_core
         end
         if (verbose) $display("[%0d] core %0d: restart %s", cycle, Core, restart_i.cause.name());
         last_restart = restart_i;
+        tx_stores.delete();
         registers[Core].last_abort = {16'h0, restart_i.code, 4'h0, restart_i.cause};
         restarts++;
         progress++;
@@ -242,7 +251,7 @@ module bft_tb_core
         end
         restart_wait++;
         restart_ready_o <= !cmd_request && !cmd_valid_o && cmd_sent.size() == 0
-                           && $urandom_range(99, 0) >= stall_pct_core;
+                           && !hold_restart[Core] && $urandom_range(99, 0) >= stall_pct_core;
       end else begin
         restart_ready_o <= 1'b0;
       end
@@ -474,14 +483,6 @@ module bft_tb_core
       if (lost) return;
       if (response.status == CmdOk) begin
         record_commit(commit_stamp(Core), Core, accesses);
-        foreach (accesses[a]) if (accesses[a].write) begin
-          st_req_t written;
-          written.addr = accesses[a].addr;
-          written.data = accesses[a].data;
-          written.mask = '1;
-          written.tx   = 1'b1;
-          record_store(Core, written);
-        end
         done = 1;
         return;
       end
@@ -566,6 +567,18 @@ module bft_tb_core
       if (!rst_ni && !(program_queue[Core][0].kind inside {OpLoad, OpStore, OpApbRead,
                                                            OpApbWrite})) continue;
       core_done[Core] = 0;
+
+      // Plain loads and stores are handed to the ports without waiting, up to a
+      // few per port, so both load ports can issue every cycle
+      while (program_queue[Core].size() != 0 && program_queue[Core][0].kind inside {OpLoad, OpStore}
+             && load_queue[0].size() < 4 && load_queue[1].size() < 4 && store_queue.size() < 4) begin
+        op = program_queue[Core].pop_front();
+        if (op.kind == OpLoad) void'(queue_load(op.addr, op.tx, op.port, 0));
+        else store(op.addr, op.data, op.mask, op.tx);
+      end
+      if (program_queue[Core].size() == 0 || program_queue[Core][0].kind inside {OpLoad, OpStore}) begin
+        continue;
+      end
       op = program_queue[Core].pop_front();
       if (verbose) $display("[%0d] core %0d: %s %h %h", cycle, Core, op.kind.name(), op.addr, op.data);
 

@@ -83,6 +83,9 @@ package bft_tb_pkg;
   op_t       program_queue[NumCores][$];
   txn_body_t txn_table[$];
 
+  // A core holding its restart answer keeps its restart window open
+  bit hold_restart[NumCores];
+
   // Idle flags, set by each core model when its program is done
   bit core_done[NumCores];
   bit core_reset_request;

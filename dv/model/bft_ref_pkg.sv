@@ -130,6 +130,7 @@ package bft_ref_pkg;
     bit           cause_fixed;
     bit           requester_wins;
     bit           drops_uncertain;
+    bit           async_aborts;
 
     int unsigned commits;
     int unsigned aborts[NumCauses];
@@ -226,6 +227,11 @@ package bft_ref_pkg;
       if (info.cause == CauseNone || int'(info.cause) >= NumCauses) begin
         why = $sformatf("restart with cause %0d", info.cause);
         return 0;
+      end
+      // With conflicts possible, an abort ahead of the command keeps its own cause
+      if (cause_fixed && async_aborts && info.cause inside {CauseConflictTx, CauseConflictNtx,
+          CauseL1Capacity, CauseL2Capacity, CauseUnderflow, CauseNackOrder}) begin
+        cause_fixed = 0;
       end
       if (cause_fixed && (info.cause != expect_cause || info.code != expect_code)) begin
         why = $sformatf("restart cause %s code %0d, expected %s code %0d",

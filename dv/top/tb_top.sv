@@ -325,7 +325,10 @@ module tb_top;
     end else if (cycle - last_progress_cycle > progress_limit) begin
       $fatal(1, "[%0d] watchdog: no progress for %0d cycles", cycle, progress_limit);
     end
-    if (cycle > max_cycles) $fatal(1, "[%0d] watchdog: cycle limit reached", cycle);
+    if (cycle > max_cycles) begin
+      $fatal(1, "[%0d] watchdog: cycle limit reached with %0d commits", cycle, committed.size());
+    end
+    if (verbose && cycle % 10000 == 0) $display("[%0d] %0d commits", cycle, committed.size());
   end
 
   // ===========================================================================
@@ -572,6 +575,24 @@ module tb_top;
     push_idle(0, 40);
     wait_idle();
 
+    // Commands and a transactional store inside the restart window
+    hold_restart[3] = 1;
+    push_cmd(3, CmdBegin);
+    push_cmd(3, CmdAbort, 8'hA5);
+    push_cmd(3, CmdBegin);
+    push_cmd(3, CmdCommit);
+    push_cmd(3, CmdAbort, 8'h01);
+    push_store(3, b, 64'hBAD, '1, 1'b1);
+    push_load(3, a, 1'b1, 1);
+    push_wait(3);
+    wait_idle();
+    if (!restart_valid[3]) fail("restart not raised after an explicit abort");
+    hold_restart[3] = 0;
+    wait_cycles(20);
+    push_cmd(3, CmdBegin);
+    push_cmd(3, CmdCommit);
+    wait_idle();
+
     // A transaction commits a store seen by another core
     step = '{StepRead, a, 0, '0};
     body.push_back(step);
@@ -581,7 +602,7 @@ module tb_top;
     wait_idle();
     push_expect_load(2, b, init_word(a) + 64'h10);
     wait_idle();
-    for (int core = 0; core < 3; core++) check_counters(core);
+    for (int core = 0; core < 4; core++) check_counters(core);
     wait_idle();
   endtask
 
@@ -648,6 +669,7 @@ module tb_top;
 
     // Requester-wins runs write CTRL first, taking effect at the next BEGIN
     void'($value$plusargs("policy=%d", policy));
+    foreach (cores[core]) cores[core].async_aborts = 1;
     if (policy == 0) begin
       requester_wins_all = 1;
       for (int core = 0; core < NumCores; core++) begin
@@ -734,7 +756,7 @@ module tb_top;
       push_idle(0, 300);
       push_cmd(0, CmdCommit);
       wait_idle();
-      push_expect_load(1, pool_word(0, 0), (size == 0) ? init_word(pool_word(0, 0)) : word_t'(1));
+      push_expect_load(1, pool_word(0, 0), (size == 0) ? init_word(pool_word(0, 0)) : word_t'(size));
       wait_idle();
     end
     $display("RESULT commit_latency: COMMIT answered %0d cycles after acceptance (target 3)",
