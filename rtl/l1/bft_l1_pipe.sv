@@ -130,6 +130,7 @@ module bft_l1_pipe
   logic        [NumLoadPorts-1:0]                               l1_valid_q;
   load_stage_t [NumLoadPorts-1:0]                               l1_entry_q;
   load_slot_t  [NumLoadPorts-1:0]                               l1_slot_q;
+  logic                                                         abort_seen_q;
 
   // Arrays
   logic        [NumTagCopy-1:0]                                 tag_rd_en;
@@ -376,9 +377,11 @@ module bft_l1_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      l1_valid_q <= '0;
+      l1_valid_q   <= '0;
+      abort_seen_q <= 1'b0;
     end else begin
-      l1_valid_q <= issue_valid;
+      l1_valid_q   <= issue_valid;
+      abort_seen_q <= ac_gang_i.abort_clear;
     end
   end
 
@@ -413,6 +416,7 @@ module bft_l1_pipe
     fwd_rsp_t    forward;
     logic        aborted;
     logic        full_forward;
+    logic        stale_forward;
     logic        locked;
     logic        wait_line;
     logic        miss;
@@ -445,15 +449,19 @@ module bft_l1_pipe
     assign aborted      = load.req.tx && (!load.tx_live || !tx_state_i.active
                                           || (load.epoch != tx_state_i.epoch)
                                           || ac_gang_i.abort_clear);
-    assign full_forward = &forward.mask;
-    assign wait_line    = locked
-                          || (fill_busy && (fill_line == l1_line[port]))
-                          || (fill_set_hold && (fill_set == set))
-                          || (hit && state_rd[port][hit_way].leaving);
-    assign miss         = !aborted && !full_forward && !wait_line && !hit;
+    // Bytes forwarded in the cycle of an abort may come from the dropped transactional
+    // stores, so such a load is issued again rather than answered or handed off
+    assign stale_forward = abort_seen_q && (forward.mask != '0);
+    assign full_forward  = &forward.mask;
+    assign wait_line     = stale_forward || locked
+                           || (fill_busy && (fill_line == l1_line[port]))
+                           || (fill_set_hold && (fill_set == set))
+                           || (hit && state_rd[port][hit_way].leaving);
+    assign miss          = !aborted && !full_forward && !wait_line && !hit;
 
     assign load_respond[port] = l1_valid_q[port]
-                                && (aborted || full_forward || (hit && !wait_line));
+                                && (aborted || (full_forward && !stale_forward)
+                                    || (hit && !wait_line));
     assign l1_l1m_miss_valid_o[port] = l1_valid_q[port] && miss;
     assign retire_valid[port]  = load_respond[port]
                                  || (l1_valid_q[port] && miss && l1m_l1_miss_ack_i[port]);
