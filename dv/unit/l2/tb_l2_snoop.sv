@@ -1668,6 +1668,44 @@ module tb_l2_snoop;
     stall_pct = 20;
   endtask
 
+  // One Inv per cycle to lines not held, with RSP and the L1 always ready
+  task automatic test_inv_rate();
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned     count;
+    stall_pct = 0;
+    wait_cycles(4);
+    @(negedge clk);
+    for (int index = 0; index < 48; index++) begin
+      fab_flit_t flit;
+      flit          = '0;
+      flit.hdr.msg  = MsgInv;
+      flit.hdr.addr = line_at(index % 16, 100 + index);
+      answer_msg.delete(flit.hdr.addr);
+      snoop_busy[flit.hdr.addr] = 1;
+      snp_queue.push_back(flit);
+    end
+    first = 0;
+    last  = 0;
+    count = 0;
+    for (int guard = 0; (guard < 400) && (count < 48); guard++) begin
+      @(negedge clk);
+      if (fab_snp_valid && snp_fab_ready) begin
+        if (count == 0) begin
+          first = cycle;
+        end
+        count++;
+        last = cycle;
+      end
+    end
+    $display("%0d Inv accepted in %0d cycles", count, last - first + 1);
+    expect_that(last - first + 1 <= 52, "SNP not taken at one per cycle");
+    for (int index = 0; index < 48; index++) begin
+      wait_answer(line_at(index % 16, 100 + index));
+    end
+    stall_pct = 20;
+  endtask
+
   // Stale hint after an abort: the probe finds the line gone from the L1
   task automatic test_dr2();
     line_addr_t line;
@@ -1825,6 +1863,8 @@ module tb_l2_snoop;
       test_dr10(1'b0);
       $display("DR-2 stale hint");
       test_dr2();
+      $display("SNP rate");
+      test_inv_rate();
     end
     traffic_on = run_cycles != 0;
     repeat (run_cycles) @(posedge clk);
