@@ -169,14 +169,14 @@
 
   task automatic dr3_push_vs_fwdgets();
     for (int offset = 5; offset >= 0; offset--) begin
-      line_addr_t line      = line_at(20 + offset, 1);
-      word_t      committed = 64'h1111_0000 + offset;
-      word_t      written   = 64'h2222_0000 + offset;
-      message_t   answer;
-      cmd_rsp_t   rsp;
-      int         number;
-      int         accepted;
-      bit         aborted;
+      line_addr_t  line      = line_at(20 + offset, 1);
+      word_t       committed = 64'h1111_0000 + offset;
+      word_t       written   = 64'h2222_0000 + offset;
+      message_t    answer;
+      cmd_rsp_t    rsp;
+      int          number;
+      int          accepted;
+      bit          aborted;
       logic [31:0] status_reg;
 
       store(word_at(line, 0), committed, 1'b0);
@@ -322,18 +322,18 @@
   // ===========================================================================
 
   task automatic dr6_upgrade(string variant);
-    line_addr_t line    = line_at(60, 4);
-    line_data_t kept    = pattern(line, 0);
-    line_data_t current = pattern(line, 7);
-    word_t      value   = 64'h6666_0000_0000_0006;
-    logic       tx      = (variant == "nack");
-    message_t   m;
-    message_t   answer;
-    int         latency;
-    int         nacked;
-    int         id;
-    word_t      data;
-    ld_status_e status;
+    line_addr_t  line    = line_at(60, 4);
+    line_data_t  kept    = pattern(line, 0);
+    line_data_t  current = pattern(line, 7);
+    word_t       value   = 64'h6666_0000_0000_0006;
+    logic        tx      = (variant == "nack");
+    message_t    m;
+    message_t    answer;
+    int          latency;
+    int          nacked;
+    int          id;
+    word_t       data;
+    ld_status_e  status;
     logic [31:0] status_reg;
 
     gets_state[line] = MesiS;
