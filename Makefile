@@ -16,7 +16,7 @@ PARAMS_full   := -GL1Sets=128 -GL2Sets=1024
 PARAMS_layout := -GL1Sets=32 -GL2Sets=128
 PARAMS_tb     := -GL1Sets=4 -GL2Sets=16
 
-.PHONY: all lint test elab model regs tools-check clean
+.PHONY: all lint test elab model formal mutants regs tools-check clean
 
 all: lint test elab
 
@@ -56,6 +56,31 @@ elab: tools-check
 	@$(foreach size,$(SIZES),echo "elab $(size)"; \
 	  $(call ELAB_CMD,$(subst -G,-G ,$(PARAMS_$(size)))) > $(BUILD)/elab/$(size).log 2>&1 \
 	  || { tail -40 $(BUILD)/elab/$(size).log; exit 1; };)
+
+# -----------------------------------------------------------------------------
+# Formal proofs: every SymbiYosys job under formal/ must pass
+# -----------------------------------------------------------------------------
+
+FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
+
+formal:
+	@command -v sby > /dev/null || { echo "missing tool: sby"; exit 1; }
+	@test -n "$(FORMAL_JOBS)" || { echo "no formal jobs found"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@$(foreach job,$(FORMAL_JOBS),echo "formal $(job)"; \
+	  sby -f --prefix $(BUILD)/formal/$(basename $(notdir $(job))) $(job) \
+	    > $(BUILD)/formal/$(basename $(notdir $(job))).log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/$(basename $(notdir $(job))).log; exit 1; }; \
+	  grep -h "DONE " $(BUILD)/formal/$(basename $(notdir $(job))).log;)
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults of dv/mutants/mutants.tsv
+# -----------------------------------------------------------------------------
+
+MUTANT_UNITS ?=
+
+mutants: tools-check
+	python3 dv/mutants/run.py --jobs $(JOBS) --units "$(MUTANT_UNITS)"
 
 # -----------------------------------------------------------------------------
 # Rumur models (outside CI): each configuration must finish within five minutes
