@@ -310,6 +310,7 @@ module bft_l1_drain
 
   logic       push_read_pending_q;
   line_data_t push_data_q;
+  logic       push_answer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,7 +336,7 @@ module bft_l1_drain
         end
         PushSend: begin
           if (l2_l1_push_ready_i) begin
-            push_state_q <= PushWait;
+            push_state_q <= l2_l1_push_rsp_valid_i ? PushIdle : PushWait;
           end
         end
         PushWait: begin
@@ -369,8 +370,11 @@ module bft_l1_drain
   assign l1_l2_push_o.line  = push_line_q;
   assign l1_l2_push_o.data  = push_data_q;
 
-  assign clean_valid_o = (push_state_q == PushWait) && l2_l1_push_rsp_valid_i
-                         && l2_l1_push_rsp_i.accepted && push_clean_q
+  // The L2 may answer in the cycle it takes the push
+  assign push_answer   = l2_l1_push_rsp_valid_i
+                         && ((push_state_q == PushWait)
+                             || ((push_state_q == PushSend) && l2_l1_push_ready_i));
+  assign clean_valid_o = push_answer && l2_l1_push_rsp_i.accepted && push_clean_q
                          && (l2_l1_push_rsp_i.line == push_line_q);
 
   assign push_busy_o = (push_state_q != PushIdle);

@@ -829,6 +829,9 @@ module tb_l1_pipe;
   bit          push_pending;
   line_addr_t  push_line;
   bit          push_reject_all;
+  bit          push_same_cycle;
+  int unsigned pushes_answered_at_once;
+  bit          push_force_at_once;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -836,9 +839,10 @@ module tb_l1_pipe;
       push_ready     <= 1'b0;
       push_rsp_valid <= 1'b0;
       push_pending   = 0;
+      push_same_cycle = 0;
     end else begin
       victim_ready   <= (chance() >= stall_pct);
-      push_ready     <= (chance() >= stall_pct);
+      push_ready     <= (chance() >= stall_pct) && !push_force_at_once;
       push_rsp_valid <= 1'b0;
 
       if (victim_valid && victim_ready) begin
@@ -860,10 +864,25 @@ module tb_l1_pipe;
         if (push.data != committed_line(push.line)) begin
           fail($sformatf("push %h does not carry the committed line", push.line));
         end
-        push_pending = 1;
-        push_line    = push.line;
-        push_cancel  = push_reject_all;
-        push_wait    = $urandom_range(1, push_delay_max);
+        if (push_same_cycle) begin
+          // Answered together with the ready of this cycle
+          l2_copy[push.line] = committed_line(push.line);
+          push_same_cycle = 0;
+          pushes_answered_at_once++;
+        end else begin
+          push_pending = 1;
+          push_line    = push.line;
+          push_cancel  = push_reject_all;
+          push_wait    = $urandom_range(1, push_delay_max);
+        end
+      end else if (push_valid && !push_pending && (push_delay_max <= 6)
+                   && (push_force_at_once || (chance() < 30))) begin
+        // Take the push and answer it in one cycle
+        push_ready        <= 1'b1;
+        push_rsp_valid    <= 1'b1;
+        push_rsp.line     <= push.line;
+        push_rsp.accepted <= 1'b1;
+        push_same_cycle = 1;
       end else if (push_pending) begin
         if (push_wait != 0) begin
           push_wait--;
@@ -1351,9 +1370,12 @@ module tb_l1_pipe;
     expect_state(first, MesiM, "non-transactional store");
 
     start_tx();
+    push_force_at_once = 1;
     store({first, 3'd1}, 64'hface_0000_0000_0001, '1, 1'b1);
     settle();
+    push_force_at_once = 0;
     if (pushes_seen != 1) fail($sformatf("%0d pushes, expected 1", pushes_seen));
+    if (pushes_answered_at_once != 1) fail("push not answered in the cycle it was taken");
     if (!line_write_set(first)) fail("transactional store did not set W");
     expect_state(first, MesiM, "transactional store");
     if (l2_line(first) != committed_line(first)) fail("L2 copy after push");
@@ -1641,6 +1663,7 @@ module tb_l1_pipe;
     commit_request = 0;
     abort_request = 0;
     push_reject_all = 0;
+    push_force_at_once = 0;
     init_done     = 1'b0;
     rst_n         = 1'b0;
     repeat (3) @(posedge clk);
@@ -1663,8 +1686,9 @@ module tb_l1_pipe;
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
-    $display("loads %0d (aborted %0d), drains %0d, retries %0d, victims %0d, pushes %0d",
-             loads_done, loads_aborted, sb_drained, sb_squashed, victims_seen, pushes_seen);
+    $display("loads %0d (aborted %0d), drains %0d, retries %0d, victims %0d, pushes %0d (%0d answered at once)",
+             loads_done, loads_aborted, sb_drained, sb_squashed, victims_seen, pushes_seen,
+             pushes_answered_at_once);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
