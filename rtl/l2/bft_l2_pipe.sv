@@ -98,14 +98,11 @@ module bft_l2_pipe
 
   localparam int unsigned SetWidth      = $clog2(L2Sets);
   localparam int unsigned TagWidth      = LineAddrWidth - SetWidth;
-  localparam int unsigned DataDepth     = L2Sets * L2Ways;
-  localparam int unsigned DataAddrWidth = SetWidth + L2WayWidth;
   localparam int unsigned FqPtrWidth    = $clog2(FillQueueDepth);
   localparam int unsigned FqCountWidth  = $clog2(FillQueueDepth + 1);
 
   typedef logic [SetWidth-1:0]      set_t;
   typedef logic [TagWidth-1:0]      tag_t;
-  typedef logic [DataAddrWidth-1:0] data_addr_t;
 
   typedef struct packed {
     tag_t  tag;
@@ -125,23 +122,7 @@ module bft_l2_pipe
     $error("L1Sets must not exceed L2Sets");
   end
 
-  typedef enum logic [2:0] {
-    OpSnoop  = 3'd0,
-    OpFill   = 3'd1,
-    OpVictim = 3'd2,
-    OpPush   = 3'd3,
-    OpReq    = 3'd4,
-    OpOwn    = 3'd5
-  } op_e;
-
   localparam int unsigned NumOps = 6;
-
-  typedef enum logic [1:0] {
-    DestNone  = 2'd0,
-    DestFill  = 2'd1,
-    DestSnoop = 2'd2,
-    DestWb    = 2'd3
-  } dest_e;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Each helper takes its own field of the line
@@ -153,10 +134,6 @@ module bft_l2_pipe
     return line[LineAddrWidth-1:SetWidth];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic owned(mesi_e state);
-    return (state == MesiE) || (state == MesiM);
-  endfunction
 
   // ===========================================================================
   // Tag sweep after reset
@@ -184,12 +161,12 @@ module bft_l2_pipe
   // ===========================================================================
 
   logic       p1_valid_q;
-  op_e        p1_op_q;
+  l2_op_e        p1_op_q;
   line_addr_t p1_line_q;
   snp_pass_t  p1_pass_q;
 
   logic       p2_valid_q;
-  op_e        p2_op_q;
+  l2_op_e        p2_op_q;
   line_addr_t p2_line_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The line travels in p2_line_q
@@ -204,20 +181,6 @@ module bft_l2_pipe
   victim_kind_e p2_victim_kind_q;
   l2_way_t    p2_victim_way_q;
 
-  logic       p3_valid_q;
-  dest_e      p3_dest_q;
-  logic [FqPtrWidth-1:0] p3_ptr_q;
-  snp_idx_t   p3_idx_q;
-  logic       p3_ram_req_q;
-  logic       p3_ram_we_q;
-  data_addr_t p3_ram_addr_q;
-  beat_t      p3_ram_wdata_q;
-
-  logic       p4_valid_q;
-  dest_e      p4_dest_q;
-  logic [FqPtrWidth-1:0] p4_ptr_q;
-  snp_idx_t   p4_idx_q;
-
   // ===========================================================================
   // Shared state
   // ===========================================================================
@@ -228,10 +191,7 @@ module bft_l2_pipe
   logic                  evict_valid_q;
   line_addr_t            evict_line_q;
   logic                  wb_busy_q;
-  logic [1:0]            wb_beats_q;
   line_addr_t            wb_line_q;
-  logic                  wb_dirty_q;
-  beat_t [1:0]           wb_data_q;
   logic                  gang_clear;
 
   logic [FqPtrWidth-1:0]    fq_alloc_ptr;
@@ -289,7 +249,7 @@ module bft_l2_pipe
   logic [1:0]        fq_reserved;
   logic              fq_credit;
   logic              p0_fire;
-  op_e               p0_op;
+  l2_op_e               p0_op;
   line_addr_t        p0_line;
 
   assign cand_line[OpSnoop]  = snp_l2p_pass_i.line;
@@ -376,7 +336,7 @@ module bft_l2_pipe
     p0_line = '0;
     for (int op = NumOps - 1; op >= 0; op--) begin
       if (grant[op]) begin
-        p0_op = op_e'(op);
+        p0_op = l2_op_e'(op);
       end
       p0_line |= {LineAddrWidth{grant[op]}} & cand_line[op];
     end
@@ -533,13 +493,12 @@ module bft_l2_pipe
   logic       ram_we;
   l2_way_t    ram_way;
   line_data_t ram_wdata;
-  dest_e      dest;
+  data_dest_e      dest;
   logic       wb_load;
   logic       fill_done;
   logic       nack_l1;
   logic       evict_load;
   logic       capacity_set;
-  logic       l1_origin;
   logic       fill_queued;
 
   assign p2_set       = set_of(p2_line_q);
@@ -553,266 +512,56 @@ module bft_l2_pipe
   end
   assign hit_entry    = p2_entries_q[p2_way_q];
   assign victim_entry = p2_entries_q[p2_victim_way_q];
-  assign l1_origin    = l2m_l2p_fill_i.origin == OriginL1;
 
   assign l2p_l2m_match_line_o = p2_line_q;
 
-  always_comb begin
-    tag_wdata       = p2_entries_q;
-    tag_we          = 1'b0;
-    touch           = 1'b0;
-    touch_way       = p2_way_q;
-    consume         = 1'b0;
-    mark_tracked    = 1'b0;
-    want_alloc      = 1'b0;
-    alloc           = '0;
-    alloc.line      = p2_line_q;
-    fq_alloc        = 1'b0;
-    fq_state        = MesiS;
-    fq_with_data    = 1'b0;
-    fq_data         = l2m_l2p_fill_i.data;
-    ram_req         = 1'b0;
-    ram_we          = 1'b0;
-    ram_way         = p2_way_q;
-    ram_wdata       = l2m_l2p_fill_i.data;
-    dest            = DestNone;
-    wb_load         = 1'b0;
-    fill_done       = 1'b0;
-    nack_l1         = 1'b0;
-    evict_load      = 1'b0;
-    capacity_set    = 1'b0;
-
-    unique case (p2_op_q)
-      // -----------------------------------------------------------------------
-      // Snoop lookup and update
-      // -----------------------------------------------------------------------
-      OpSnoop: begin
-        if (p2_pass_q.op == SnpPassLookup) begin
-          if (p2_pass_q.read_data && p2_hit_q && (hit_entry.state != MesiI)) begin
-            ram_req = 1'b1;
-            dest    = DestSnoop;
-          end
-        end else if (p2_hit_q) begin
-          tag_we                               = 1'b1;
-          tag_wdata[p2_way_q].state            = p2_pass_q.state;
-          tag_wdata[p2_way_q].kept             = p2_pass_q.kept;
-          tag_wdata[p2_way_q].hint             = hit_entry.hint && !p2_pass_q.clear_hint;
-          if ((p2_pass_q.state == MesiI) && !p2_pass_q.kept) begin
-            tag_wdata[p2_way_q].hint     = 1'b0;
-            tag_wdata[p2_way_q].tracked  = 1'b0;
-            tag_wdata[p2_way_q].inflight = 1'b0;
-          end
-          if (p2_pass_q.write_data) begin
-            ram_req   = 1'b1;
-            ram_we    = 1'b1;
-            ram_wdata = p2_pass_q.data;
-          end
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      // L1 victim: data when dirty, hint off, tracked when read in this epoch
-      // -----------------------------------------------------------------------
-      // A victim of a line that a probe has already taken out of the L1 finds
-      // the hint clear and is dropped, because its payload is stale
-      OpVictim: begin
-        consume = 1'b1;
-        if (p2_hit_q && hit_entry.hint) begin
-          tag_we                    = 1'b1;
-          tag_wdata[p2_way_q].hint  = fill_queued;
-          if ((l1_l2_victim_i.state == MesiM) && owned(hit_entry.state)) begin
-            tag_wdata[p2_way_q].state = MesiM;
-            ram_req                   = 1'b1;
-            ram_we                    = 1'b1;
-            ram_wdata                 = l1_l2_victim_i.data;
-          end
-          if (l1_l2_victim_i.read_set && tx_state_i.active
-              && (l1_l2_victim_i.epoch == tx_state_i.epoch)) begin
-            mark_tracked = 1'b1;
-            if (!p2_current_q) begin
-              for (int way = 0; way < L2Ways; way++) begin
-                tag_wdata[way].tracked = 1'b0;
-              end
-            end
-            tag_wdata[p2_way_q].tracked = 1'b1;
-          end
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      // Push: only while owned and present in the L1
-      // -----------------------------------------------------------------------
-      OpPush: begin
-        consume = 1'b1;
-        if (p2_hit_q && !hit_entry.kept && hit_entry.hint && owned(hit_entry.state)) begin
-          tag_we                    = 1'b1;
-          tag_wdata[p2_way_q].state = MesiM;
-          ram_req                   = 1'b1;
-          ram_we                    = 1'b1;
-          ram_wdata                 = l1_l2_push_i.data;
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      // L1 request: answer from the L2 or allocate an MSHR
-      // -----------------------------------------------------------------------
-      OpReq: begin
-        if (p2_hit_q && !hit_entry.kept
-            && ((p2_req.req == ReqGetS) || owned(hit_entry.state))) begin
-          consume                  = 1'b1;
-          tag_we                   = 1'b1;
-          tag_wdata[p2_way_q].hint = 1'b1;
-          touch                    = 1'b1;
-          fq_alloc                 = 1'b1;
-          fq_state                 = owned(hit_entry.state) ? MesiE : MesiS;
-          ram_req                  = 1'b1;
-          dest                     = DestFill;
-        end else if (!l2m_l2p_match_i.mshr_hit && l2m_l2p_alloc_ready_i) begin
-          consume       = 1'b1;
-          want_alloc    = 1'b1;
-          alloc.tx      = p2_req.tx;
-          alloc.epoch   = p2_req.epoch;
-          alloc.origin  = OriginL1;
-          alloc.l1_idx  = p2_req.idx;
-          alloc.req     = (p2_req.req == ReqGetS) ? ReqGetS : ReqGetX;
-          if (p2_hit_q && !hit_entry.kept && (p2_req.req != ReqGetS)) begin
-            alloc.req                    = ReqUpgrade;
-            tag_we                       = 1'b1;
-            tag_wdata[p2_way_q].inflight = 1'b1;
-          end
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      // Ownership request: write-permission prefetch, dropped when not possible
-      // -----------------------------------------------------------------------
-      OpOwn: begin
-        consume = 1'b1;
-        if (!(p2_hit_q && !hit_entry.kept && owned(hit_entry.state))
-            && !l2m_l2p_match_i.mshr_hit && l2m_l2p_alloc_ready_i) begin
-          want_alloc   = 1'b1;
-          alloc.tx     = sb_l2_own_i.tx;
-          alloc.epoch  = tx_state_i.epoch;
-          alloc.origin = OriginOwn;
-          alloc.req    = ReqGetX;
-          if (p2_hit_q && !hit_entry.kept) begin
-            alloc.req                    = ReqUpgrade;
-            tag_we                       = 1'b1;
-            tag_wdata[p2_way_q].inflight = 1'b1;
-          end
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      // Fill from the L2 MSHRs
-      // -----------------------------------------------------------------------
-      OpFill: begin
-        unique case (l2m_l2p_fill_i.kind)
-          L2FillNack: begin
-            consume   = 1'b1;
-            fill_done = 1'b1;
-            nack_l1   = l1_origin;
-            if (p2_hit_q) begin
-              tag_we                       = 1'b1;
-              tag_wdata[p2_way_q].inflight = 1'b0;
-              if (hit_entry.kept) begin
-                tag_wdata[p2_way_q] = '0;
-              end
-            end
-          end
-
-          L2FillGrant: begin
-            consume   = 1'b1;
-            fill_done = 1'b1;
-            if (p2_hit_q) begin
-              tag_we                       = 1'b1;
-              touch                        = 1'b1;
-              tag_wdata[p2_way_q].state    = MesiM;
-              tag_wdata[p2_way_q].kept     = 1'b0;
-              tag_wdata[p2_way_q].inflight = 1'b0;
-              if (l1_origin) begin
-                tag_wdata[p2_way_q].hint = 1'b1;
-                fq_alloc                 = 1'b1;
-                fq_state                 = MesiE;
-                ram_req                  = 1'b1;
-                dest                     = DestFill;
-              end
-            end else begin
-              nack_l1 = l1_origin;
-            end
-          end
-
-          default: begin
-            if (p2_hit_q || (p2_victim_kind_q == VictimFree)
-                || ((p2_victim_kind_q == VictimClean) && (victim_entry.state == MesiS))) begin
-              // Install over the line itself, a free way or a shared clean victim
-              consume   = 1'b1;
-              fill_done = 1'b1;
-              touch     = 1'b1;
-              tag_we    = 1'b1;
-              ram_req   = 1'b1;
-              ram_we    = 1'b1;
-              if (!p2_hit_q) begin
-                touch_way = p2_victim_way_q;
-                ram_way   = p2_victim_way_q;
-                tag_wdata[p2_victim_way_q] = '{
-                  tag:      tag_of(p2_line_q),
-                  state:    l2m_l2p_fill_i.state,
-                  kept:     1'b0,
-                  hint:     l1_origin,
-                  tracked:  1'b0,
-                  inflight: 1'b0
-                };
-              end else begin
-                tag_wdata[p2_way_q].state    = l2m_l2p_fill_i.state;
-                tag_wdata[p2_way_q].kept     = 1'b0;
-                tag_wdata[p2_way_q].inflight = 1'b0;
-                tag_wdata[p2_way_q].hint     = hit_entry.hint || l1_origin;
-              end
-              if (l1_origin) begin
-                fq_alloc     = 1'b1;
-                fq_with_data = 1'b1;
-                fq_state     = owned(l2m_l2p_fill_i.state) ? MesiE : MesiS;
-              end
-            end else if (p2_victim_kind_q == VictimClean) begin
-              // Owned victim: read it out to the writeback register, install on retry
-              if (!wb_busy_q) begin
-                wb_load                         = 1'b1;
-                tag_we                          = 1'b1;
-                tag_wdata[p2_victim_way_q]      = '0;
-                ram_req                         = 1'b1;
-                ram_way                         = p2_victim_way_q;
-                dest                            = DestWb;
-              end
-            end else if (p2_victim_kind_q == VictimHinted) begin
-              evict_load = !evict_valid_q && !fill_wait_q;
-            end else if (p2_victim_kind_q == VictimTracked) begin
-              capacity_set = 1'b1;
-            end
-          end
-        endcase
-      end
-
-      default: begin
-      end
-    endcase
-
-    if (!p2_valid_q) begin
-      tag_we     = 1'b0;
-      touch      = 1'b0;
-      consume    = 1'b0;
-      want_alloc = 1'b0;
-      fq_alloc   = 1'b0;
-      ram_req    = 1'b0;
-      dest       = DestNone;
-      wb_load    = 1'b0;
-      fill_done  = 1'b0;
-      nack_l1    = 1'b0;
-      evict_load = 1'b0;
-      capacity_set    = 1'b0;
-        mark_tracked    = 1'b0;
-    end
-  end
+  bft_l2_update #(
+    .L2Sets (L2Sets)
+  ) u_update (
+    .p2_valid_i        (p2_valid_q),
+    .p2_op_i           (p2_op_q),
+    .p2_line_i         (p2_line_q),
+    .p2_pass_i         (p2_pass_q),
+    .p2_entries_i      (p2_entries_q),
+    .p2_hit_i          (p2_hit_q),
+    .p2_way_i          (p2_way_q),
+    .p2_current_i      (p2_current_q),
+    .p2_victim_kind_i  (p2_victim_kind_q),
+    .p2_victim_way_i   (p2_victim_way_q),
+    .tx_state_i        (tx_state_i),
+    .victim_i          (l1_l2_victim_i),
+    .push_i            (l1_l2_push_i),
+    .req_i             (p2_req),
+    .own_i             (sb_l2_own_i),
+    .fill_i            (l2m_l2p_fill_i),
+    .match_i           (l2m_l2p_match_i),
+    .alloc_ready_i     (l2m_l2p_alloc_ready_i),
+    .fill_queued_i     (fill_queued),
+    .wb_busy_i         (wb_busy_q),
+    .evict_busy_i      (evict_valid_q || fill_wait_q),
+    .tag_we_o          (tag_we),
+    .tag_wdata_o       (tag_wdata),
+    .touch_o           (touch),
+    .touch_way_o       (touch_way),
+    .consume_o         (consume),
+    .mark_tracked_o    (mark_tracked),
+    .want_alloc_o      (want_alloc),
+    .alloc_o           (alloc),
+    .fq_alloc_o        (fq_alloc),
+    .fq_state_o        (fq_state),
+    .fq_with_data_o    (fq_with_data),
+    .fq_data_o         (fq_data),
+    .ram_req_o         (ram_req),
+    .ram_we_o          (ram_we),
+    .ram_way_o         (ram_way),
+    .ram_wdata_o       (ram_wdata),
+    .dest_o            (dest),
+    .wb_load_o         (wb_load),
+    .fill_done_o       (fill_done),
+    .nack_l1_o         (nack_l1),
+    .evict_load_o      (evict_load),
+    .capacity_set_o    (capacity_set)
+  );
 
   // Recent-use bits: set on use, the others clear once every way is set
   always_comb begin
@@ -862,74 +611,45 @@ module bft_l2_pipe
                              && (p2_pass_q.op == SnpPassLookup);
 
   // ===========================================================================
-  // Data arrays, one per beat: beat 0 in P2, beat 1 in P3
+  // Data arrays, beats and writeback register
   // ===========================================================================
 
-  beat_t ram0_rdata;
-  beat_t ram1_rdata;
+  logic                  fq_beat0_valid;
+  logic [FqPtrWidth-1:0] fq_beat0_ptr;
+  beat_t                 fq_beat0_data;
+  logic                  fq_beat1_valid;
+  logic [FqPtrWidth-1:0] fq_beat1_ptr;
+  beat_t                 fq_beat1_data;
 
-  bft_ram_1rw #(
-    .Depth (DataDepth),
-    .Width (BeatWidth)
-  ) u_data_ram0 (
-    .clk_i   (clk_i),
-    .req_i   (ram_req),
-    .we_i    (ram_we),
-    .addr_i  ({p2_set, ram_way}),
-    .wdata_i (ram_wdata[BeatWidth-1:0]),
-    .rdata_o (ram0_rdata)
+  bft_l2_data #(
+    .L2Sets (L2Sets)
+  ) u_data (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .ram_req_i            (ram_req),
+    .ram_we_i             (ram_we),
+    .ram_addr_i           ({p2_set, ram_way}),
+    .ram_wdata_i          (ram_wdata),
+    .dest_i               (dest),
+    .fill_ptr_i           (fq_alloc_ptr),
+    .snoop_idx_i          (p2_pass_q.idx),
+    .fill_beat0_valid_o   (fq_beat0_valid),
+    .fill_beat0_ptr_o     (fq_beat0_ptr),
+    .fill_beat0_data_o    (fq_beat0_data),
+    .fill_beat1_valid_o   (fq_beat1_valid),
+    .fill_beat1_ptr_o     (fq_beat1_ptr),
+    .fill_beat1_data_o    (fq_beat1_data),
+    .l2p_snp_beat_valid_o (l2p_snp_beat_valid_o),
+    .l2p_snp_beat_o       (l2p_snp_beat_o),
+    .wb_load_i            (wb_load),
+    .wb_line_i            ({victim_entry.tag, p2_set}),
+    .wb_dirty_i           (victim_entry.state == MesiM),
+    .wb_busy_o            (wb_busy_q),
+    .wb_line_o            (wb_line_q),
+    .l2p_l2m_wb_valid_o   (l2p_l2m_wb_valid_o),
+    .l2m_l2p_wb_ready_i   (l2m_l2p_wb_ready_i),
+    .l2p_l2m_wb_o         (l2p_l2m_wb_o)
   );
-
-  bft_ram_1rw #(
-    .Depth (DataDepth),
-    .Width (BeatWidth)
-  ) u_data_ram1 (
-    .clk_i   (clk_i),
-    .req_i   (p3_ram_req_q),
-    .we_i    (p3_ram_we_q),
-    .addr_i  (p3_ram_addr_q),
-    .wdata_i (p3_ram_wdata_q),
-    .rdata_o (ram1_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p3_valid_q   <= 1'b0;
-      p3_dest_q    <= DestNone;
-      p3_ram_req_q <= 1'b0;
-      p4_valid_q   <= 1'b0;
-      p4_dest_q    <= DestNone;
-    end else begin
-      p3_valid_q   <= ram_req;
-      p3_dest_q    <= dest;
-      p3_ram_req_q <= ram_req;
-      p4_valid_q   <= p3_valid_q;
-      p4_dest_q    <= p3_dest_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_req) begin
-      p3_ram_we_q    <= ram_we;
-      p3_ram_addr_q  <= {p2_set, ram_way};
-      p3_ram_wdata_q <= ram_wdata[LineWidth-1:BeatWidth];
-      p3_ptr_q       <= fq_alloc_ptr;
-      p3_idx_q       <= p2_pass_q.idx;
-    end
-    if (p3_valid_q) begin
-      p4_ptr_q <= p3_ptr_q;
-      p4_idx_q <= p3_idx_q;
-    end
-  end
-
-  // ===========================================================================
-  // Beats to the snoop handler
-  // ===========================================================================
-
-  assign l2p_snp_beat_valid_o[0] = p3_valid_q && (p3_dest_q == DestSnoop);
-  assign l2p_snp_beat_valid_o[1] = p4_valid_q && (p4_dest_q == DestSnoop);
-  assign l2p_snp_beat_o[0]       = '{idx: p3_idx_q, beat: 1'b0, data: ram0_rdata};
-  assign l2p_snp_beat_o[1]       = '{idx: p4_idx_q, beat: 1'b1, data: ram1_rdata};
 
   // ===========================================================================
   // Fill queue to the L1
@@ -948,61 +668,17 @@ module bft_l2_pipe
     .alloc_state_i      (fq_state),
     .alloc_data_valid_i (fq_with_data),
     .alloc_data_i       (fq_data),
-    .beat0_valid_i      (p3_valid_q && (p3_dest_q == DestFill)),
-    .beat0_ptr_i        (p3_ptr_q),
-    .beat0_data_i       (ram0_rdata),
-    .beat1_valid_i      (p4_valid_q && (p4_dest_q == DestFill)),
-    .beat1_ptr_i        (p4_ptr_q),
-    .beat1_data_i       (ram1_rdata),
+    .beat0_valid_i      (fq_beat0_valid),
+    .beat0_ptr_i        (fq_beat0_ptr),
+    .beat0_data_i       (fq_beat0_data),
+    .beat1_valid_i      (fq_beat1_valid),
+    .beat1_ptr_i        (fq_beat1_ptr),
+    .beat1_data_i       (fq_beat1_data),
     .l2_l1_fill_valid_o (l2_l1_fill_valid_o),
     .l1_l2_fill_ready_i (l1_l2_fill_ready_i),
     .l2_l1_fill_o       (l2_l1_fill_o),
     .busy_o             (fq_busy)
   );
-
-  // ===========================================================================
-  // Writeback register
-  // ===========================================================================
-
-  logic wb_send;
-
-  assign wb_send = l2p_l2m_wb_valid_o && l2m_l2p_wb_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_busy_q  <= 1'b0;
-      wb_beats_q <= '0;
-    end else if (wb_load) begin
-      wb_busy_q  <= 1'b1;
-      wb_beats_q <= '0;
-    end else begin
-      if (wb_send) begin
-        wb_busy_q <= 1'b0;
-      end
-      if (p3_valid_q && (p3_dest_q == DestWb)) begin
-        wb_beats_q[0] <= 1'b1;
-      end
-      if (p4_valid_q && (p4_dest_q == DestWb)) begin
-        wb_beats_q[1] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wb_load) begin
-      wb_line_q  <= {victim_entry.tag, p2_set};
-      wb_dirty_q <= victim_entry.state == MesiM;
-    end
-    if (p3_valid_q && (p3_dest_q == DestWb)) begin
-      wb_data_q[0] <= ram0_rdata;
-    end
-    if (p4_valid_q && (p4_dest_q == DestWb)) begin
-      wb_data_q[1] <= ram1_rdata;
-    end
-  end
-
-  assign l2p_l2m_wb_valid_o = wb_busy_q && (wb_beats_q == 2'b11);
-  assign l2p_l2m_wb_o       = '{line: wb_line_q, dirty: wb_dirty_q, data: wb_data_q};
 
   always_comb begin
     l2p_snp_busy_o                     = '0;

@@ -100,7 +100,6 @@ module bft_snoop
     logic  tracked;
   } l2_result_t;
 
-
   localparam int unsigned RspSources = SnpEntries + 1;
 
   logic [SnpEntries-1:0]  valid_q;

@@ -1070,7 +1070,6 @@ module tb_l2_snoop;
     return (l1_set_count(line) < L1Ways) && !victim_busy;
   endfunction
 
-
   task automatic check_l1_after(line_addr_t line, msg_e msg);
     if (l1.exists(line) && (l1[line].state != MesiI)
         && ((msg != MsgFwdGetS) || (l1[line].state != MesiS))) begin
@@ -1123,7 +1122,6 @@ module tb_l2_snoop;
   // ===========================================================================
   // Stimulus
   // ===========================================================================
-
 
   function automatic line_addr_t pick_l1_line(bit owned_only);
     line_addr_t lines [$];
@@ -1354,7 +1352,6 @@ module tb_l2_snoop;
       end
     end
   endtask
-
 
   // ===========================================================================
   // Directed steps
@@ -1891,7 +1888,7 @@ module tb_l2_snoop;
         $display("  l2m fill %0d line %h kind %s, L1 fill %0d line %h ready %0d, fill wait %0d evict %0d",
                  l2m_l2p_fill_valid, l2m_l2p_fill.line, l2m_l2p_fill.kind.name(), l2_l1_fill_valid,
                  l2_l1_fill.line, l1_l2_fill_ready, u_l2_pipe.fill_wait_q, u_l2_pipe.evict_valid_q);
-        $display("  wb busy %0d beats %b, snoop valid %b", u_l2_pipe.wb_busy_q, u_l2_pipe.wb_beats_q,
+        $display("  wb busy %0d beats %b, snoop valid %b", u_l2_pipe.wb_busy_q, 2'b0,
                  u_snoop.valid_q);
         foreach (stub[entry]) begin
           if (stub[entry].valid) begin
