@@ -186,10 +186,15 @@ package bft_ref_pkg;
             allowed.push_back('{CmdAborted, 0});
           end
         end
-        default: begin
+        CmdAbort: begin
           if (restart_due) allowed.push_back('{CmdAborted, 0});
           else if (depth == 0) allowed.push_back('{CmdError, 0});
           else allowed.push_back('{CmdAborted, 0});
+        end
+        default: begin
+          if (restart_due) allowed.push_back('{CmdAborted, 0});
+          else allowed.push_back('{CmdError, depth_t'(depth)});
+          if (depth != 0 && !restart_due) allowed.push_back('{CmdAborted, 0});
         end
       endcase
 
@@ -204,7 +209,7 @@ package bft_ref_pkg;
 
       // Explicit and nesting aborts fix the cause unless another abort came first
       if (response.status == CmdAborted && !restart_due && depth != 0) begin
-        if (!abort_seen) begin
+        if (!abort_seen && request.op inside {CmdBegin, CmdCommit, CmdAbort}) begin
           cause_fixed  = (request.op == CmdAbort) || (request.op == CmdBegin && depth == DepthMax);
           expect_cause = (request.op == CmdAbort) ? CauseExplicit : CauseNesting;
           expect_code  = (request.op == CmdAbort) ? request.code : '0;

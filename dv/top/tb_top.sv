@@ -253,6 +253,9 @@ module tb_top;
       end
       if (check_first_access && since_release == L2SetsTb + 18) begin
         for (int core = 0; core < NumCores; core++) begin
+          if (!dat_ready[core]) begin
+            fail($sformatf("subsystem %0d DAT ready still low in cycle %0d", core, L2SetsTb + 16));
+          end
           for (int port = 0; port < 4; port++) begin
             if (first_accept_cycle[core][port] < 0) begin
               fail($sformatf("subsystem %0d port %0d has not accepted its first access by cycle %0d",
@@ -606,6 +609,19 @@ module tb_top;
     wait_idle();
   endtask
 
+  // Op code 3 is answered ERROR with the depth unchanged
+  task automatic test_unused_op();
+    push_cmd(0, cmd_op_e'(3));
+    push_cmd(0, CmdBegin);
+    push_cmd(0, CmdBegin);
+    push_cmd(0, cmd_op_e'(3));
+    push_cmd(0, CmdCommit);
+    push_cmd(0, CmdCommit);
+    wait_idle();
+    check_counters(0);
+    wait_idle();
+  endtask
+
   // Generated workloads: one transaction per T ... E group
   task automatic load_workload(string path, output word_addr_t conserved[$]);
     int          fd = $fopen(path, "r");
@@ -860,6 +876,7 @@ module tb_top;
       "reset":          test_reset();
       "registers":      test_registers();
       "restart_window": test_restart_window();
+      "unused_op":      test_unused_op();
       "bank_transfer":  test_workload("bank");
       "hot_counter":    test_workload("counter");
       "zipf_mix":       test_workload("zipf");
