@@ -12,7 +12,6 @@ module bft_l1_pipe_chk
   input logic                           clk_i,
   input logic                           rst_ni,
   input tx_state_t                      tx_state_i,
-  input gang_t                          ac_gang_i,
 
   // Core load ports
   input logic     [NumLoadPorts-1:0]    core_l1_ld_valid_i,
@@ -294,7 +293,7 @@ module bft_l1_pipe_chk
       (l2_l1_fill_i.beat == beat_open_q) && (!beat_open_q || (l2_l1_fill_i.idx == beat_idx_q)));
 
   logic unused_inputs;
-  assign unused_inputs = ^{tx_state_i, l1_snp_look_o.tag, l1_snp_look_o.hit, l1_snp_look_o.way,
+  assign unused_inputs = ^{tx_state_i, l1_sb_drain_rsp_o.status, l1_snp_look_o.tag, l1_snp_look_o.hit, l1_snp_look_o.way,
                            l1_snp_look_o.read_set, l1_snp_act_o.tag, l2_l1_fill_i.data};
 
 endmodule
@@ -305,7 +304,6 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .clk_i                   (clk_i),
   .rst_ni                  (rst_ni),
   .tx_state_i              (tx_state_i),
-  .ac_gang_i               (ac_gang_i),
   .core_l1_ld_valid_i      (core_l1_ld_valid_i),
   .l1_core_ld_ready_o      (l1_core_ld_ready_o),
   .core_l1_ld_i            (core_l1_ld_i),
