@@ -100,8 +100,6 @@ module bft_snoop
     logic  tracked;
   } l2_result_t;
 
-  localparam int unsigned RspSources = SnpEntries + 1;
-
   logic [SnpEntries-1:0]  valid_q;
   request_t               req_q [SnpEntries];
   logic [SnpEntries-1:0]  after_q [SnpEntries];
@@ -444,133 +442,61 @@ module bft_snoop
   assign snp_l2m_look_line_o = req_q[l2p_snp_look_i.idx].line;
 
   // ===========================================================================
-  // RSP: dataless answers first at each message boundary, then conflicting data
-  // answers, then the other data answers
+  // RSP channel
   // ===========================================================================
 
-  logic [RspSources-1:0] dataless_ready;
-  logic [RspSources-1:0] dataless_pick;
-  logic [SnpEntries-1:0] data_ready;
-  logic [SnpEntries-1:0] data_urgent;
-  logic [SnpEntries-1:0] data_pick_urgent;
-  logic [SnpEntries-1:0] data_pick_plain;
-  logic                  second_q;
-  logic                  hold_q;
-  logic [RspSources-1:0] held_q;
-  logic [RspSources-1:0] choice;
-  logic [RspSources-1:0] send;
-  logic                  rsp_fire;
-  logic                  sent_last;
-  snp_idx_t              choice_idx;
-  logic                  choice_compack;
+  line_addr_t [SnpEntries-1:0]          entry_line;
+  snp_slot_t [SnpEntries-1:0]           entry_slot;
+  level_t [SnpEntries-1:0]              entry_nack_level;
+  logic [SnpEntries-1:0]                entry_dirty;
+  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data;
+  logic [SnpEntries-1:0]                send;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The checker reads the message on offer
+  snp_idx_t                             choice_idx;
+  logic                                 choice_compack;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      dataless_ready[entry] = answer_q[entry] && !answer_data_q[entry];
-      data_ready[entry]     = answer_q[entry] && answer_data_q[entry];
+      entry_line[entry]       = req_q[entry].line;
+      entry_slot[entry]       = req_q[entry].slot;
+      entry_nack_level[entry] = nack_level_q[entry];
+      entry_dirty[entry]      = dirty_q[entry] || wb_dirty_q[entry]
+                             || (l2_q[entry].hit && (l2_q[entry].state == MesiM));
     end
-    dataless_ready[SnpEntries] = l2m_snp_compack_valid_i;
-    data_urgent                = data_ready & conflict_q;
+    for (int slot = 0; slot < SnpDataSlots; slot++) begin
+      slot_data[slot][0] = slot_data_q[slot][0];
+      slot_data[slot][1] = slot_data_q[slot][1];
+    end
   end
 
-  bft_rr_arb #(
-    .Num (RspSources)
-  ) u_dataless_arb (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .req_i     (dataless_ready),
-    .advance_i (sent_last),
-    .gnt_o     (dataless_pick)
+  bft_snoop_rsp u_rsp (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .core_id_i               (core_id_i),
+    .answer_i                (answer_q),
+    .answer_data_i           (answer_data_q),
+    .urgent_i                (conflict_q),
+    .nack_i                  (nack_q),
+    .nack_level_i            (entry_nack_level),
+    .dirty_i                 (entry_dirty),
+    .line_i                  (entry_line),
+    .slot_i                  (entry_slot),
+    .slot_data_i             (slot_data),
+    .send_o                  (send),
+    .choice_idx_o            (choice_idx),
+    .choice_compack_o        (choice_compack),
+    .l2m_snp_compack_valid_i (l2m_snp_compack_valid_i),
+    .snp_l2m_compack_ready_o (snp_l2m_compack_ready_o),
+    .l2m_snp_compack_i       (l2m_snp_compack_i),
+    .snp_fab_rsp_valid_o     (snp_fab_rsp_valid_o),
+    .fab_snp_rsp_ready_i     (fab_snp_rsp_ready_i),
+    .snp_fab_rsp_o           (snp_fab_rsp_o)
   );
-
-  bft_fp_arb #(
-    .Num (SnpEntries)
-  ) u_urgent_arb (
-    .req_i (data_urgent),
-    .gnt_o (data_pick_urgent)
-  );
-
-  bft_rr_arb #(
-    .Num (SnpEntries)
-  ) u_data_arb (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .req_i     (data_ready),
-    .advance_i (sent_last),
-    .gnt_o     (data_pick_plain)
-  );
-
-  always_comb begin
-    if (hold_q || second_q) begin
-      choice = held_q;
-    end else if (dataless_pick != '0) begin
-      choice = dataless_pick;
-    end else if (data_urgent != '0) begin
-      choice = {1'b0, data_pick_urgent};
-    end else begin
-      choice = {1'b0, data_pick_plain};
-    end
-  end
-
-  always_comb begin
-    choice_idx = '0;
-    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
-      if (choice[entry]) begin
-        choice_idx = snp_idx_t'(entry);
-      end
-    end
-    choice_compack = choice[SnpEntries];
-  end
-
-  always_comb begin
-    snp_fab_rsp_o              = '0;
-    snp_fab_rsp_o.hdr.core_id  = core_id_i;
-    snp_fab_rsp_o.hdr.beat     = second_q;
-    if (choice_compack) begin
-      snp_fab_rsp_o.hdr.msg  = MsgCompAck;
-      snp_fab_rsp_o.hdr.addr = l2m_snp_compack_i;
-    end else begin
-      snp_fab_rsp_o.hdr.addr = req_q[choice_idx].line;
-      if (nack_q[choice_idx]) begin
-        snp_fab_rsp_o.hdr.msg   = MsgNack;
-        snp_fab_rsp_o.hdr.level = nack_level_q[choice_idx];
-      end else if (answer_data_q[choice_idx]) begin
-        snp_fab_rsp_o.hdr.msg   = MsgAckData;
-        snp_fab_rsp_o.hdr.state = (dirty_q[choice_idx] || wb_dirty_q[choice_idx]
-                                   || (l2_q[choice_idx].hit && (l2_q[choice_idx].state == MesiM)))
-                                  ? MesiM : MesiE;
-        snp_fab_rsp_o.data      = slot_data_q[req_q[choice_idx].slot][second_q];
-      end else begin
-        snp_fab_rsp_o.hdr.msg = MsgAck;
-      end
-    end
-  end
-
-  assign snp_fab_rsp_valid_o     = choice != '0;
-  assign rsp_fire                = snp_fab_rsp_valid_o && fab_snp_rsp_ready_i;
-  assign snp_l2m_compack_ready_o = choice_compack && fab_snp_rsp_ready_i;
-  assign sent_last               = rsp_fire && (second_q || choice_compack
-                                               || !answer_data_q[choice_idx]);
-  assign send                    = sent_last ? choice : '0;
 
   assign snp_l2p_evict_done_o = (finish & is_evict) != '0;
   assign snp_l2p_capacity_o   = (plain_decide & conflict & is_evict) != '0;
-
-  // Hold the offered message until it is taken, and keep a data answer's two
-  // beats back to back
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      second_q <= 1'b0;
-      hold_q   <= 1'b0;
-      held_q   <= '0;
-    end else begin
-      hold_q <= snp_fab_rsp_valid_o && !fab_snp_rsp_ready_i;
-      held_q <= choice;
-      if (rsp_fire) begin
-        second_q <= !sent_last;
-      end
-    end
-  end
 
   // ===========================================================================
   // Entry updates
