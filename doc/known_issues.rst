@@ -10,11 +10,10 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``dr3_push_vs_fwdgets``: the COMMIT after a clean-copy push that meets a FwdGetS is never answered
-- ``dr8_outstanding_peak``: at most 8 fabric requests are seen outstanding where 32 are expected
+- ``dr3_push_vs_fwdgets``: a FwdGetS that meets a transactional store 2 to 5 cycles after it leaves the transaction active with no ownership request, and the COMMIT is never answered
+- ``dr7_l2_fill_vs_inv``: a transactional load served by an L2 hit is answered with the old data after an Inv of its line was acknowledged, with no abort (read-set line lost)
+- ``dr8_outstanding_peak``: 19 fabric requests outstanding at the peak (15 GetS, 4 GetX) where 32 are expected
 - ``sr5_conflict_data_latency``: a conflicting forward that needs data is answered after 9 cycles, the limit is 8
-- ``corner_equal_level``: the CRU checker's decide_exclusive assertion fails on a decision payload sampled without its valid
-- ``corner_abort_retry_fill``: the CRU checker's decide_exclusive assertion fails on a decision payload sampled without its valid
 - ``corner_l2_evict_rset``: the CRU checker's decide_exclusive assertion fails on a decision payload sampled without its valid
 - feature: top-level testbench ``tb_top`` with the five performance tests: not yet built
 - feature: line and branch coverage run: not yet built
