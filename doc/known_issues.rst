@@ -14,7 +14,6 @@ built".
 - ``dr7_l2_fill_vs_inv``: a transactional load served by an L2 hit is answered with the old data after an Inv of its line was acknowledged, with no abort (read-set line lost)
 - ``dr8_outstanding_peak``: 19 fabric requests outstanding at the peak (15 GetS, 4 GetX) where 32 are expected
 - ``sr5_conflict_data_latency``: a conflicting forward that needs data is answered after 9 cycles, the limit is 8
-- ``corner_l2_evict_rset``: the CRU checker's decide_exclusive assertion fails on a decision payload sampled without its valid
 - feature: top-level testbench ``tb_top`` with the five performance tests: not yet built
 - feature: line and branch coverage run: not yet built
 - feature: mutation table and runs: not yet built
