@@ -267,6 +267,16 @@ REQ queue of each core in order, so a request for a busy line holds back that
 core's later requests for other lines, which the Interface Specification
 allows to pass.
 
+Both configurations were run by ``make model`` with no error found. The
+mixed configuration explored 3,213,693 states in 115 s and the configuration
+of three transactional cores 4,008,539 states in 146 s. The model was also run
+on copies with deliberate faults. A Nack that leaves a kept Upgrade copy
+readable (second review case 2) broke the single-writer invariant. A staller
+whose level still rises while it is stalled was not caught: the freeze rule
+matters only for a chain of four transactions, which three cores with one
+transaction each cannot form. That rule is proved instead by the formal
+harnesses of the conflict resolution unit (Section 6).
+
 A second model, of the L2 and snoop pipelines cycle by cycle with their
 tables and only the stalls and bypasses of the architecture, is planned. Each
 counterexample found by either model becomes a directed test.
@@ -287,7 +297,7 @@ Directed tests                  27 scenarios, 21 pass under the simulator
 Top-level tests                 ``tb_top`` in progress
 Workload cases                  generator in progress
 Formal proofs                   CRU and abort proved, two in work, one planned
-Message model                   written, results not yet recorded here
+Message model                   both configurations pass (``make model``)
 Pipeline model                  planned
 Coverage                        not yet run
 =============================== ==================================================
