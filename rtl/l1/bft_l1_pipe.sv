@@ -205,6 +205,7 @@ module bft_l1_pipe
   set_t        look_set;
   line_addr_t  look_line;
   logic        look_pending_read;
+  logic        look_hold;
   set_t        act_set;
   logic        act_apply;
   l1_way_t     act_way;
@@ -720,6 +721,10 @@ module bft_l1_pipe
   // Probe port
   // ===========================================================================
 
+  // The L2 hands a fill over with its beats and cannot see the install, so a look of the
+  // line waits here until the install is done. This ready looks at the payload.
+  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line));
+
   // Transactional loads of the looked line still in L0 or L1 count as read
   always_comb begin
     look_pending_read = 1'b0;
@@ -746,7 +751,7 @@ module bft_l1_pipe
     .snp_l1_act_i        (snp_l1_act_i),
     .l1_snp_act_valid_o  (l1_snp_act_valid_o),
     .l1_snp_act_o        (l1_snp_act_o),
-    .tag_busy_i          (fill_tag_busy),
+    .tag_busy_i          (look_hold),
     .tag_rd_en_o         (probe_tag_rd_en),
     .tag_rd_set_o        (probe_tag_rd_set),
     .tag_rd_data_i       (tag_rd_data[CopyProbe]),

@@ -1512,6 +1512,23 @@ module tb_l1_pipe;
     expect_load(0, {tx_line, 3'd1}, init_word({tx_line, 3'd1}), "dropped store");
   endtask
 
+  // A look issued while the fill of its line is being installed waits for the install
+  task automatic test_probe_fill();
+    line_addr_t      line;
+    probe_look_rsp_t look_answer;
+    probe_act_rsp_t  act_answer;
+    for (int unsigned round = 0; round < 6; round++) begin
+      line = pool_line(11 + 4 * round);
+      load(round % 2, {line, 3'(round)});
+      while (!(fill_valid && fill_ready && (fill.line == line) && (fill.beat == 1'(round % 2))))
+        @(posedge clk);
+      probe(line, ProbeInv, look_answer, act_answer);
+      if (!look_answer.hit) fail($sformatf("round %0d: look missed a line being installed", round));
+      settle();
+      expect_state(line, MesiI, "line invalidated by the probe");
+    end
+  endtask
+
   // Every way of a set in the write set: capacity until the abort
   task automatic test_capacity();
     line_addr_t victim_line;
@@ -1682,6 +1699,7 @@ module tb_l1_pipe;
       "probe_drain":  test_probe_drain();
       "capacity":     test_capacity();
       "squash_abort": test_squash_abort();
+      "probe_fill":   test_probe_fill();
       "gang":         test_gang();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
