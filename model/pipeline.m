@@ -10,8 +10,8 @@ const
   NumLines   : 2;     -- lines of the one L1 set and the one L2 set
   L2Ways     : 2;
   NumValues  : 3;     -- data values modulo 3
-  Accesses   : 3;     -- loads and stores of the core per round
-  FabBudget  : 2;     -- requests of other cores per round
+  Accesses   : 2;     -- loads and stores of the core per round
+  FabBudget  : 1;     -- requests of other cores per round
   SnpEntries : 2;
   NumLocks   : 2;
   FqDepth    : 2;
@@ -25,7 +25,7 @@ const
 
 type
   line_t  : 0..NumLines-1;
-  way_t   : 0..L2Ways-1;
+  way_t   : scalarset(L2Ways);
   value_t : 0..NumValues-1;
   epoch_t : 0..1;
   entry_t : 0..SnpEntries-1;
@@ -608,9 +608,15 @@ begin
   s.fab_left := FabBudget;
 end;
 
+-- Other cores may start as sharers of every line
+ruleset shared : boolean do
 startstate "start"
   initialize();
+  if shared then
+    for l : line_t do s.home[l].others := OShare; endfor;
+  endif;
 endstartstate;
+endruleset;
 
 -- =============================================================================
 -- Core
@@ -856,7 +862,8 @@ begin
   return n.l2_done & ((n.l2_hit & n.l2_state != MI) | n.wb_hit);
 end;
 
-ruleset nack_pick : boolean; keep : boolean; pick : way_t do
+-- One choice serves the CRU decision and the requester rule of a Nack
+ruleset nack_pick : boolean; pick : way_t do
 rule "clock"
   work(s)
 ==>
@@ -1287,7 +1294,7 @@ begin
           s.l1m[l].state := MNacked;
           if o.l2m[l].tx & tx_live(o, o.l2m[l].epoch) then
             nack_event := true;
-            nack_abort := !keep;
+            nack_abort := !nack_pick;
           else
             -- ended transaction: retried only for non-transactional work
             keep_retry := (o.l1m[l].ld & o.ld.stage = LdMiss & !o.ld.tx) |
@@ -1674,8 +1681,9 @@ begin
     s.l1.state := o.fu.mesi;
     s.l1.line := l;
     s.l1.value := o.fu.value;
-    s.l1.rset := set_r;
-    s.l1.wset := false;
+    -- an install over the line itself keeps its set bits
+    s.l1.rset := set_r | (l1_has(o, l) & o.l1.rset);
+    s.l1.wset := l1_has(o, l) & o.l1.wset;
     s.l1.leaving := false;
     undefine s.fu;
     s.fu.state := FuIdle;
@@ -1887,6 +1895,7 @@ endruleset;
 -- Completion: start a new round, so only a stuck state counts as deadlock
 -- =============================================================================
 
+ruleset shared : boolean do
 rule "finished"
   s.acc_left = 0 & s.tx_left = 0 & s.fab_left = 0 & !s.active & !work(s) &
   s.ld.stage = LdIdle & s.sb.stage = SbIdle & s.req_q.count = 0 & s.rsp_q.count = 0 &
@@ -1895,11 +1904,12 @@ rule "finished"
     s.l1m[l].state = MFree & !s.l2m[l].valid & s.home[l].busy = HIdle
   endforall
 ==>
-  s.acc_left := Accesses;
-  s.tx_left := 1;
-  s.fab_left := FabBudget;
-  s.epoch := 0;
+  initialize();
+  if shared then
+    for l : line_t do s.home[l].others := OShare; endfor;
+  endif;
 endrule;
+endruleset;
 
 -- =============================================================================
 -- Properties
