@@ -92,12 +92,8 @@ module bft_tb_core
   longint unsigned abort_sent_cycle;
   longint unsigned abort_cycle;
 
-  core_model model = new(Core);
-
-  initial begin
-    cores[Core]     = model;
-    registers[Core] = new();
-  end
+  core_model model           = core_of(Core);
+  apb_model  registers_model = regs_of(Core);
 
   function automatic bit queues_empty();
     return load_queue[0].size() == 0 && load_queue[1].size() == 0 && loads_in_flight == 0
@@ -235,7 +231,7 @@ module bft_tb_core
         if (verbose) $display("[%0d] core %0d: restart %s", cycle, Core, restart_i.cause.name());
         last_restart = restart_i;
         tx_stores.delete();
-        registers[Core].last_abort = {16'h0, restart_i.code, 4'h0, restart_i.cause};
+        registers_model.last_abort = {16'h0, restart_i.code, 4'h0, restart_i.cause};
         restarts++;
         progress++;
         restart_ready_o <= 1'b0;
@@ -603,16 +599,16 @@ module bft_tb_core
         end
         OpApbWrite: begin
           apb_transfer(1, op.addr, op.data[31:0], read_data, error);
-          if (error != !registers[Core].decoded(op.addr)) begin
+          if (error != !registers_model.decoded(op.addr)) begin
             fail($sformatf("core %0d: APB write %h PSLVERR %0d", Core, op.addr, error));
           end
-          registers[Core].write(op.addr, op.data[31:0], model);
+          registers_model.write(op.addr, op.data[31:0], model);
         end
         OpApbRead: begin
           bit          known;
-          automatic logic [31:0] expected = registers[Core].read(op.addr, model, known);
+          automatic logic [31:0] expected = registers_model.read(op.addr, model, known);
           apb_transfer(0, op.addr, '0, read_data, error);
-          if (!registers[Core].decoded(op.addr)) begin
+          if (!registers_model.decoded(op.addr)) begin
             if (!error || read_data != '0) begin
               fail($sformatf("core %0d: APB read %h of a hole: PSLVERR %0d data %h", Core,
                              op.addr, error, read_data));

@@ -367,6 +367,17 @@ package bft_ref_pkg;
 
   apb_model registers[NumCores];
 
+  // Models are made on first use, so no process depends on initial block order
+  function automatic apb_model regs_of(int core);
+    if (registers[core] == null) registers[core] = new();
+    return registers[core];
+  endfunction
+
+  function automatic core_model core_of(int core);
+    if (cores[core] == null) cores[core] = new(core);
+    return cores[core];
+  endfunction
+
   // ===========================================================================
   // Serializability of committed transactions
   // ===========================================================================

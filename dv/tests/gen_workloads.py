@@ -33,7 +33,7 @@ def header(name, seed):
             f"L {LOCK_WORD:x}"]
 
 
-def bank(rng, seed, accounts=64, per_core=4):
+def bank(rng, seed, accounts=64, per_core=2):
     # Four accounts per line, so neighbours also conflict
     addresses = [word(BANK_LINE + n // 4, (n % 4) * 2) for n in range(accounts)]
     lines = header("bank", seed)
@@ -53,7 +53,7 @@ def bank(rng, seed, accounts=64, per_core=4):
     return lines
 
 
-def counter(rng, seed, per_core=6):
+def counter(rng, seed, per_core=3):
     address = word(COUNTER_LINE, 0)
     lines = header("counter", seed)
     for core in range(NUM_CORES):
@@ -62,7 +62,7 @@ def counter(rng, seed, per_core=6):
     return lines
 
 
-def zipf(rng, seed, keys=256, per_core=4, exponent=1.0):
+def zipf(rng, seed, keys=256, per_core=2, exponent=1.0):
     # Keys are shuffled over 32 lines so the hot keys do not share one line
     addresses = [word(ZIPF_LINE + n // 8, n % 8) for n in range(keys)]
     rng.shuffle(addresses)

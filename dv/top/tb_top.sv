@@ -268,6 +268,17 @@ module tb_top;
       foreach (first_accept_cycle[core, port]) first_accept_cycle[core][port] = -1;
     end
 
+    // Control outputs are never unknown out of reset
+    if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if ($isunknown({ld_ready_core[core], st_ready[core], cmd_ready[core], snp_ready[core],
+                        dat_ready[core], pready[core], ld_rsp_valid[core], cmd_rsp_valid[core],
+                        restart_valid[core], req_valid[core], rsp_valid[core]})) begin
+          fail($sformatf("subsystem %0d has an unknown valid or ready", core));
+        end
+      end
+    end
+
     // Fabric trace
     if (rst_n && verbose) begin
       for (int core = 0; core < NumCores; core++) begin
@@ -319,7 +330,7 @@ module tb_top;
   // Watchdog: every subsystem must keep answering
   longint unsigned last_progress;
   longint unsigned last_progress_cycle;
-  longint unsigned max_cycles = 400000;
+  longint unsigned max_cycles = 300000;
 
   always @(posedge clk) begin
     if (progress != last_progress || !rst_n) begin
@@ -377,8 +388,10 @@ module tb_top;
     for (int core = 0; core < NumCores; core++) program_queue[core].delete();
     wait_cycles(ResetCycles);
     reset_memory_order();
-    foreach (cores[core]) cores[core].clear_counts();
-    foreach (registers[core]) registers[core].reset();
+    for (int core = 0; core < NumCores; core++) begin
+      core_of(core).clear_counts();
+      regs_of(core).reset();
+    end
   endtask
 
   task automatic release_reset();
@@ -685,17 +698,18 @@ module tb_top;
 
     // Requester-wins runs write CTRL first, taking effect at the next BEGIN
     void'($value$plusargs("policy=%d", policy));
-    foreach (cores[core]) cores[core].async_aborts = 1;
+    for (int core = 0; core < NumCores; core++) core_of(core).async_aborts = 1;
     if (policy == 0) begin
       requester_wins_all = 1;
       for (int core = 0; core < NumCores; core++) begin
-        cores[core].requester_wins = 1;
+        core_of(core).requester_wins = 1;
         push_apb_write(core, RegCtrl, '0);
       end
       wait_idle();
     end
 
     load_workload({"dv/tests/cases/", name, ".txt"}, conserved);
+    last_commit = cycle;
     wait_idle();
     void'(check_serializable(final_memory));
 
@@ -866,7 +880,7 @@ module tb_top;
     set_memory_word(lock_addr, '0);
     reset_memory_order();
     wait_cycles(ResetCycles);
-    foreach (cores[core]) cores[core].requester_wins = 0;
+    for (int core = 0; core < NumCores; core++) core_of(core).requester_wins = 0;
     release_reset();
 
     case (test)
