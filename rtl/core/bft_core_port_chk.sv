@@ -71,8 +71,9 @@ module bft_core_port_chk
   aborted_at_depth_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cp_core_cmd_valid_o && (cp_core_cmd_o.status == CmdAborted) |-> cp_core_cmd_o.depth == '0);
 
-  known_op : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_accept |-> core_cp_cmd_i.op inside {CmdBegin, CmdCommit, CmdAbort});
+  // Op 3 is legal at the port and answered with an error
+  unknown_op_seen : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_accept && !(core_cp_cmd_i.op inside {CmdBegin, CmdCommit, CmdAbort}));
 
   // ===========================================================================
   // Neighbour requests
