@@ -356,13 +356,17 @@ in one cycle. Its stores are visible to other cores from then on.
 
 The core issues the outermost COMMIT after every transactional load of the
 transaction has been answered. A transactional load still unanswered at the
-commit point is answered ``LdAborted``.
+commit point is answered ``LdAborted``. Every transactional store of the
+transaction must be accepted in an earlier cycle than the outermost COMMIT.
+The commit can be applied in the cycle the COMMIT is accepted, so a store
+accepted in that same cycle may miss it, and its outcome is then undefined.
 
 With no store or request of the transaction pending, the COMMIT response is
 given no later than 3 cycles after the COMMIT is accepted (accepted in cycle
 ``t``, response by cycle ``t+3``), for any write-set size up to the whole L1.
-The response follows the commit point by a fixed number of cycles, so the
-order of COMMIT responses with status OK across cores is the commit order.
+The response is given exactly 2 cycles after the commit point, so the order
+of COMMIT responses with status OK across cores is the commit order. The
+earliest commit point is the cycle in which the COMMIT is accepted.
 A conflict that aborts the transaction before the commit point makes the
 COMMIT response ABORTED (Section 8.6).
 
@@ -377,9 +381,14 @@ cleared. Fills already on their way are installed without set bits. The abort
 point is not visible at the ports.
 
 The restart window lasts from the abort point to the transfer on the restart
-handshake. Inside the window the depth stays 0, and every command is answered ABORTED
-with depth 0 and has no effect. A transactional store accepted inside the
-window is dropped and counted. A BEGIN after the handshake starts a new transaction.
+handshake. For an abort requested by a command (ABORT, or BEGIN at depth 15)
+the window opens earlier, in the cycle that command is accepted. The abort of
+another cause can be applied before the requested one, which is then dropped,
+and the commands that follow must still see the window. Inside the window the
+depth stays 0, and every command is answered ABORTED with depth 0 and has no
+effect. This includes a command accepted in the cycle of the abort point. A
+transactional store accepted inside the window is dropped and counted. A BEGIN
+after the handshake starts a new transaction.
 
 5.4 Abort causes
 ----------------
@@ -404,6 +413,12 @@ Code Name                  Abort taken when
 
 Under the requester-wins policy every lost conflict with a transactional
 requester is reported as ``CauseConflictTx``.
+
+When a command abort (cause 7 or 8) and capacity aborts arise in the same
+cycle, the cause is chosen in the order command, L1 capacity, L2 capacity. A
+snoop decision or a received Nack that aborts the transaction first takes
+precedence (Section 8.6). Its cause is reported, and the waiting abort is
+dropped.
 
 5.5 Accesses outside a transaction
 ----------------------------------
@@ -490,7 +505,9 @@ Nack (DAT)  1     line    Nacker ID         Nacker level      0            0    
 PutAck      1     line    0                 0                 0            0    0         0
 =========== ===== ======= ================= ================= ============ ==== ========= ========
 
-The level of a request is the requester's level when the flit is sent. It is
+The level of a request is the requester's level in the cycle the flit is
+first offered on REQ. It is held with the rest of the payload until the
+transfer, so a change of level under backpressure is not seen. It is
 all zeros when the requester has no level, under the requester-wins policy,
 and outside a transaction. The level of a Nack sent on RSP is the Nacker's
 level after its decision and always has the valid bit set. The state of
@@ -523,7 +540,8 @@ The block obeys the following rules on the fabric.
   of a line is sent on REQ before any later request for that line.
 - It answers every SNP message exactly once on RSP, with Ack, AckData or Nack
   as given in Section 6.6.
-- It accepts SNP and DAT flits without waiting for REQ. It accepts one SNP
+- It accepts SNP and DAT flits without waiting for REQ. ``fab_dat_ready_o``
+  is high in every cycle once initialization is done. It accepts one SNP
   flit per cycle, and holds SNP only while its answer queue is full, which
   drains through RSP alone, or for a cycle in which an L2 eviction takes the
   snoop path.
@@ -532,7 +550,7 @@ The block obeys the following rules on the fabric.
   order than their SNP messages arrived. CompAck may be sent between answers
   in any order.
 - A load or drain miss whose request is Nacked is retried after a backoff
-  delay, and the retry carries the level held when it is sent. The retry
+  delay, and the retry carries the level held when it is offered. The retry
   leaves on REQ no earlier than ``BACKOFF_MIN`` cycles after the Nack is
   accepted on DAT. With REQ ready and no other traffic, it leaves no later
   than ``BACKOFF_MAX + 32`` cycles after the Nack. A Nacked ownership request
@@ -736,6 +754,10 @@ rank of L not below rank of the Nacker       abort with ``CauseNackOrder`` (stal
 otherwise                                    keep L
 ============================================ ===================================================
 
+A relayed Nack whose level has the valid bit clear is taken as a Nack at
+level 0. The home never relays one, because the level of a Nack sent on RSP
+always has the valid bit set (Section 6.3).
+
 The stale-level row catches a request that left with an older level, for
 instance without a level, when the requester has since gained a level above
 the Nacker's. Unless the requester aborts, the miss keeps its entry, waits for
@@ -754,8 +776,9 @@ request (Section 9) changes nothing and the request is dropped.
 With ``CTRL.policy`` at 0 at BEGIN, every conflict aborts the receiver (cause
 1 or 2 by requester), no Nack is sent and the requests carry no level. A Nack
 received under this policy, which can only come from a core running the
-chain-level policy, changes no level and the miss is retried after the
-backoff delay.
+chain-level policy, changes no level. It stalls the transaction like any
+other Nack and is counted in ``NACKS_RECEIVED``, and the miss is retried after
+the backoff delay.
 
 8.6 Order of same-cycle events
 ------------------------------
@@ -900,8 +923,8 @@ Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
 ``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``, while a
 read returns the value written. Each retry delay is drawn from a pseudo-random
 sequence within these bounds and sampled when the Nack arrives. ``CTRL`` and
-``INIT_LEVEL`` are latched at BEGIN, while the backoff bounds apply to the
-next Nack.
+``INIT_LEVEL`` are latched at BEGIN. A write to a backoff bound applies to
+every delay sampled from the cycle after the write.
 
 The fields of ``STATUS`` are listed below.
 
@@ -921,7 +944,9 @@ commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
 counts the Nacks relayed for transactional load and drain misses of the active
 transaction, under either policy. Nacks of ownership requests and of ended
 transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point
-by the stall cycles of the aborted transaction.
+by the stall cycles of the aborted transaction, including the abort cycle
+itself when the transaction was stalled in it. That cycle is also counted in
+``STALL_CYCLES``.
 
 11. Reset and Initialization
 ============================
