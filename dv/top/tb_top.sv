@@ -268,6 +268,13 @@ module tb_top;
       foreach (first_accept_cycle[core, port]) first_accept_cycle[core][port] = -1;
     end
 
+    // DAT is always ready once initialization is done
+    if (rst_n && since_release > L2SetsTb + 18) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (!dat_ready[core]) fail($sformatf("subsystem %0d holds DAT ready low", core));
+      end
+    end
+
     // Control outputs are never unknown out of reset
     if (rst_n) begin
       for (int core = 0; core < NumCores; core++) begin
