@@ -119,8 +119,19 @@ from stores older than that tail. The store buffer returns, in stage L1, the
 youngest older byte for each byte position with a byte mask, and a load whose
 mask is full is answered without the line. A load that misses is handed to
 the L1 MSHRs in stage L1. If they cannot take it, the load goes back to its
-queue. Answers from the L1 MSHRs are merged into the response of their port,
-and issue on that port is held off while an answer waits.
+queue. Answers from the L1 MSHRs are merged into the response of their port.
+An answer takes the response slot in a cycle when the port's L1 stage is
+empty, and issue on that port is held off while an answer waits.
+
+The port that picks first alternates every cycle, and within a port the
+oldest ready load goes first. A load of a line whose fill has written its
+first beat but not yet its tags waits in its queue instead of merging into
+the miss. Loads and drain checks of a set also wait in the cycle a fill
+chooses its victim there and in the cycle after the fill's tag write.
+A load whose forwarded bytes were requested in the cycle of an abort is
+issued again, since those bytes may come from transactional stores that the
+abort drops. The unit tests measured 1.979 loads per cycle on a resident hit
+stream.
 
 3.3 Store drain
 ---------------
@@ -137,7 +148,16 @@ to the L2 as a clean copy. The L2 takes the push only if it still owns the
 line and the L1 still holds it when the push reaches its update stage, and a
 probe cancels a pending push. After the push answer the store passes D1 again.
 The L2 therefore holds the value before the transaction of every line with W
-set, which is what an abort falls back on.
+set, which is what an abort falls back on. The L2 may answer a push in the
+cycle it accepts it, and the pipeline takes that answer.
+
+D1 treats a D2 write to the same way as already done. A non-transactional
+store followed by a transactional store to an E line therefore sees the line
+as M and pushes it first. Every drain is answered retry while a push is
+outstanding. After a miss or retry answer for entry p, every later drain is
+answered retry until p is sent again or leaves the live range of the store
+buffer. The done answer is given one cycle after the bank write, because the
+store buffer stops forwarding the entry from the cycle after done.
 
 3.4 Fills and victims
 ---------------------
@@ -151,6 +171,14 @@ current transaction, the transaction's epoch and the data when M. It stays in
 the L1, marked as leaving and visible to probes, until the L2 takes it. The
 beats are then written, and tags and state with the last beat.
 
+The L1 takes the beats of one line at a time, beat 0 then beat 1, with no
+other line between them. Beat b holds words 4b to 4b+3 of the line, and word
+w sits at bits ``[64*(w mod 4)+63:64*(w mod 4)]`` of the beat. Every fill is
+installed, so the installed flag of the fill answer is always set. The L1
+capacity signal stays high until an abort or a commit clears the W bits. A
+probe act on a leaving line changes its state, while the victim already
+offered to the L2 keeps its payload, and the L2 orders the two.
+
 3.5 Probe port
 --------------
 
@@ -162,6 +190,11 @@ a drain already past D1 finishes before the look reads the state. An act, in
 look order, applies no change, an invalidation or a downgrade to the state at
 act time, returns the data when the line is M, and unlocks. Up to four lines
 can be locked at once.
+
+The look ready depends on the look payload. It is low while the looked line
+has a fill between its first beat and its install, because the L2 cannot see
+the install. The ready outputs of the L1 rely on ``init_done`` being low
+during reset and are not reset on their own.
 
 3.6 L1 MSHRs
 ------------
@@ -177,9 +210,26 @@ A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
 at the Nack, and sends its request again with the level held at that time. An
 entry whose transaction has ended answers its transactional loads as aborted
 and is retried only for the non-transactional loads or drain it still
-holds. The entry also reports
-whether any entry of the current transaction is outstanding, whether any fill
-of an ended transaction is still due, and whether the transaction is stalled.
+holds. After an abort, an entry that still holds non-transactional work sends
+its request again at once, without waiting for the rest of its delay. A
+transactional load taken while no transaction is live is answered aborted,
+even if a new transaction has begun under the same epoch before the answer.
+
+The L1 MSHRs refuse a hand-off, and the L1 pipeline replays it, in these
+cases:
+
+- a load for an entry whose first fill beat has arrived,
+- a merge in the cycle of the entry's Nack,
+- a drain while another entry holds a drain,
+- a drain that meets a GetS entry of its line,
+- any hand-off to an entry in the cycle after its install.
+
+The unit also reports whether any entry of the current transaction is
+outstanding, whether any fill of an ended transaction is still due, and
+whether the transaction is stalled. The first two leave out the gang pulse of
+the same cycle, which would otherwise close a combinational loop through the
+abort and commit engine. The fill count of an ended epoch starts in the cycle
+after the abort pulse.
 
 4. Store Buffer
 ===============
@@ -191,6 +241,12 @@ cycle, and resends from the oldest entry that is not done after a miss or a
 retry. When a store enters and no older live store of the same line has sent
 one, the store buffer sends an ownership request to the L2. This only fetches
 write permission early, and it may be skipped when the channel is busy.
+
+After a miss or retry answer for entry p the store buffer resends p first,
+even if an abort has made it dead in the meantime. It resends only once every
+drain in flight has been answered and every miss has had its wake. A wake
+that arrives before the miss answer is kept. The empty flag for transactional
+stores reflects a store from the cycle after its acceptance.
 
 A transactional store accepted outside a transaction is dropped and counted.
 At an abort every transactional entry is dropped at once.
@@ -251,11 +307,29 @@ victim in M or E goes to the writeback buffer, and a victim in S is dropped.
 
 The 32 request entries hold fabric requests, at most one per line, from L1
 MSHRs or from ownership requests. Each request is stamped with the core ID,
-the level at the time it is sent and its transactional flag. Data, Grant and
-Nack are handed to the pipeline whole. After the pipeline has installed Data
-or Grant, the entry sends CompAck through the snoop handler's RSP merge and
-frees. A Nack of an L1 request is passed to its L1 MSHR, and also to the CRU
-when the request is transactional. A Nack of an ownership request is dropped.
+its transactional flag and the level. The level is taken when the flit is
+loaded into the REQ output register and is held there under backpressure. It
+is zero unless a transaction is active under the chain-level policy with a
+valid level. Requests and Puts take turns on REQ when both wait, and a
+request waits behind an unsent Put of its own line, also one allocated in the
+same cycle.
+
+DAT is accepted in every cycle after ``init_done``. Each request entry has a
+512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
+DAT flit that completes a message in cycle t is offered to the pipeline in
+cycle t+2. Data, Grant and Nack are handed to the pipeline whole. After the
+pipeline has installed Data or Grant, the entry sends CompAck through the
+snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
+L1 MSHR. It is also passed to the CRU when the request came from the L1, is
+transactional, and its epoch is current and active at DAT intake. The Nacked
+entry is held until the CRU has accepted the Nack. A Nack of an ownership
+request is dropped.
+
+A snoop look-up matches a request entry from its allocation until the
+pipeline reports the fill done. The pipeline's line match holds longer, until
+the entry frees after its CompAck or after its Nack report. The pending flag
+of the transaction counts transactional requests of the current epoch until
+their fill is done.
 
 An Inv that meets a line with an Upgrade outstanding is answered Ack, and the
 data is kept in a transient state that serves no load. Grant makes it M, Data
@@ -263,7 +337,10 @@ replaces it, and a Nack invalidates it before the entry frees.
 
 The 8 writeback entries hold PutM and PutE until PutAck and keep their data
 until then. A forward that meets one is answered from its data. A writeback
-leaves on REQ before any later request for its line.
+leaves on REQ before any later request for its line. The writeback lines are
+flops although they total 4,440 bits, above the flop limit of Section 9. A
+snoop look-up and the REQ flit each read a whole line in the same cycle, and
+a RAM read latency would add a stage to both paths.
 
 6. Snoop Handler
 ================
@@ -300,28 +377,80 @@ holds it in M.
 7. Transaction Control
 ======================
 
+7.1 Conflict resolution unit
+----------------------------
+
 The conflict resolution unit holds the level register, the transaction's
 active flag, epoch, stall state, and the policy and initial level latched at
 BEGIN, and broadcasts them to every unit. It applies at most one event per
 cycle from its five sources in a fixed order. The epoch advances by one at
-every commit and abort, and work tagged with an older epoch sets no bit.
+every commit and abort, and work tagged with an older epoch sets no bit. The
+unit accepts no event during reset or in the first cycle after it.
+
+The transaction is marked stalled from the arrival of a Nack, before
+the L1 MSHRs show the waiting entry, and the mark is held across that
+hand-over so that the level cannot rise in between.
+
+7.2 Core port
+-------------
+
+The core port answers BEGIN, COMMIT and ABORT, keeps the nesting depth and
+runs the restart handshake. A command that needs a neighbour raises its
+request in the acceptance cycle and holds it from flops until the transfer.
+These requests are decided from flops only and leave out an abort notice of
+the same cycle, because that notice can depend on them through the CRU. A
+COMMIT or ABORT request that meets such a notice goes ahead, and the abort
+and commit engine settles it. Commands answered by the core port itself do
+see the notice and are answered ABORTED.
+
+The restart window opens at an abort notice, or at the acceptance of a
+command that asks for an abort. The second case is needed because an abort
+of another cause can overtake the request, and the engine then drops it.
+
+7.3 Abort and commit engine
+---------------------------
 
 The abort and commit engine starts a commit once the store buffer holds no
 transactional store and neither MSHR block has a request of the transaction
-outstanding. It collects the other abort sources (explicit, nesting, L1 and L2
-capacity). In the cycle a transaction ends it pulses the gang signals, which
-act at the next clock edge:
+outstanding. The commit request reaches the CRU in the cycle the core port
+accepts the COMMIT when nothing is pending, and once offered it stays valid
+until taken. The engine answers the core port exactly one cycle after the
+commit point, and the core port registers the response, so the COMMIT is
+answered two cycles after the commit point.
+
+The engine collects the other abort sources in the priority order core port,
+L1 capacity, L2 capacity, and keeps at most one request waiting for the CRU.
+A waiting request is withdrawn when another event ends the transaction, so it
+can never reach the next one. Each capacity signal gives at most one abort
+per episode of the signal and per transaction.
+
+In the cycle a transaction ends the engine pulses the gang signals, which act
+at the next clock edge:
 
 - commit clears every R and W bit in the L1 and every current flag in the L2,
 - abort also invalidates every L1 line with W set, drops every transactional
   store-buffer entry and cancels every L1 MSHR entry waiting to retry.
 
-After an abort the engine raises the restart permission once no fill of the
-aborted epoch is due.
+After an abort the engine waits two cycles for the L1 MSHRs to mark the
+entries of the ended epoch, and then for their fill status to fall. The
+restart permission is given at least 4 cycles after the abort point and
+within one cycle of the fill status falling.
 
-The backoff unit draws each retry delay from an LFSR between the configured
-bounds and counts stall and futile-stall cycles. The APB register block holds
-the configuration and counts the events of the other units.
+7.4 Backoff and progress monitor
+--------------------------------
+
+The retry delay is drawn from a 32-bit Galois LFSR that advances 16 steps per
+cycle. A draw is masked to the next power of two above the span between the
+bounds, and a draw above the span is rejected and the previous offset kept.
+Each draw is accepted with a probability of at least one half, so the offset
+stays uniform over the span. An offset held from before a bound change is
+folded into the new span. The bounds come straight from the register block
+and apply from the cycle after a write.
+
+The stall count of a transaction includes the cycle of its end. The stall
+and futile-stall pulses to the register block come one cycle after their
+event. The APB register block holds the configuration and counts the events
+of the other units.
 
 8. Ordering Inside the Block
 ============================
@@ -356,10 +485,30 @@ L1 pseudo-LRU            flops      1        7 bits per set
 L2 tags and state        1R1W       1        1,024 rows of 16 ways
 L2 data                  1RW        2        16,384 rows of 256 bits
 L2 current flags         flops      1        1,024 bits
+L2 MSHR line buffers     1R1W, mask 1        32 rows of 512 bits
+Writeback lines          flops      1        8 entries of 555 bits
 ======================== ========== ======== ======================================
+
+Writeback lines are the one flop array above the limit (Section 5.4).
 
 RAM contents are not reset and nothing reads them before they are written or
 validated by reset state.
+
+For layout the wrappers map each RAM onto the ASAP7 macros with the smallest
+footprint, counting a 2 um placement halo. Every 1R1W array goes on the
+register-file macros, which have a bit mask and tile to any depth. The layout
+build uses the 99 macros listed below.
+
+========================= ====================== =====
+Array                     Macro                  Count
+========================= ====================== =====
+L1 data banks             ``fakeregfile_64x64``  32
+L1 tag copies             ``fakeregfile_32x46``  28
+L2 tags and state         ``fakeregfile_128x64`` 11
+L2 data                   ``fakeram7_256x256``   16
+L2 MSHR line buffers      ``fakeregfile_32x46``  12
+========================= ====================== =====
+
 
 10. Clock and Reset
 ===================
