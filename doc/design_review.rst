@@ -20,8 +20,8 @@ serializability or hangs, and medium for a missed performance target.
 2. Findings
 ===========
 
-Every finding is listed in the following table with the test or run that
-covers it.
+Every finding is listed in the following table with the tests that cover
+it. A failing test is marked as such.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +49,8 @@ covers it.
      - high
      - Probes and snoops use their own L1 tag copy and act only after a tag
        match. The L2 keeps only an L1-present hint, which may be stale.
-     - ``dr2_capacity_abort_forward``
+     - ``dr2_capacity_abort_forward`` and its backpressure variant,
+       ``l1_pipe_capacity``
    * - DR-3
      - A transactional store starts a clean-copy push of M line A. A FwdGetS
        for A is served first and both levels go to S. The push then makes A
@@ -58,7 +59,10 @@ covers it.
      - The L2 accepts a push only if the line is still owned and in the L1,
        a probe cancels a pending push, and the store checks permission again
        after the push.
-     - ``dr3_push_vs_fwdgets``
+     - ``dr3_push_vs_fwdgets`` fails. A FwdGetS that meets a transactional
+       store 2 to 5 cycles after it leaves the transaction active with no
+       ownership request, and the COMMIT is never answered. ``l1_pipe_push``
+       passes at unit level.
    * - DR-4
      - COMMIT is accepted in cycle t and the bits clear in t+1. A
        non-transactional FwdGetX for a W line resolves in t+1 and aborts, so
@@ -67,7 +71,9 @@ covers it.
      - The commit point is the commit event in the conflict resolution
        unit's fixed event order. A snoop decision before it makes the COMMIT
        ABORTED, and one after it sees the transaction committed.
-     - ``dr4_commit_vs_snoop``, ``abort_commit_seed1``
+     - ``dr4_commit_vs_snoop`` and its backpressure variant,
+       ``abort_commit_seed1``, ``abort_commit_seed5``, ``cru_rules_seed1``,
+       ``cru_rules_seed4``
    * - DR-5
      - An R-set L1 victim goes to the L2 and a snoop aborts the transaction
        one cycle later. The eviction then sets a tracked bit that nothing
@@ -77,7 +83,7 @@ covers it.
      - Victims carry their transaction's epoch and set a tracked bit only
        while it is current. Conflicts exist only while a transaction is
        active.
-     - ``dr5_rset_victim_abort``
+     - ``dr5_rset_victim_abort``, ``l2_directed``
    * - DR-6
      - C sends an Upgrade for X, shared by C and D. B's GetX invalidates C,
        which acknowledges, but D Nacks, so the home keeps C listed. C's
@@ -86,7 +92,8 @@ covers it.
      - An Inv that meets a pending Upgrade is acknowledged and the data is
        kept in a transient state that serves no load. Grant makes it M and
        Data replaces it.
-     - ``dr6_upgrade_grant``, ``dr6_upgrade_data``
+     - ``dr6_upgrade_grant``, ``dr6_upgrade_data`` and its backpressure
+       variant, ``l2_directed``
    * - DR-7
      - A transactional load sets R in the same cycle that an Inv reads R
        clear and invalidates the line, so the read leaves the read set. An
@@ -95,7 +102,10 @@ covers it.
      - A probe is atomic against loads. Loads of the line wait from the set
        bit read to the action, loads already in the pipeline count as R, and
        a snoop waits for an L1 fill of its line in flight.
-     - ``dr7_txload_vs_inv``
+     - ``dr7_txload_vs_inv`` and ``l1_pipe_probe_load`` pass.
+       ``dr7_l2_fill_vs_inv`` fails. A transactional load served by an L2 hit
+       is answered with the old data after an Inv of its line was acknowledged,
+       with no abort, so the L2-fill half of the case is still open.
    * - DR-8
      - Every L2 request came from one of the 16 L1 miss entries, so at most
        16 of the 32 L2 request entries could ever be used.
@@ -103,7 +113,9 @@ covers it.
      - The store buffer sends ownership requests straight to the L2 and
        writebacks have their own 8 entries, so 16 load or drain misses and 16
        ownership requests fill the 32 entries.
-     - ``dr8_outstanding_peak``
+     - ``dr8_outstanding_peak`` fails. It reaches 19 outstanding fabric
+       requests at the peak (15 GetS, 4 GetX) where 32 are expected, so the fix
+       is not yet shown to work.
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the
@@ -112,7 +124,9 @@ covers it.
      - Tracked bits are kept in the L2 state RAM with one current flag per L2
        set in flops (1,024 bits). Commit and abort clear the flags, and a
        tracked bit counts only while its set's flag is set.
-     - no test yet
+     - ``l2_directed`` (a read-set victim tracks only under the current epoch
+       and a tracked line conflicts), ``dr5_rset_victim_abort``,
+       ``corner_l2_evict_rset``
    * - DR-10
      - k FwdGetS messages answered with AckData are followed by a
        conflicting FwdGetX. Answered in order, its Nack leaves after 5 + k
@@ -120,7 +134,8 @@ covers it.
      - high
      - Answers without data pass queued data answers at each RSP message
        boundary. Answers for different lines may leave out of forward order.
-     - ``dr10_conflict_latency``
+     - ``dr10_conflict_latency``. The top-level ``snoop_latency`` test measured
+       4 cycles for a Nack answer.
    * - DR-11
      - With banks on address bits [4:3] and two in-order load ports, random
        loads collide in a quarter of the cycles, which limits the rate to
@@ -129,7 +144,8 @@ covers it.
      - Each load port has a four-entry queue and a scheduler issues two
        bank-disjoint loads per cycle from both queues. The target is measured
        on random words of resident lines.
-     - ``l1_pipe_throughput``
+     - ``l1_pipe_throughput`` (1.979 loads per cycle) and the top-level
+       ``throughput`` test (1.984 loads per cycle)
    * - SR-1
      - A probe takes a line between a store drain's permission check and its
        bank write, so the write goes into a line the core no longer owns and
@@ -138,7 +154,8 @@ covers it.
      - Probes are atomic against the drain too. A drain past its permission
        check writes before the probe reads the state, and a drain before it
        waits and checks again.
-     - ``sr1_drain_vs_fwdgetx``
+     - ``sr1_drain_vs_fwdgetx`` and its backpressure variant,
+       ``l1_pipe_probe_drain``
    * - SR-2
      - An Upgrade's line is invalidated while it is outstanding and the
        Upgrade is then Nacked. The data kept in the transient state stays
@@ -154,7 +171,8 @@ covers it.
      - high
      - The waiting snoop is parked outside the L2 pipeline, which goes on
        serving the eviction and other lines.
-     - ``sr3_snoop_waits_fill``
+     - ``sr3_snoop_waits_fill`` and its backpressure variant,
+       ``l1_pipe_probe_fill``
    * - SR-4
      - A nested BEGIN is held while an abort is applied. Once the depth is 0
        it is accepted as the BEGIN of a new outer transaction, and the core's
@@ -162,7 +180,8 @@ covers it.
      - high
      - From the abort to the restart handshake every command is answered
        ABORTED and the depth stays 0.
-     - ``sr4_nested_begin_abort``, ``core_port_random``
+     - ``sr4_nested_begin_abort``, ``core_port_random``, ``core_port_seed7``,
+       the top-level ``restart_window`` test
    * - SR-5
      - A conflicting forward whose answer needs data (the abort case) waits
        behind queued data answers of earlier forwards and misses the 8-cycle
@@ -171,4 +190,6 @@ covers it.
      - The answer of a conflicting forward passes queued non-conflicting
        data answers at the next message boundary, and its data read gets the
        same priority.
-     - ``sr5_conflict_data_latency``
+     - ``sr5_conflict_data_latency`` fails. The conflicting forward that needs
+       data is answered after 9 cycles, and the top-level ``snoop_latency``
+       test measured 14 cycles, against the limit of 8. The target is missed.
