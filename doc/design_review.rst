@@ -41,7 +41,7 @@ it. A failing test is marked as such.
      - Only a line with W set is answered from the L2 copy after a
        snoop-caused abort. Every other line is answered as a forward without
        conflict, with the L1 data when the L1 holds it in M.
-     - ``dr1_committed_increment``
+     - ``dr1_committed_increment``, ``l2_directed``
    * - DR-2
      - A capacity abort invalidates eight W lines of one L1 set, and line B
        refills way 0 and becomes M. The L2 still records A0 in way 0, so a
@@ -50,7 +50,7 @@ it. A failing test is marked as such.
      - Probes and snoops use their own L1 tag copy and act only after a tag
        match. The L2 keeps only an L1-present hint, which may be stale.
      - ``dr2_capacity_abort_forward`` and its backpressure variant,
-       ``l1_pipe_capacity``
+       ``l1_pipe_capacity``, ``l2_directed``
    * - DR-3
      - A transactional store starts a clean-copy push of M line A. A FwdGetS
        for A is served first and both levels go to S. The push then makes A
@@ -62,7 +62,7 @@ it. A failing test is marked as such.
      - ``dr3_push_vs_fwdgets`` fails. A FwdGetS that meets a transactional
        store 2 to 5 cycles after it leaves the transaction active with no
        ownership request, and the COMMIT is never answered. ``l1_pipe_push``
-       passes at unit level.
+       and ``l2_directed`` pass at unit level.
    * - DR-4
      - COMMIT is accepted in cycle t and the bits clear in t+1. A
        non-transactional FwdGetX for a W line resolves in t+1 and aborts, so
@@ -102,8 +102,8 @@ it. A failing test is marked as such.
      - A probe is atomic against loads. Loads of the line wait from the set
        bit read to the action, loads already in the pipeline count as R, and
        a snoop waits for an L1 fill of its line in flight.
-     - ``dr7_txload_vs_inv`` and ``l1_pipe_probe_load`` pass.
-       ``dr7_l2_fill_vs_inv`` fails. A transactional load served by an L2 hit
+     - ``dr7_txload_vs_inv``, ``l1_pipe_probe_load`` and ``l2_directed``
+       pass. ``dr7_l2_fill_vs_inv`` fails. A transactional load served by an L2 hit
        is answered with the old data after an Inv of its line was acknowledged,
        with no abort, so the L2-fill half of the case is still open.
    * - DR-8
@@ -134,8 +134,8 @@ it. A failing test is marked as such.
      - high
      - Answers without data pass queued data answers at each RSP message
        boundary. Answers for different lines may leave out of forward order.
-     - ``dr10_conflict_latency``. The top-level ``snoop_latency`` test measured
-       4 cycles for a Nack answer.
+     - ``dr10_conflict_latency``, ``l2_directed``. The top-level
+       ``snoop_latency`` test measured 4 cycles for a Nack answer.
    * - DR-11
      - With banks on address bits [4:3] and two in-order load ports, random
        loads collide in a quarter of the cycles, which limits the rate to
