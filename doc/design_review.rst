@@ -103,9 +103,10 @@ it. A failing test is marked as such.
        bit read to the action, loads already in the pipeline count as R, and
        a snoop waits for an L1 fill of its line in flight.
      - ``dr7_txload_vs_inv``, ``l1_pipe_probe_load`` and ``l2_directed``
-       pass. ``dr7_l2_fill_vs_inv`` fails. A transactional load served by an L2 hit
-       is answered with the old data after an Inv of its line was acknowledged,
-       with no abort, so the L2-fill half of the case is still open.
+       pass. ``dr7_l2_fill_vs_inv`` fails. A transactional load served by an
+       L2 hit is answered with the old data after an Inv of its line was
+       acknowledged, with no abort, so the L2-fill half of the case is still
+       open.
    * - DR-8
      - Every L2 request came from one of the 16 L1 miss entries, so at most
        16 of the 32 L2 request entries could ever be used.
