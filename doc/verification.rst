@@ -79,95 +79,147 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators.
+test, and every test runs under both simulators. There are 51 unit tests.
 
-=================== ============================ ==================================================
-Testbench           Tests                        Checks
-=================== ============================ ==================================================
-``tb_core_port``    ``core_port_random``,        command table, restart window and handshake,
-                    ``core_port_seed7``          nesting overflow, software codes, against a
-                                                 command model
-``tb_abort_commit`` ``abort_commit_seed1``,      commit latency, commit against a snoop decision,
-                    ``abort_commit_seed5``       abort with fills outstanding, nesting, capacity,
-                                                 withdrawn aborts
-``tb_cru_smoke``    ``cru_smoke``                each receiver case and requester rule, directed
-``tb_cru``          ``cru_rules_seed1``,         random decisions and Nacks against a model of the
-                    ``cru_rules_seed4``          six cases, the requester rules and the event order
-``tb_backoff``      ``backoff_bounds_counters``  retry delay within the bounds, stall and
-                                                 futile-stall counts
-``tb_apb_regs``     ``apb_regs_seed1``,          reset values, access, unmapped errors, counter
-                    ``apb_regs_seed9``           saturation and clearing
-``tb_store_buffer`` ``sb_random`` and four       program order, byte forwarding across the wrap,
-                    directed mixes               drain resend, abort drops, miss wake
-``tb_l1_pipe``      ``l1_pipe_basic`` and ten    hits, misses, forwarding, drains, push, probes
-                    more                         against loads and drains, capacity, gang
-                                                 operations, reset in traffic, throughput
-``tb_l2_mshr``      ``l2m_mixed`` and four more  request and writeback entries, REQ fields, Nacks,
-                                                 stale Puts, DAT stalls, random initial state
-``tb_l2_snoop``     ``l2_random``,               L2 pipeline and snoop handler on the
-                    ``l2_random_seed7``          non-transactional path
-``tb_l1_mshr``      ``l1m_random`` and six more  merging, full table, fills, Nack backoff, abort
-                                                 with retries pending, drain wake, backpressure
-library             ``fifo_random``,             the shared cells
+=================== ================================ ==================================================
+Testbench           Tests                            Checks
+=================== ================================ ==================================================
+``tb_core_port``    ``core_port_random``,            command table, restart window and handshake,
+                    ``core_port_seed7``              nesting overflow, software codes, against a
+                                                     command model
+``tb_abort_commit`` ``abort_commit_seed1``,          commit latency, commit against a snoop decision,
+                    ``abort_commit_seed5``           abort with fills outstanding, nesting, capacity,
+                                                     withdrawn aborts
+``tb_cru_smoke``    ``cru_smoke``                    each receiver case and requester rule, directed
+``tb_cru``          ``cru_rules_seed1``,             random decisions and Nacks against a model of the
+                    ``cru_rules_seed4``              six cases, the requester rules and the event order
+``tb_backoff``      ``backoff_bounds_counters``      retry delay within the bounds, stall and
+                                                     futile-stall counts
+``tb_apb_regs``     ``apb_regs_seed1``,              reset values, access, unmapped errors, counter
+                    ``apb_regs_seed9``               saturation and clearing
+``tb_store_buffer`` ``sb_random``,                   program order, byte forwarding across the wrap,
+                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake
+                    ``sb_forward_bytes``,
+                    ``sb_abort_mix``,
+                    ``sb_miss_wake``
+``tb_l1_pipe``      ``l1_pipe_basic``,               hits, misses, forwarding, drains, clean-copy push,
+                    ``l1_pipe_random``,              probes against loads, drains and fills, capacity,
+                    ``l1_pipe_random_tx``,           gang operations, a drain squashed by an abort,
+                    ``l1_pipe_probe_random``,        stalls, reset in traffic, throughput
+                    ``l1_pipe_stall``,
+                    ``l1_pipe_reset``,
+                    ``l1_pipe_push``,
+                    ``l1_pipe_probe_load``,
+                    ``l1_pipe_probe_drain``,
+                    ``l1_pipe_probe_fill``,
+                    ``l1_pipe_capacity``,
+                    ``l1_pipe_gang``,
+                    ``l1_pipe_squash_abort``,
+                    ``l1_pipe_throughput``
+``tb_l1_mshr``      ``l1m_random``, ``l1m_full``,    merging, full table, fills, Nack backoff, abort
+                    ``l1m_merge``,                   with retries pending, drain wake, backpressure
+                    ``l1m_nack_backoff``,
+                    ``l1m_abort_retry``,
+                    ``l1m_drain_wake``,
+                    ``l1m_backpressure``
+``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
+                    ``l2_random_reset``,             snoops, reset in traffic from a random state,
+                    ``l2_random_pressure``,          traffic on one set, the design review cases
+                    ``l2_directed``                  DR-1 to DR-10 at unit level, one SNP per cycle
+``tb_l2_mshr``      ``l2m_mixed``, ``l2m_sparse``,   request and writeback entries, REQ fields, Nacks,
+                    ``l2m_contended``,               stale Puts, DAT stalls, random initial state
+                    ``l2m_nack_heavy``,
+                    ``l2m_random_init``
+library             ``fifo_random``,                 the shared cells
                     ``arb_random``,
                     ``lfsr_period``,
                     ``rst_sync_timing``,
                     ``ram_views``
-=================== ============================ ==================================================
+=================== ================================ ==================================================
 
 3.2 Top-level tests
 -------------------
 
-The top-level tests run ``tb_top`` with the plusarg ``+test=<name>``. They are
-listed below. The first five measure the targets of the specification.
+The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
+fixed ``+seed``. They are listed below. The five tests from ``contention`` to
+``snoop_latency`` measure the targets of the specification.
 
-===================== =========================================================================
-Test                  Checks
-===================== =========================================================================
-``throughput``        load throughput target on a resident hit stream, half transactional
-``commit_latency``    commit response latency for write sets from 0 lines to the whole L1
-``abort_latency``     restart latency after explicit, conflict and capacity aborts with fills
-                      outstanding
-``snoop_latency``     first RSP flit of a conflicting forward within 8 cycles in mixed streams
-``contention``        hot counter on 16 cores, a commit in every 4,000-cycle window
-``smoke``             non-transactional loads and stores end to end on one core
-``bank_transfer``     bank transfer workload, conserved total, serializability
-``hot_counter``       hot counter workload, final count (``hot_counter_rw`` under requester-wins)
-``zipf_mix``          Zipf-skewed key mix, serializability
-``random``            random transactional and plain traffic on 16 cores, two seeds
-``randinit``          the random test from a random initial state of every flop
-``races``             directed meeting cases of Section 9 of the specification (planned)
-``corner``            the five corner cases of Section 3.4 (planned)
-``restart_window``    commands and transactional accesses between abort and restart
-``registers``         register map, reset values, errors, counter saturation and clearing
-``reset``             reset in mid-traffic, and a transfer on every port in the first cycle
-                      allowed after reset
-===================== =========================================================================
+==================== =========================================================================
+Test                 Checks
+==================== =========================================================================
+``smoke``            non-transactional loads and stores end to end on one core
+``random_seed1``,    random transactional and plain traffic on 16 cores
+``random_seed2``
+``randinit``         the random test from a random initial state of every flop
+``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
+``reset_seed2``      allowed after reset
+``registers``        register map, reset values, errors, counter saturation and clearing
+``restart_window``   commands and transactional accesses between abort and restart
+``unused_op``        command op value 3 inside and outside a transaction
+``bank_transfer``    bank transfer workload, conserved total, serializability
+``hot_counter``      hot counter workload, final count
+``hot_counter_rw``   hot counter workload under the requester-wins policy (``+policy=0``)
+``zipf_mix``         Zipf-skewed key mix, serializability
+``contention``       hot counter on 16 cores, a commit in every 4,000-cycle window
+``throughput``       load throughput target on a resident hit stream, half transactional
+``commit_latency``   commit response latency for write sets from 0 lines to the whole L1
+``abort_latency``    restart latency after explicit, conflict and capacity aborts with fills
+                     outstanding
+``snoop_latency``    first RSP flit of a conflicting forward within 8 cycles in mixed streams
+==================== =========================================================================
 
 Every top-level test drives random backpressure on REQ and RSP and random
-delays on SNP and DAT. The random tests run at least two seeds.
+delays on SNP and DAT. The meeting cases of Section 9 of the specification
+and the corner cases of Section 3.4 are run in ``tb_directed`` instead.
 
 3.3 Directed tests
 ------------------
 
 The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
-Each design review case gets a scenario there, named after its row (for
-instance ``dr1_committed_increment`` for DR-1).
+Each design review case has a scenario there, named after its row (for
+instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
+offset between the two racing events over several cycles. The 28 tests of
+``dv/directed/tests.list`` are listed below.
+
+=============================================== ==================================================
+Tests                                           Case
+=============================================== ==================================================
+``dr1_committed_increment``                     DR-1
+``dr2_capacity_abort_forward``                  DR-2, also with REQ and RSP stalls of 30 %
+``dr3_push_vs_fwdgets``                         DR-3
+``dr4_commit_vs_snoop``                         DR-4, also with stalls
+``dr5_rset_victim_abort``                       DR-5
+``dr6_upgrade_grant``, ``dr6_upgrade_data``     DR-6, the data variant also with stalls
+``dr6_upgrade_nack``                            SR-2
+``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``   DR-7, load in the pipeline and L2 fill in flight
+``dr8_outstanding_peak``                        DR-8
+``dr10_conflict_latency``                       DR-10
+``sr1_drain_vs_fwdgetx``                        SR-1, also with stalls
+``sr3_snoop_waits_fill``                        SR-3, also with stalls
+``sr4_nested_begin_abort``                      SR-4
+``sr5_conflict_data_latency``                   SR-5
+``corner_nack_underflow`` and four more         the corner cases of Section 3.4
+``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+=============================================== ==================================================
 
 3.4 Corner cases
 ----------------
 
-The following corner cases are run as directed sequences in ``corner``.
+The corner cases are listed below with their directed tests.
 
-- A Nack whose level underflows, with the Nacker at level 0 and with
-  ``INIT_LEVEL`` at 0.
-- A request in flight that carries a stale level after its sender's level
-  changed.
-- Two stalled transactions at equal level, both orders of core ID.
-- An abort while one L1 MSHR entry waits to retry and another has a fill
-  arriving.
-- An L2 capacity eviction of a read-set line during a stall.
+=================================================================== ===========================
+Case                                                                Test
+=================================================================== ===========================
+A Nack whose level underflows, with the Nacker at level 0 and with  ``corner_nack_underflow``
+``INIT_LEVEL`` at 0
+A request in flight that carries a stale level after its sender's   ``corner_stale_level``
+level changed
+Two stalled transactions at equal level, both orders of core ID     ``corner_equal_level``
+An abort while one L1 MSHR entry waits to retry and another has a   ``corner_abort_retry_fill``
+fill arriving
+An L2 capacity eviction of a read-set line during a stall           ``corner_l2_evict_rset``
+=================================================================== ===========================
 
 4. Cover Points
 ===============
@@ -233,17 +285,25 @@ The properties below are proved by SymbiYosys on reduced controllers and
 each is also written as concurrent SVA in the bound checker module of its
 unit, so simulation checks it too. A bounded proof states its depth.
 
-============================================ =========================== ==========================
-Property                                     Harness                     Status
-============================================ =========================== ==========================
-Nack edges point from lower to higher rank   CRU                         proved, abc pdr
-A stalled level never rises                  CRU                         proved, abc pdr
-At most one CRU event per cycle              CRU                         proved, abc pdr
-No wait-for cycle of two or three cores      three CRUs on one fabric    harness written, abc pdr
-No core reads a write-set line before commit snoop handler, tiny caches  bounded, depth 24, in work
-No Nacked request is lost or duplicated      L1 MSHRs with backoff       planned
-An abort leaves no speculative data visible  abort engine, reduced L1    proved, abc pdr
-============================================ =========================== ==========================
+============================================ ============================== ==============================
+Property                                     Harness                        Status
+============================================ ============================== ==============================
+Nack edges point from lower to higher rank   CRU                            proved, abc pdr
+A stalled level never rises                  CRU                            proved, abc pdr
+At most one CRU event per cycle              CRU                            proved, abc pdr
+No wait-for cycle of two or three cores      three CRUs on one fabric       proved, abc pdr, for an L1
+                                                                            MSHR stall that follows its
+                                                                            Nack within 7 cycles
+No core reads a write-set line before commit snoop handler, one-line L1     bounded, depth 18, passes
+No Nacked request is lost or duplicated      two L1 MSHR entries with an L2 proved, abc pdr
+                                             and pipeline environment
+An abort leaves no speculative data visible  abort engine, reduced L1       proved, abc pdr
+============================================ ============================== ==============================
+
+The wait-for proof assumes that the L1 MSHRs show the stall of a Nack at most
+7 cycles after the CRU takes it. The RTL does not yet bound that delay, so the
+proof covers the design only once the stall is held from the Nack's intake on
+DAT.
 
 7. Protocol Models
 ==================
@@ -277,27 +337,38 @@ matters only for a chain of four transactions, which three cores with one
 transaction each cannot form. That rule is proved instead by the formal
 harnesses of the conflict resolution unit (Section 6).
 
-A second model, of the L2 and snoop pipelines cycle by cycle with their
-tables and only the stalls and bypasses of the architecture, is planned. Each
-counterexample found by either model becomes a directed test.
+A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
+cycle by cycle, with the L1 probe, drain and fill paths, one L1 set and one L2
+set of two lines each. It is not yet part of ``make model``. It has given two
+cases, written up in ``dv/tests/cases``. In the first, a clean-copy push
+answered in the cycle the L2 takes it was lost by the L1, which has been
+fixed. In the second, a fill victim is chosen in the cycle a transactional
+store passes D1, which the design avoids by holding the drains of that set.
+Its latest run ends in a deadlock trace that is not yet resolved. Each counterexample found by either model becomes a directed test.
 
 8. Status
 =========
 
 The state of each part of the plan is listed below.
 
-=============================== ==================================================
+=============================== ====================================================
 Part                            State
-=============================== ==================================================
-Unit tests                      a testbench per unit, all 25 tests of the
-                                last full run passed under both simulators
-Reference model and home model  in progress
-Directed tests                  27 scenarios, 21 pass under the simulator
-                                (seed 1), the rest are known issues
-Top-level tests                 ``tb_top`` in progress
-Workload cases                  generator in progress
-Formal proofs                   CRU and abort proved, two in work, one planned
+=============================== ====================================================
+Unit tests                      12 testbenches with 51 tests
+Reference model and home model  written (``dv/model``, ``dv/lib``), used by
+                                ``tb_top``
+Directed tests                  28 tests, 24 pass under both simulators (seed 1),
+                                and the other 4 are known issues
+Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
+                                the simulator ``hot_counter_rw`` stopped at the
+                                watchdog after 29 commits, and ``snoop_latency``
+                                measured 14 cycles against the target of 8.
+                                ``throughput`` measured 1.984 loads per cycle
+                                and ``commit_latency`` 2 cycles.
+Workload cases                  generated (``dv/tests/gen_workloads.py``)
+Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
-Pipeline model                  planned
+Pipeline model                  written, two cases found, latest run in work
+Mutation runs                   draw and run scripts written, no table yet
 Coverage                        not yet run
-=============================== ==================================================
+=============================== ====================================================
