@@ -38,6 +38,11 @@ lint: tools-check
 	  verilator --lint-only -Wall $(PARAMS_$(size)) -f rtl/bft_top.f --top-module bft_top;)
 	@$(foreach size,$(SIZES),echo "lint slang $(size)"; \
 	  slang --quiet $(subst -G,-G ,$(PARAMS_$(size))) -f rtl/bft_top.f --top bft_top;)
+	@echo "lint layout view with RAM macros"
+	@verilator --lint-only -Wall $(PARAMS_layout) +define+BFT_ASAP7_MACROS \
+	  -f rtl/bft_top.f -f rtl/lib/macros/bft_macros.f --top-module bft_top
+	@slang --quiet $(subst -G,-G ,$(PARAMS_layout)) -D BFT_ASAP7_MACROS \
+	  -f rtl/bft_top.f -f rtl/lib/macros/bft_macros.f --top bft_top
 	python3 doc/gen_regs_header.py --check
 
 # -----------------------------------------------------------------------------
