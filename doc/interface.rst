@@ -542,9 +542,11 @@ The block obeys the following rules on the fabric.
   as given in Section 6.6.
 - It accepts SNP and DAT flits without waiting for REQ. ``fab_dat_ready_o``
   is high in every cycle once initialization is done. It accepts one SNP
-  flit per cycle, and holds SNP only while its answer queue is full, which
-  drains through RSP alone, or for a cycle in which an L2 eviction takes the
-  snoop path.
+  flit per cycle. It holds SNP only while all 8 snoop entries are in use,
+  while all 4 data answer slots are taken by forwards (an Inv takes no slot),
+  or for a cycle in which an L2 eviction takes the snoop path. Entries and
+  slots are freed by RSP transfers and by the block's own progress, never by
+  a later message from the home.
 - Answers without data (Ack and Nack) pass queued data answers at message
   boundaries on RSP, so answers for different lines may leave in another
   order than their SNP messages arrived. CompAck may be sent between answers
