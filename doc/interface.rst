@@ -544,9 +544,7 @@ The block obeys the following rules on the fabric.
   is high in every cycle once initialization is done. It accepts one SNP
   flit per cycle. It holds SNP only while all 8 snoop entries are in use,
   while all 4 data answer slots are taken by forwards (an Inv takes no slot),
-  or for a cycle in which an L2 eviction takes the snoop path. Entries and
-  slots are freed by RSP transfers and by the block's own progress, never by
-  a later message from the home.
+  or for a cycle in which an L2 eviction takes the snoop path.
 - Answers without data (Ack and Nack) pass queued data answers at message
   boundaries on RSP, so answers for different lines may leave in another
   order than their SNP messages arrived. CompAck may be sent between answers
