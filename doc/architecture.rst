@@ -270,10 +270,20 @@ P3    beat 1 data access
 ===== ==========================================================================
 
 The arbitration order in P0 is snoop lookups first, then fabric fills, L1
-victims and pushes, then L1 misses and ownership requests. At most one
-operation of a set is in P1 and P2 at a time. Fills to the L1
-leave through a fill queue outside the pipeline, so a stalled L1 fill never
-stalls the pipeline.
+victims and pushes, then L1 misses and ownership requests. Same-set hazards
+are handled by stalling rather than bypass. P0 does not issue an operation
+whose set is in P1 or P2, so at most one operation of a set is in P1 and P2
+at a time. Fills to the L1 leave through a four-entry fill queue outside the
+pipeline, so a stalled L1 fill never stalls the pipeline.
+
+A snoop lookup locks its line in the L2 until the snoop's update pass has
+been issued, and operations on that line wait at P0. A fabric fill waits
+while any snoop holds a line of its set. Fabric fills, L1 victims, pushes and
+ownership requests are made ready in P2, with one operation of each channel
+in flight. L1 misses enter a four-entry request buffer. A miss whose line
+already has an MSHR, or which finds MSHR allocation not ready, goes back to
+that buffer. An allocation is offered only in a cycle in which the MSHRs are
+ready.
 
 5.2 State
 ---------
@@ -294,13 +304,20 @@ becomes tracked only if its epoch is still current.
 5.3 Victims
 -----------
 
-The L2 victim choice skips lines whose hint is set, tracked lines and lines
-with a request outstanding, then follows the recent-use bits. Each way has
-one bit that is set when the way is used, and the other bits of the set are
-cleared once every bit is set. If it must take a tracked
-line, or a line present in the L1 with a set bit, the transaction takes an L2
-capacity abort. A victim whose hint is set is first probed out of the L1. A
-victim in M or E goes to the writeback buffer, and a victim in S is dropped.
+The L2 victim is taken from the first non-empty class in the order free,
+clean (neither hinted nor tracked), hinted, tracked. A way with a request
+outstanding, or a line kept for a pending Upgrade (Section 5.4), is never a
+victim. Within a class the recent-use bits decide. Each way has one bit, held
+in a RAM, that is set when the way is used, and the other bits of the set are
+cleared once every bit is set. If the victim is a tracked line, or a line
+present in the L1 with a set bit, the transaction takes an L2 capacity abort.
+The capacity signal is a level held until the gang clear or until no
+transaction is active. A victim whose hint is set is first probed out of the
+L1. A victim in S is overwritten without a message. A victim in E or M is
+read into the writeback register, and the fill that needed it retries.
+
+An L1 victim whose hint is already clear is stale and is dropped. A victim
+keeps the hint set if an L1 fill of its line is still queued.
 
 5.4 MSHRs and writebacks
 ------------------------
@@ -362,12 +379,21 @@ S5    data beat 0
 S6    data beat 1
 ===== ===================================================================================
 
-A snoop whose line has an L1 fill in flight is parked outside the L2
-pipeline until the fill has installed. Answers without data, and answers of
-conflicting forwards, pass queued data answers at the next message boundary
-on RSP. SNP is held while the answer queue is full and in a cycle in which
-an L2 eviction enters. CompAck from the L2 MSHRs is merged into RSP at message
-boundaries.
+The L1 look and the L2 lookup pass are offered together, and only when both
+are ready. The conflict decision is made in the cycle the L2 result arrives,
+and the CRU is called only on a conflict. Ack and Nack may leave before the
+L1 act while the L1 line stays locked. AckData carries M when the line is
+dirty in the L1, M in the L2 or dirty in the writeback buffer, and E
+otherwise.
+
+A snoop waits outside the L2 pipeline while its line is in the L1 fill
+queue, was installed by the L1 within the last 2 cycles, or sits in the
+writeback register. Answers without data, and answers of conflicting
+forwards, pass queued data answers at the next message boundary on RSP. The
+handler has 8 snoop entries and 4 data answer slots, and an Inv takes no
+slot. SNP is held while every entry or every slot is in use, and in a cycle
+in which an L2 eviction enters. CompAck from the L2 MSHRs is merged into RSP
+at message boundaries.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other
