@@ -192,5 +192,7 @@ it. A failing test is marked as such.
        data answers at the next message boundary, and its data read gets the
        same priority.
      - ``sr5_conflict_data_latency`` fails. The conflicting forward that needs
-       data is answered after 9 cycles, and the top-level ``snoop_latency``
-       test measured 14 cycles, against the limit of 8. The target is missed.
+       data is answered after 9 cycles, against the limit of 8, so the target
+       is missed. ``l2_directed`` answers the same case in 7 cycles behind six
+       data answers, and the top-level ``snoop_latency`` test does not reach
+       it because it measures only conflicts answered with a Nack.

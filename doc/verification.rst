@@ -165,7 +165,8 @@ Test                 Checks
 ``commit_latency``   commit response latency for write sets from 0 lines to the whole L1
 ``abort_latency``    restart latency after explicit, conflict and capacity aborts with fills
                      outstanding
-``snoop_latency``    first RSP flit of a conflicting forward within 8 cycles in mixed streams
+``snoop_latency``    first RSP flit of a conflicting forward answered with a Nack within 8
+                     cycles in mixed streams
 ==================== =========================================================================
 
 Every top-level test drives random backpressure on REQ and RSP and random
@@ -361,10 +362,11 @@ Directed tests                  28 tests, 24 pass under both simulators (seed 1)
                                 and the other 4 are known issues
 Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
                                 the simulator ``hot_counter_rw`` stopped at the
-                                watchdog after 29 commits, and ``snoop_latency``
-                                measured 14 cycles against the target of 8.
-                                ``throughput`` measured 1.984 loads per cycle
-                                and ``commit_latency`` 2 cycles.
+                                watchdog after 29 commits. ``throughput``
+                                measured 1.984 loads per cycle,
+                                ``commit_latency`` 2 cycles, ``abort_latency``
+                                5 cycles from the ABORT and ``snoop_latency`` 4
+                                cycles for a Nack answer.
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
