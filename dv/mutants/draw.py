@@ -44,13 +44,13 @@ OPERATORS = [
 # Unit by file prefix, and the test that each unit's rows run
 UNITS = {
     "rtl/core/bft_core_port":    ("core_port",    "core_port_random"),
-    "rtl/l1/bft_l1_pipe":        ("l1_pipe",      "l1_pipe_random"),
-    "rtl/l1/bft_l1_":            ("l1_pipe",      "l1_pipe_random"),
+    "rtl/l1/bft_l1_pipe":        ("l1_pipe",      "l1_pipe_random_tx"),
+    "rtl/l1/bft_l1_":            ("l1_pipe",      "l1_pipe_random_tx"),
     "rtl/l1/bft_store_buffer":   ("store_buffer", "sb_random"),
-    "rtl/l1/bft_l1_mshr":        ("l1_mshr",      "l1_mshr_random"),
+    "rtl/l1/bft_l1_mshr":        ("l1_mshr",      "l1m_random"),
     "rtl/l2/bft_l2_mshr":        ("l2_mshr",      "l2m_mixed"),
-    "rtl/l2/bft_snoop":          ("l2",           "l2_random"),
-    "rtl/l2/bft_l2_":            ("l2",           "l2_random"),
+    "rtl/l2/bft_snoop":          ("l2",           "l2_random_tx"),
+    "rtl/l2/bft_l2_":            ("l2",           "l2_random_tx"),
     "rtl/tx/bft_cru":            ("cru",          "cru_rules_seed1"),
     "rtl/tx/bft_abort_commit":   ("abort_commit", "abort_commit_seed1"),
     "rtl/tx/bft_backoff":        ("backoff",      "backoff_bounds_counters"),
@@ -77,7 +77,11 @@ def candidates():
             code = text.split("//", 1)[0]
             stripped = code.strip()
             if not stripped or stripped.startswith(("localparam", "parameter", "typedef", "import",
-                                                     "input", "output", "logic", "module", "`")):
+                                                     "input", "output", "logic", "module", "`",
+                                                     "for ", "for(")):
+                continue
+            # Reset branches and loop bounds make no useful fault
+            if re.search(r"!\s*rst_ni|genvar", code):
                 continue
             if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
