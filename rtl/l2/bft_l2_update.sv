@@ -102,12 +102,23 @@ module bft_l2_update
   way_entry_t victim_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       l1_origin;
+  logic       spare_way;
 
   assign p2_entries   = p2_entries_i;
   assign tag_wdata_o  = tag_wdata;
   assign hit_entry    = p2_entries[p2_way_i];
   assign victim_entry = p2_entries[p2_victim_way_i];
   assign l1_origin    = fill_i.origin == OriginL1;
+
+  // Another way of the set that an install could still take
+  always_comb begin
+    spare_way = 1'b0;
+    for (int way = 0; way < L2Ways; way++) begin
+      if ((l2_way_t'(way) != p2_way_i) && !p2_entries[way].inflight && !p2_entries[way].kept) begin
+        spare_way = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Decision per operation
@@ -212,6 +223,10 @@ module bft_l2_update
       // -----------------------------------------------------------------------
       // L1 request: answer from the L2 or allocate an MSHR
       // -----------------------------------------------------------------------
+      // An Upgrade pins its way until the answer. The last way of a set that
+      // is not pinned is asked for with GetX instead, so a fill of another
+      // line of the set always finds a victim and never blocks the fill
+      // channel ahead of the Grants it waits for.
       OpReq: begin
         if (p2_hit_i && !hit_entry.kept
             && ((req_i.req == ReqGetS) || owned(hit_entry.state))) begin
@@ -231,7 +246,7 @@ module bft_l2_update
           alloc_o.origin  = OriginL1;
           alloc_o.l1_idx  = req_i.idx;
           alloc_o.req     = (req_i.req == ReqGetS) ? ReqGetS : ReqGetX;
-          if (p2_hit_i && !hit_entry.kept && (req_i.req != ReqGetS)) begin
+          if (p2_hit_i && !hit_entry.kept && (req_i.req != ReqGetS) && spare_way) begin
             alloc_o.req                    = ReqUpgrade;
             tag_we_o                       = 1'b1;
             tag_wdata[p2_way_i].inflight = 1'b1;
@@ -251,7 +266,7 @@ module bft_l2_update
           alloc_o.epoch  = tx_state_i.epoch;
           alloc_o.origin = OriginOwn;
           alloc_o.req    = ReqGetX;
-          if (p2_hit_i && !hit_entry.kept) begin
+          if (p2_hit_i && !hit_entry.kept && spare_way) begin
             alloc_o.req                    = ReqUpgrade;
             tag_we_o                       = 1'b1;
             tag_wdata[p2_way_i].inflight = 1'b1;

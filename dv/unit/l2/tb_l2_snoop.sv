@@ -1722,6 +1722,59 @@ module tb_l2_snoop;
     tx_commit();
   endtask
 
+  // Every way of one set wanted by an ownership request, then Data for a
+  // seventeenth line of the set ahead of every Grant
+  task automatic test_pinned_set();
+    line_addr_t lines [L2Ways + 1];
+    int unsigned upgrades;
+    bit          filled;
+    auto_home = 0;
+    stall_pct = 0;
+    foreach (lines[index]) begin
+      lines[index] = line_at(11, 40 + index);
+    end
+    for (int index = 0; index < L2Ways; index++) begin
+      fetch(lines[index], ReqGetS, MesiS);
+    end
+
+    upgrades = 0;
+    for (int index = 0; index < L2Ways; index++) begin
+      @(negedge clk);
+      last_alloc.delete(lines[index]);
+      own_busy        = 1;
+      sb_l2_own_valid = 1'b1;
+      sb_l2_own       = '{line: lines[index], tx: 1'b0};
+      while (own_busy) @(negedge clk);
+      wait_cycles(4);
+      expect_that(last_alloc.exists(lines[index]), "ownership request dropped");
+      upgrades += (last_alloc[lines[index]] == ReqUpgrade) ? 1 : 0;
+    end
+    expect_that(upgrades == L2Ways - 1, $sformatf("%0d Upgrades pin the whole set", upgrades));
+
+    forced_answer[lines[L2Ways]] = L2FillData;
+    forced_state[lines[L2Ways]]  = MesiE;
+    request(lines[L2Ways], ReqGetS, 1'b0, filled);
+    expect_that(filled, "fill into a pinned set not installed");
+
+    for (int index = 0; index < L2Ways; index++) begin
+      forced_answer[lines[index]] = (last_alloc[lines[index]] == ReqUpgrade) ? L2FillGrant
+                                                                             : L2FillData;
+      forced_state[lines[index]]  = MesiM;
+    end
+    fork
+      begin
+        while (stub_free_count != StubEntries) @(negedge clk);
+      end
+      begin
+        repeat (2000) @(negedge clk);
+        fail("ownership requests of the pinned set not served");
+      end
+    join_any
+    disable fork;
+    auto_home = 1;
+    stall_pct = 20;
+  endtask
+
   // ===========================================================================
   // Access offered in the first cycle after reset
   // ===========================================================================
@@ -1862,6 +1915,8 @@ module tb_l2_snoop;
       test_dr2();
       $display("SNP rate");
       test_inv_rate();
+      $display("Fill into a set with every way pinned");
+      test_pinned_set();
     end
     traffic_on = run_cycles != 0;
     repeat (run_cycles) @(posedge clk);
