@@ -89,6 +89,7 @@ module bft_abort_commit_formal
     .l2m_cru_nack_valid_i    (l2m_nack_valid_i),
     .cru_l2m_nack_ready_o    (nack_ready),
     .l2m_cru_nack_i          (l2m_nack_i),
+    .l2m_cru_nack_pending_i  (1'b0),
     .l1m_cru_stalled_i       (l1m_stalled_i),
     .ac_cru_commit_valid_i   (commit_valid),
     .cru_ac_commit_ready_o   (commit_ready),

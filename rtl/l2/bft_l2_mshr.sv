@@ -49,6 +49,7 @@ module bft_l2_mshr
   output logic            l2m_cru_nack_valid_o,
   input  logic            cru_l2m_nack_ready_i,
   output nack_info_t      l2m_cru_nack_o,
+  output logic            l2m_cru_nack_pending_o,
 
   // Status
   output logic            l2m_ac_tx_pending_o
@@ -119,6 +120,7 @@ module bft_l2_mshr
   l2_fill_kind_e req_kind_q    [L2MshrEntries];
   mesi_e      req_state_q      [L2MshrEntries];
   logic       req_cru_q        [L2MshrEntries];
+  logic       req_handoff_q    [L2MshrEntries];
   nacker_t    req_nacker_q     [L2MshrEntries];
   logic       req_block_q      [L2MshrEntries];
   wb_idx_t    req_block_idx_q  [L2MshrEntries];
@@ -139,6 +141,7 @@ module bft_l2_mshr
   req_vec_t req_full;
   req_vec_t req_ack;
   req_vec_t req_cru;
+  req_vec_t req_handoff;
   req_vec_t req_open;
   req_vec_t req_match;
   req_vec_t req_look;
@@ -163,6 +166,7 @@ module bft_l2_mshr
       req_full[i]    = (req_phase_q[i] == ReqFull);
       req_ack[i]     = (req_phase_q[i] == ReqAck);
       req_cru[i]     = req_cru_q[i];
+      req_handoff[i] = req_handoff_q[i] && (req_entry_q[i].epoch == tx_state_i.epoch);
       req_open[i]    = (req_phase_q[i] != ReqFree) && (req_phase_q[i] != ReqAck)
                        && (req_phase_q[i] != ReqAckOut) && (req_phase_q[i] != ReqDone);
       req_send[i]    = (req_phase_q[i] == ReqSend)
@@ -613,11 +617,17 @@ module bft_l2_mshr
       cru_out_q.nacker_level <= req_nacker_q[cru_idx].level;
       cru_out_q.sent_level   <= req_sent_level_q[cru_idx];
       cru_out_q.tx           <= 1'b1;
+      cru_out_q.epoch        <= req_entry_q[cru_idx].epoch;
     end
   end
 
   assign l2m_cru_nack_valid_o = cru_out_valid_q;
   assign l2m_cru_nack_o       = cru_out_q;
+
+  // The L1 MSHRs show a Nack only after the pipeline has passed it on, which
+  // can be long after the conflict resolution unit took it. Hold the stall
+  // from DAT intake until that hand-off so a level cannot rise in between.
+  assign l2m_cru_nack_pending_o = tx_active && (req_handoff != '0);
 
   // ===========================================================================
   // Request entries
@@ -683,15 +693,19 @@ module bft_l2_mshr
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        req_phase_q[i] <= ReqFree;
-        req_cru_q[i]   <= 1'b0;
-        req_block_q[i] <= 1'b0;
+        req_phase_q[i]   <= ReqFree;
+        req_cru_q[i]     <= 1'b0;
+        req_handoff_q[i] <= 1'b0;
+        req_block_q[i]   <= 1'b0;
       end else begin
         if (phase_en) begin
           req_phase_q[i] <= phase_d;
         end
         if ((dat_here && dat_to_cru) || (load_cru && cru_onehot[i])) begin
           req_cru_q[i] <= dat_here;
+        end
+        if ((dat_here && dat_to_cru) || done_here) begin
+          req_handoff_q[i] <= dat_here;
         end
         if (alloc_here || block_end) begin
           req_block_q[i] <= alloc_here && alloc_block;

@@ -8,6 +8,7 @@ module bft_l2_mshr_chk
   input logic                     clk_i,
   input logic                     rst_ni,
   input logic                     init_done_i,
+  input tx_state_t                tx_state_i,
 
   input logic                     l2m_fab_req_valid_o,
   input logic                     fab_l2m_req_ready_i,
@@ -34,6 +35,7 @@ module bft_l2_mshr_chk
   input logic                     l2m_cru_nack_valid_o,
   input logic                     cru_l2m_nack_ready_i,
   input nack_info_t               l2m_cru_nack_o,
+  input logic                     l2m_cru_nack_pending_o,
   input logic                     l2m_ac_tx_pending_o,
 
   // Internal decode of the unit
@@ -173,7 +175,8 @@ module bft_l2_mshr_chk
 
   status_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({l2m_fab_req_valid_o, l2m_fab_dat_ready_o, l2m_l2p_fill_valid_o,
-                 l2m_snp_compack_valid_o, l2m_cru_nack_valid_o, l2m_ac_tx_pending_o}));
+                 l2m_snp_compack_valid_o, l2m_cru_nack_valid_o, l2m_cru_nack_pending_o,
+                 l2m_ac_tx_pending_o}));
 
   // ===========================================================================
   // Message framing
@@ -225,6 +228,32 @@ module bft_l2_mshr_chk
 
   fill_kind_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l2m_l2p_fill_valid_o |-> (l2m_l2p_fill_o.kind != 2'd3));
+
+  // ===========================================================================
+  // Nack hand-over
+  // ===========================================================================
+
+  nack_report_tx : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_cru_nack_valid_o |-> l2m_cru_nack_o.tx);
+
+  nack_pending_only_active : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_cru_nack_pending_o |-> tx_state_i.active);
+
+  nack_pending_rises_at_nack : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !l2m_cru_nack_pending_o ##1 l2m_cru_nack_pending_o
+    |-> $past(dat_take && (fab_l2m_dat_i.hdr.msg == MsgNack)));
+
+  // The stall may end only when the pipeline passes the Nack on, or when the
+  // transaction ends
+  nack_pending_falls_at_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_cru_nack_pending_o ##1 !l2m_cru_nack_pending_o
+    |-> $past(l2p_l2m_fill_done_valid_i) || !tx_state_i.active
+        || (tx_state_i.epoch != $past(tx_state_i.epoch)));
+
+  // Unused inputs kept so the bind can connect by name
+  logic unused_inputs;
+  assign unused_inputs = ^{tx_state_i.level, tx_state_i.stalled, tx_state_i.chain_policy,
+                           tx_state_i.init_level};
 
 endmodule
 

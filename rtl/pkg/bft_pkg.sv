@@ -280,6 +280,7 @@ package bft_pkg;
     level_t   nacker_level;
     level_t   sent_level;
     logic     tx;
+    epoch_t   epoch;
   } nack_info_t;
 
   // ===========================================================================

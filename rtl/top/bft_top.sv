@@ -107,6 +107,7 @@ module bft_top
   logic         l2m_cru_nack_valid;
   logic         cru_l2m_nack_ready;
   nack_info_t   l2m_cru_nack;
+  logic         l2m_cru_nack_pending;
   logic         l1m_cru_stalled;
   logic         ac_cru_commit_valid;
   logic         cru_ac_commit_ready;
@@ -268,6 +269,7 @@ module bft_top
     .l2m_cru_nack_valid_i    (l2m_cru_nack_valid),
     .cru_l2m_nack_ready_o    (cru_l2m_nack_ready),
     .l2m_cru_nack_i          (l2m_cru_nack),
+    .l2m_cru_nack_pending_i  (l2m_cru_nack_pending),
     .l1m_cru_stalled_i       (l1m_cru_stalled),
     .ac_cru_commit_valid_i   (ac_cru_commit_valid),
     .cru_ac_commit_ready_o   (cru_ac_commit_ready),
@@ -560,6 +562,7 @@ module bft_top
     .l2m_cru_nack_valid_o      (l2m_cru_nack_valid),
     .cru_l2m_nack_ready_i      (cru_l2m_nack_ready),
     .l2m_cru_nack_o            (l2m_cru_nack),
+    .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
   );
 

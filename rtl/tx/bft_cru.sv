@@ -25,7 +25,8 @@ module bft_cru
   output logic         cru_l2m_nack_ready_o,
   input  nack_info_t   l2m_cru_nack_i,
 
-  // Stall status from the L1 MSHRs
+  // Stall status from the L2 and L1 MSHRs
+  input  logic         l2m_cru_nack_pending_i,
   input  logic         l1m_cru_stalled_i,
 
   // Commit and other aborts from the abort and commit engine
@@ -46,9 +47,6 @@ module bft_cru
   output logic         cru_apb_nack_received_o
 );
 
-  localparam int unsigned NackHoldCycles = 8;
-  localparam int unsigned HoldWidth      = $clog2(NackHoldCycles);
-
   // ===========================================================================
   // State
   // ===========================================================================
@@ -59,9 +57,6 @@ module bft_cru
   level_t                level_q;
   logic                  policy_q;
   logic [LevelWidth-1:0] init_level_q;
-  logic                  nack_wait_q;
-  logic                  nack_seen_q;
-  logic [HoldWidth-1:0]  nack_hold_q;
 
   logic                  stalled;
 
@@ -167,9 +162,10 @@ module bft_cru
   assign nacker_level = l2m_cru_nack_i.nacker_level;
   assign sent_level   = l2m_cru_nack_i.sent_level;
 
-  // Nacks of ended transactions change nothing; under requester-wins a Nack
-  // stalls the miss but takes no level
-  assign nack_applies = active_q && l2m_cru_nack_i.tx;
+  // A Nack can wait here across an abort and a new BEGIN, so its epoch is
+  // checked again. Nacks of ended transactions change nothing, and under
+  // requester-wins a Nack takes no level.
+  assign nack_applies = active_q && l2m_cru_nack_i.tx && (l2m_cru_nack_i.epoch == epoch_q);
   assign nack_levels  = nack_applies && policy_q;
 
   // The value of a Nack level without its valid bit counts as zero
@@ -257,10 +253,8 @@ module bft_cru
   // ===========================================================================
 
   logic begin_apply;
-  logic nack_wait_set;
 
-  assign begin_apply   = begin_fire && !active_q;
-  assign nack_wait_set = nack_fire && nack_applies && !(nack_levels && nack_abort);
+  assign begin_apply = begin_fire && !active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,36 +300,12 @@ module bft_cru
     end
   end
 
-  // An accepted Nack stalls the transaction before the L1 MSHRs show it. The
-  // stall is held for at least NackHoldCycles and until their own stall status
-  // has been seen and has fallen, so a level cannot rise in the hand-over.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nack_wait_q <= 1'b0;
-      nack_seen_q <= 1'b0;
-      nack_hold_q <= '0;
-    end else if (end_valid || begin_apply) begin
-      nack_wait_q <= 1'b0;
-      nack_seen_q <= 1'b0;
-      nack_hold_q <= '0;
-    end else if (nack_wait_set) begin
-      nack_wait_q <= 1'b1;
-      nack_seen_q <= 1'b0;
-      nack_hold_q <= HoldWidth'(NackHoldCycles - 1);
-    end else if (nack_wait_q) begin
-      nack_wait_q <= !((nack_hold_q == '0) && nack_seen_q && !l1m_cru_stalled_i);
-      nack_seen_q <= nack_seen_q || l1m_cru_stalled_i;
-      if (nack_hold_q != '0) begin
-        nack_hold_q <= nack_hold_q - 1'b1;
-      end
-    end
-  end
-
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign stalled = active_q && (l1m_cru_stalled_i || nack_wait_q);
+  // The L2 MSHRs hold the stall from the Nack until the L1 MSHRs show it
+  assign stalled = active_q && (l2m_cru_nack_pending_i || l1m_cru_stalled_i);
 
   always_comb begin
     tx_state_o              = '0;

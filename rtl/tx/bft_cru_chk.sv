@@ -17,13 +17,16 @@ module bft_cru_chk
   input logic         l2m_cru_nack_valid_i,
   input logic         cru_l2m_nack_ready_o,
   input nack_info_t   l2m_cru_nack_i,
+  input logic         l2m_cru_nack_pending_i,
+  input logic         l1m_cru_stalled_i,
   input logic         ac_cru_commit_valid_i,
   input logic         cru_ac_commit_ready_o,
   input logic         ac_cru_abort_valid_i,
   input logic         cru_ac_abort_ready_o,
   input logic         cru_ac_end_valid_o,
   input tx_end_t      cru_ac_end_o,
-  input tx_state_t    tx_state_o
+  input tx_state_t    tx_state_o,
+  input logic         cru_apb_nack_received_o
 );
 
   logic decide_fire;
@@ -31,6 +34,7 @@ module bft_cru_chk
   logic abort_fire;
   logic commit_fire;
   logic begin_fire;
+  logic nack_current;
   logic nack_applies;
 
   assign decide_fire  = snp_cru_decide_valid_i && cru_snp_decide_ready_o;
@@ -38,8 +42,9 @@ module bft_cru_chk
   assign abort_fire   = ac_cru_abort_valid_i && cru_ac_abort_ready_o;
   assign commit_fire  = ac_cru_commit_valid_i && cru_ac_commit_ready_o;
   assign begin_fire   = cp_cru_begin_valid_i && cru_cp_begin_ready_o;
-  assign nack_applies = nack_fire && tx_state_o.active && tx_state_o.chain_policy
-                     && l2m_cru_nack_i.tx;
+  assign nack_current = tx_state_o.active && l2m_cru_nack_i.tx
+                     && (l2m_cru_nack_i.epoch == tx_state_o.epoch);
+  assign nack_applies = nack_fire && nack_current && tx_state_o.chain_policy;
 
   requester_wins_nack_keeps_state : assert property (@(posedge clk_i) disable iff (!rst_ni)
     nack_fire && !tx_state_o.chain_policy |-> !cru_ac_end_valid_o);
@@ -87,6 +92,16 @@ module bft_cru_chk
 
   stalled_only_when_active : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tx_state_o.stalled |-> tx_state_o.active);
+
+  stalled_from_either_mshr : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_state_o.active |-> (tx_state_o.stalled == (l2m_cru_nack_pending_i || l1m_cru_stalled_i)));
+
+  // A Nack of another epoch or of no transaction is taken and dropped
+  stale_nack_ignored : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_fire && !nack_current |-> !cru_ac_end_valid_o && !cru_apb_nack_received_o);
+
+  stale_nack_keeps_level : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_fire && !nack_current |=> $stable(tx_state_o.level));
 
   // ===========================================================================
   // Levels and Nack edges

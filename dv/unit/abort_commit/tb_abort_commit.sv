@@ -76,6 +76,7 @@ module tb_abort_commit;
     .l2m_cru_nack_valid_i    (nack_valid),
     .cru_l2m_nack_ready_o    (nack_ready),
     .l2m_cru_nack_i          (nack_info),
+    .l2m_cru_nack_pending_i  (1'b0),
     .l1m_cru_stalled_i       (l1m_stalled),
     .ac_cru_commit_valid_i   (cru_commit_valid),
     .cru_ac_commit_ready_o   (cru_commit_ready),
@@ -517,7 +518,7 @@ module tb_abort_commit;
                        req_core_id: core_id_t'($urandom), req_level: level_t'($urandom)};
       nack_valid   = ($urandom % 10) == 0;
       nack_info    = '{nacker_id: core_id_t'($urandom), nacker_level: level_t'($urandom),
-                       sent_level: level_t'($urandom), tx: 1'b1};
+                       sent_level: level_t'($urandom), tx: 1'b1, epoch: tx_state.epoch};
       l1m_stalled  = ($urandom % 3) == 0;
       if (!commit_valid || commit_ready) begin
         commit_valid = tx_state.active && (open_commits == 0) && ($urandom % 8 == 0);

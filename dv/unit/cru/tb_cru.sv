@@ -49,6 +49,7 @@ module tb_cru;
     .l2m_cru_nack_valid_i    (nack_valid),
     .cru_l2m_nack_ready_o    (nack_ready),
     .l2m_cru_nack_i          (nack_info),
+    .l2m_cru_nack_pending_i  (1'b0),
     .l1m_cru_stalled_i       (stalled_in),
     .ac_cru_commit_valid_i   (commit_valid),
     .cru_ac_commit_ready_o   (commit_ready),
@@ -430,6 +431,7 @@ module tb_cru;
     @(negedge clk);
     decide_req   <= step.decide;
     nack_info    <= step.nack;
+    nack_info.epoch <= model_epoch;
     abort_cause  <= step.cause;
     while (pending_decide || pending_nack || pending_abort || pending_commit || pending_begin) begin
       decide_valid <= pending_decide;

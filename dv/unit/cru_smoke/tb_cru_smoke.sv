@@ -24,6 +24,7 @@ module tb_cru_smoke;
   logic         nack_valid;
   logic         nack_ready;
   nack_info_t   nack_info;
+  logic         l2m_pending;
   logic         l1m_stalled;
   logic         commit_valid;
   logic         commit_ready;
@@ -50,6 +51,7 @@ module tb_cru_smoke;
     .l2m_cru_nack_valid_i    (nack_valid),
     .cru_l2m_nack_ready_o    (nack_ready),
     .l2m_cru_nack_i          (nack_info),
+    .l2m_cru_nack_pending_i  (l2m_pending),
     .l1m_cru_stalled_i       (l1m_stalled),
     .ac_cru_commit_valid_i   (commit_valid),
     .cru_ac_commit_ready_o   (commit_ready),
@@ -112,6 +114,7 @@ module tb_cru_smoke;
   task automatic start_tx(input bit chain, input int init_level);
     epoch_t epoch;
     epoch              = tx_state.epoch;
+    l2m_pending        = 1'b0;
     cfg.chain_policy   = chain;
     cfg.init_level     = LevelWidth'(init_level);
     begin_valid        = 1'b1;
@@ -159,14 +162,18 @@ module tb_cru_smoke;
     end
   endtask
 
+  // The L2 MSHRs raise their hand-off stall at DAT intake, before the report
+  // reaches the unit, and keep it after the Nack has been taken
   task automatic nack(input int nacker_id, input int nacker_level, input int sent_level,
                       input bit exp_abort, input abort_cause_e exp_cause, input int exp_level,
                       input string what);
+    l2m_pending            = 1'b1;
     nack_valid             = 1'b1;
     nack_info.nacker_id    = core_id_t'(nacker_id);
     nack_info.nacker_level = lvl(nacker_level);
     nack_info.sent_level   = lvl(sent_level);
     nack_info.tx           = 1'b1;
+    nack_info.epoch        = tx_state.epoch;
     #1;
     check(nack_ready, {what, ": Nack not ready"});
     check(nack_received, {what, ": received pulse"});
@@ -185,6 +192,31 @@ module tb_cru_smoke;
     end
   endtask
 
+  // A Nack of another epoch or of no transaction is taken and changes nothing
+  task automatic stale_nack(input epoch_t epoch, input int nacker_level, input string what);
+    tx_state_t saved;
+    saved                  = tx_state;
+    nack_valid             = 1'b1;
+    nack_info.nacker_id    = core_id_t'(1);
+    nack_info.nacker_level = lvl(nacker_level);
+    nack_info.sent_level   = lvl(-1);
+    nack_info.tx           = 1'b1;
+    nack_info.epoch        = epoch;
+    #1;
+    check(nack_ready, {what, ": Nack not ready"});
+    check(!nack_received, {what, ": counted"});
+    check(!end_valid, {what, ": ended the transaction"});
+    @(posedge clk);
+    #1;
+    nack_valid = 1'b0;
+    check(tx_state == saved, {what, ": transaction state changed"});
+  endtask
+
+  task automatic handoff_done();
+    l2m_pending = 1'b0;
+    #1;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -195,6 +227,7 @@ module tb_cru_smoke;
     cfg    = '0;
     idle_inputs();
     l1m_stalled = 1'b0;
+    l2m_pending = 1'b0;
     rst_n       = 1'b0;
     repeat (3) @(posedge clk);
     #1;
@@ -262,20 +295,63 @@ module tb_cru_smoke;
     #1;
     decide(1, 9, 32, 1, 0, CauseNone, 33, "case 4 after the stall raises");
 
-    // Nack-held stall lasts until the L1 MSHRs have shown their own stall
+    // L2 hand-off stall alone, and the switch to the L1 stall in one cycle
     nack(0, 50, 33, 0, CauseNone, 33, "stalled by Nack");
     decide(1, 9, 33, 1, 0, CauseNone, 33, "case 4 frozen by Nack");
-    repeat (12) @(posedge clk);
-    #1;
-    check(tx_state.stalled, "stall released before the L1 MSHRs showed it");
+    handoff_done();
     l1m_stalled = 1'b1;
+    #1;
+    check(tx_state.stalled, "stall lost when the L1 MSHRs take over");
     repeat (3) @(posedge clk);
     #1;
     l1m_stalled = 1'b0;
+    #1;
+    check(!tx_state.stalled, "stall not released after the grant");
+    decide(1, 9, 33, 1, 0, CauseNone, 34, "case 4 after the stall raises again");
+
+    // Entry A stalled in the L1, entry B Nacked. A is granted while B's Nack
+    // waits 20 cycles behind the L2 pipeline, and the level must not rise.
+    l1m_stalled = 1'b1;
     @(posedge clk);
     #1;
-    check(!tx_state.stalled, "stall not released after the L1 MSHRs");
-    decide(1, 9, 33, 1, 0, CauseNone, 34, "case 4 after the stall raises again");
+    nack(0, 50, 34, 0, CauseNone, 34, "Nack of B while A is stalled");
+    l1m_stalled = 1'b0;
+    #1;
+    check(tx_state.stalled, "stall lost at the grant of A");
+    repeat (20) @(posedge clk);
+    #1;
+    check(tx_state.stalled, "stall lost while B waits for the pipeline");
+    decide(1, 9, 34, 1, 0, CauseNone, 34, "case 4 frozen while B waits");
+    handoff_done();
+    l1m_stalled = 1'b1;
+    @(posedge clk);
+    #1;
+    decide(1, 9, 34, 1, 0, CauseNone, 34, "case 4 frozen while B is in the L1");
+    l1m_stalled = 1'b0;
+    #1;
+    decide(1, 9, 34, 1, 0, CauseNone, 35, "case 4 after the grant of B");
+
+    // A Nack that waited across an abort and a new BEGIN is dropped
+    begin
+      epoch_t old_epoch;
+      old_epoch = tx_state.epoch;
+      abort_valid = 1'b1;
+      abort_cause = CauseExplicit;
+      @(posedge clk);
+      #1;
+      abort_valid = 1'b0;
+      check(!tx_state.active, "engine abort");
+      stale_nack(old_epoch, 0, "Nack with no transaction");
+      start_tx(1'b1, 32);
+      stale_nack(old_epoch, 0, "Nack of the aborted epoch");
+      check(!tx_state.stalled, "stalled by a dropped Nack");
+      decide(1, 9, -1, 1, 0, CauseNone, 32, "case 1 after a dropped Nack");
+      stale_nack(old_epoch, 40, "Nack of the aborted epoch with a level");
+      check(tx_state.level == lvl(32), "level changed by a dropped Nack");
+    end
+
+    // Back to a raised level for the saturation case
+    decide(1, 9, 32, 1, 0, CauseNone, 33, "case 4 raises after the dropped Nacks");
 
     // Saturation at the top level
     decide(1, 2, 63, 0, 1, CauseConflictTx, 0, "case 6 loser");

@@ -24,6 +24,7 @@ module tb_l2_mshr;
     ModeRelease,
     ModeRandom,
     ModeReset,
+    ModeStaleReport,
     ModeDrain
   } mode_e;
 
@@ -71,6 +72,7 @@ module tb_l2_mshr;
   logic          cru_valid;
   logic          cru_ready;
   nack_info_t    cru_nack;
+  logic          nack_pending;
   logic          tx_pending;
 
   always #5 clk = ~clk;
@@ -108,6 +110,7 @@ module tb_l2_mshr;
     .l2m_cru_nack_valid_o      (cru_valid),
     .cru_l2m_nack_ready_i      (cru_ready),
     .l2m_cru_nack_o            (cru_nack),
+    .l2m_cru_nack_pending_o    (nack_pending),
     .l2m_ac_tx_pending_o       (tx_pending)
   );
 
@@ -135,6 +138,8 @@ module tb_l2_mshr;
     int            idx;
     int            passed;
     bit            cru_wait;
+    bit            handoff;
+    longint        report_cycle;
   } req_model_t;
 
   typedef struct {
@@ -197,6 +202,11 @@ module tb_l2_mshr;
   line_addr_t stale_line;
   bit         first_after_init;
   bit         was_init;
+  bit         hold_reports;
+  bit         hold_tx;
+  int         tx_script;
+  longint     handoff_gap_max;
+  int         stale_reports;
 
   // ===========================================================================
   // Helpers
@@ -312,6 +322,17 @@ module tb_l2_mshr;
     end
     if (tx_pending != expect_pending) begin
       fail($sformatf("tx_pending %0b, expected %0b", tx_pending, expect_pending));
+    end
+
+    // Nack hand-off stall
+    expect_pending = 1'b0;
+    foreach (reqs[l]) begin
+      if (reqs[l].handoff && (reqs[l].alloc.epoch == tx_state.epoch)) begin
+        expect_pending = tx_state.active;
+      end
+    end
+    if (nack_pending != expect_pending) begin
+      fail($sformatf("nack_pending %0b, expected %0b", nack_pending, expect_pending));
     end
 
     // Allocation ready
@@ -498,9 +519,12 @@ module tb_l2_mshr;
         info.nacker_level = dat_current.nacker_level;
         info.sent_level   = reqs[line].sent_level;
         info.tx           = 1'b1;
+        info.epoch        = reqs[line].alloc.epoch;
         cru_expect.push_back(info);
         cru_lines.push_back(line);
-        reqs[line].cru_wait = 1'b1;
+        reqs[line].cru_wait     = 1'b1;
+        reqs[line].handoff      = 1'b1;
+        reqs[line].report_cycle = -1;
         nacks_to_cru++;
       end else begin
         nacks_dropped++;
@@ -540,6 +564,11 @@ module tb_l2_mshr;
       if ((reqs[line].phase == PhaseAnswered) && (reqs[line].idx == int'(fill_done))) begin
         found            = 1'b1;
         reqs[line].phase = (reqs[line].kind == L2FillNack) ? PhaseNackFree : PhaseDone;
+        if (reqs[line].handoff && (reqs[line].report_cycle >= 0)
+            && (cycle - reqs[line].report_cycle > handoff_gap_max)) begin
+          handoff_gap_max = cycle - reqs[line].report_cycle;
+        end
+        reqs[line].handoff = 1'b0;
         if (reqs[line].kind == L2FillNack) begin
           completed++;
         end
@@ -570,7 +599,11 @@ module tb_l2_mshr;
       fail($sformatf("unexpected Nack report %p", cru_nack));
     end else begin
       if (reqs.exists(cru_lines[hit])) begin
-        reqs[cru_lines[hit]].cru_wait = 1'b0;
+        reqs[cru_lines[hit]].cru_wait     = 1'b0;
+        reqs[cru_lines[hit]].report_cycle = cycle;
+      end
+      if (cru_nack.epoch != tx_state.epoch) begin
+        stale_reports++;
       end
       cru_expect.delete(hit);
       cru_lines.delete(hit);
@@ -635,7 +668,7 @@ module tb_l2_mshr;
           new_alloc(line);
         end
       end
-      ModeRandom, ModeHold: begin
+      ModeRandom, ModeHold, ModeStaleReport: begin
         if (chance((mode == ModeHold) ? 80 : alloc_pct)) begin
           line = pick_request_line();
           if (chance(10)) begin
@@ -790,7 +823,16 @@ module tb_l2_mshr;
 
   task automatic drive_tx_state();
     tx_state_t next = tx_state;
-    if (chance(1)) begin
+    if (tx_script == 2) begin
+      next.active  = 1'b0;
+      next.epoch   = next.epoch + 8'd1;
+      next.level   = '0;
+      next.stalled = 1'b0;
+      tx_script    = 1;
+    end else if (tx_script == 1) begin
+      next.active = 1'b1;
+      tx_script   = 0;
+    end else if (chance(1) && !hold_tx) begin
       if (next.active) begin
         // The level is left behind at times, and must still not be sent
         next.active      = 1'b0;
@@ -931,6 +973,8 @@ module tb_l2_mshr;
       entry.levels     = '0;
       entry.passed     = 0;
       entry.cru_wait   = 1'b0;
+      entry.handoff    = 1'b0;
+      entry.report_cycle = -1;
       entry.levels[expected_stamp()] = 1'b1;
       reqs[alloc.line] = entry;
     end
@@ -951,7 +995,7 @@ module tb_l2_mshr;
     req_ready     <= ((mode == ModeStale) && stale_started && (cycle < stale_cycle + 6))
                      ? 1'b0 : chance(ready_pct);
     compack_ready <= chance(ready_pct);
-    cru_ready     <= chance(ready_pct);
+    cru_ready     <= hold_reports ? 1'b0 : chance(ready_pct);
   endtask
 
   task automatic start_mode(mode_e next);
@@ -1020,6 +1064,11 @@ module tb_l2_mshr;
     cycle        = 0;
     hold_answers = 1'b0;
     hold_putacks = 1'b0;
+    hold_reports = 1'b0;
+    hold_tx      = 1'b0;
+    tx_script    = 0;
+    handoff_gap_max = 0;
+    stale_reports   = 0;
     stale_line   = WbBase + line_addr_t'(WbLines + 5);
     tx_state     <= '0;
     match_line   <= '0;
@@ -1064,8 +1113,14 @@ module tb_l2_mshr;
     end
 
     // Pipeline takes no fill while answers and PutAcks keep arriving
+    // A running transaction throughout, so that its Nacks are reported and
+    // then wait behind the held fills
     start_mode(ModeHold);
     held_putacks = 0;
+    hold_tx      = 1'b1;
+    if (!tx_state.active) begin
+      tx_script = 1;
+    end
     while (cycle < mode_start + 400) begin
       @(posedge clk);
       cycle++;
@@ -1094,6 +1149,50 @@ module tb_l2_mshr;
     $display("cycle %0d: %0d fills taken in %0d cycles", cycle, fills_taken, held_fills + 3);
     if (fills_taken < held_fills) begin
       fail("held fills not handed one per cycle");
+    end
+    $display("longest wait from a taken Nack report to its hand-off: %0d cycles",
+             handoff_gap_max);
+
+    // A Nack report held while its transaction aborts and a new one begins.
+    // Older reports may sit in front of it, so the case is tried again.
+    start_mode(ModeStaleReport);
+    hold_tx = 1'b1;
+    for (int attempt = 0; (attempt < 20) && (stale_reports == 0); attempt++) begin
+      longint wait_start;
+      hold_reports = 1'b0;
+      if (!tx_state.active) begin
+        tx_script = 1;
+      end
+      repeat (20) begin
+        @(posedge clk);
+        cycle++;
+        step();
+      end
+      hold_reports = 1'b1;
+      wait_start   = cycle;
+      while (!(cru_valid && tx_state.active && (cru_nack.epoch == tx_state.epoch))
+             && (cycle < wait_start + 300)) begin
+        @(posedge clk);
+        cycle++;
+        step();
+      end
+      tx_script = 2;
+      repeat (4) begin
+        @(posedge clk);
+        cycle++;
+        step();
+      end
+      hold_reports = 1'b0;
+      repeat (20) begin
+        @(posedge clk);
+        cycle++;
+        step();
+      end
+    end
+    hold_tx = 1'b0;
+    $display("cycle %0d: %0d Nack reports taken after their epoch ended", cycle, stale_reports);
+    if (stale_reports == 0) begin
+      fail("no Nack report left the unit after its epoch ended");
     end
 
     // Random traffic with a reset in the middle
@@ -1128,7 +1227,7 @@ module tb_l2_mshr;
       cycle++;
       step();
     end
-    if (req_valid || fill_valid || compack_valid || cru_valid || tx_pending) begin
+    if (req_valid || fill_valid || compack_valid || cru_valid || tx_pending || nack_pending) begin
       fail("unit not idle after drain");
     end
 
@@ -1147,6 +1246,9 @@ module tb_l2_mshr;
     end
     if ((followed_puts == 0) || (stale_looks == 0) || (same_cycle_follows == 0)) begin
       fail("stale Put case not exercised");
+    end
+    if (handoff_gap_max <= 8) begin
+      fail("no Nack hand-off waited over 8 cycles after its report was taken");
     end
     if (errors != 0) begin
       $fatal(1, "%0d checks failed", errors);
