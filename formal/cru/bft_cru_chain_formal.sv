@@ -74,13 +74,15 @@ module bft_cru_chain_formal
   level_t      [NumCores-1:0][NumCores-1:0] nack_sent_q;
   logic        [NumCores-1:0][NumCores-1:0] nack_stale_q;
 
-  // Wait-for edge: requester r waits for the transaction of receiver c. The
-  // L1 MSHRs show the stall of an edge up to L1Lag cycles after it is made.
-  localparam int unsigned L1Lag = 7;
+  logic        [NumCores-1:0][NumCores-1:0] request_epoch_q;
+  logic        [NumCores-1:0][NumCores-1:0] nack_epoch_q;
 
+  // Wait-for edge: requester r waits for the transaction of receiver c. The
+  // L1 MSHRs show the stall of an edge after any number of cycles, and the
+  // L2 MSHRs hold it until then.
   logic        [NumCores-1:0][NumCores-1:0] edge_q;
   logic        [NumCores-1:0][NumCores-1:0] l1_edge_q;
-  logic        [NumCores-1:0][NumCores-1:0][2:0] l1_lag_q;
+  logic        [NumCores-1:0]               handoff;
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
     logic unused_outputs;
@@ -101,10 +103,13 @@ module bft_cru_chain_formal
       nacker_id:    core_id_t'(deliver_from_i[core]),
       nacker_level: nack_level_q[core][deliver_from_i[core]],
       sent_level:   nack_sent_q[core][deliver_from_i[core]],
-      tx:           1'b1
+      tx:           1'b1,
+      epoch:        nack_epoch_q[core][deliver_from_i[core]] ? tx_state[core].epoch
+                                                              : tx_state[core].epoch - 1'b1
     };
 
     assign nack_valid[core] = deliver_valid_i[core] && nack_q[core][deliver_from_i[core]];
+    assign handoff[core]    = |(edge_q[core] & ~l1_edge_q[core]);
     assign stalled[core]    = (|l1_edge_q[core]) || stalled_extra_i[core];
 
     bft_cru u_cru (
@@ -121,6 +126,7 @@ module bft_cru_chain_formal
       .l2m_cru_nack_valid_i    (nack_valid[core]),
       .cru_l2m_nack_ready_o    (nack_ready[core]),
       .l2m_cru_nack_i          (nack_info[core]),
+      .l2m_cru_nack_pending_i  (handoff[core]),
       .l1m_cru_stalled_i       (stalled[core]),
       .ac_cru_commit_valid_i   (commit_valid_i[core]),
       .cru_ac_commit_ready_o   (commit_ready),
@@ -167,20 +173,24 @@ module bft_cru_chain_formal
         assign request_q[requester][receiver]       = 1'b0;
         assign request_level_q[requester][receiver] = '0;
         assign request_tx_q[requester][receiver]    = 1'b0;
+        assign request_epoch_q[requester][receiver] = 1'b0;
+        assign nack_epoch_q[requester][receiver]    = 1'b0;
         assign nack_q[requester][receiver]          = 1'b0;
         assign nack_level_q[requester][receiver]    = '0;
         assign nack_sent_q[requester][receiver]     = '0;
         assign nack_stale_q[requester][receiver]    = 1'b0;
         assign edge_q[requester][receiver]          = 1'b0;
         assign l1_edge_q[requester][receiver]       = 1'b0;
-        assign l1_lag_q[requester][receiver]        = '0;
       end else begin : gen_pair
-        // Requests carry the requester's level when sent, which may go stale
+        // Requests carry the requester's level when sent, which may go stale.
+        // The epoch flag is set while the requester's epoch is the one the
+        // request was sent in.
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             request_q[requester][receiver]       <= 1'b0;
             request_level_q[requester][receiver] <= '0;
             request_tx_q[requester][receiver]    <= 1'b0;
+            request_epoch_q[requester][receiver] <= 1'b0;
           end else if (decided) begin
             request_q[requester][receiver] <= 1'b0;
           end else if (send_i[requester][receiver] && !request_q[requester][receiver]
@@ -188,6 +198,9 @@ module bft_cru_chain_formal
             request_q[requester][receiver]       <= 1'b1;
             request_level_q[requester][receiver] <= tx_state[requester].level;
             request_tx_q[requester][receiver]    <= send_tx_i[requester];
+            request_epoch_q[requester][receiver] <= 1'b1;
+          end else if (end_valid[requester]) begin
+            request_epoch_q[requester][receiver] <= 1'b0;
           end
         end
 
@@ -198,17 +211,23 @@ module bft_cru_chain_formal
             nack_level_q[requester][receiver] <= '0;
             nack_sent_q[requester][receiver]  <= '0;
             nack_stale_q[requester][receiver] <= 1'b0;
+            nack_epoch_q[requester][receiver] <= 1'b0;
           end else if (nacked) begin
             nack_q[requester][receiver]       <= 1'b1;
             nack_level_q[requester][receiver] <= decide_rsp[receiver].nack_level;
             nack_sent_q[requester][receiver]  <= request_level_q[requester][receiver];
             nack_stale_q[requester][receiver] <= 1'b0;
+            nack_epoch_q[requester][receiver] <= request_epoch_q[requester][receiver]
+                                                 && !end_valid[requester];
           end else begin
             if (delivered) begin
               nack_q[requester][receiver] <= 1'b0;
             end
             if (end_valid[receiver]) begin
               nack_stale_q[requester][receiver] <= 1'b1;
+            end
+            if (end_valid[requester]) begin
+              nack_epoch_q[requester][receiver] <= 1'b0;
             end
           end
         end
@@ -220,23 +239,21 @@ module bft_cru_chain_formal
           end else if (end_valid[requester] || end_valid[receiver]) begin
             edge_q[requester][receiver] <= 1'b0;
           end else if (delivered && tx_state[requester].active
+                       && nack_epoch_q[requester][receiver]
                        && !nack_stale_q[requester][receiver]) begin
             edge_q[requester][receiver] <= 1'b1;
           end
         end
 
+        // No bound on the L1 lag
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             l1_edge_q[requester][receiver] <= 1'b0;
-            l1_lag_q[requester][receiver]  <= '0;
           end else if (!edge_q[requester][receiver] || end_valid[requester]
                        || end_valid[receiver]) begin
             l1_edge_q[requester][receiver] <= 1'b0;
-            l1_lag_q[requester][receiver]  <= '0;
-          end else if (!l1_edge_q[requester][receiver]) begin
-            l1_edge_q[requester][receiver] <= l1_catch_up_i[requester][receiver]
-                                              || (l1_lag_q[requester][receiver] == 3'(L1Lag - 1));
-            l1_lag_q[requester][receiver]  <= l1_lag_q[requester][receiver] + 1'b1;
+          end else if (l1_catch_up_i[requester][receiver]) begin
+            l1_edge_q[requester][receiver] <= 1'b1;
           end
         end
       end
@@ -281,6 +298,12 @@ module bft_cru_chain_formal
   chain_of_two_edges : cover property (@(posedge clk_i)
     rst_ni && ((edge_q[0][1] && edge_q[1][2]) || (edge_q[2][1] && edge_q[1][0])
                || (edge_q[1][0] && edge_q[0][2])));
+
+  decide_in_handoff : cover property (@(posedge clk_i)
+    rst_ni && handoff[0] && !stalled[0] && decide_fire[0] && decide_rsp[0].nack);
+
+  ended_epoch_nack_dropped : cover property (@(posedge clk_i)
+    rst_ni && nack_fire[0] && tx_state[0].active && (nack_info[0].epoch != tx_state[0].epoch));
 
   stale_request_nacked : cover property (@(posedge clk_i)
     rst_ni && nack_fire[0] && tx_state[0].level.valid

@@ -14,6 +14,7 @@ module bft_cru_formal
   input decide_req_t  snp_cru_decide_i,
   input logic         l2m_cru_nack_valid_i,
   input nack_info_t   l2m_cru_nack_i,
+  input logic         l2m_cru_nack_pending_i,
   input logic         l1m_cru_stalled_i,
   input logic         ac_cru_commit_valid_i,
   input logic         ac_cru_abort_valid_i,
@@ -46,6 +47,7 @@ module bft_cru_formal
     .l2m_cru_nack_valid_i    (l2m_cru_nack_valid_i),
     .cru_l2m_nack_ready_o    (nack_ready),
     .l2m_cru_nack_i          (l2m_cru_nack_i),
+    .l2m_cru_nack_pending_i  (l2m_cru_nack_pending_i),
     .l1m_cru_stalled_i       (l1m_cru_stalled_i),
     .ac_cru_commit_valid_i   (ac_cru_commit_valid_i),
     .cru_ac_commit_ready_o   (commit_ready),
@@ -81,13 +83,15 @@ module bft_cru_formal
 
   logic decide_fire;
   logic nack_fire;
+  logic nack_current;
   logic nack_applies;
   logic checked_q;
 
   assign decide_fire  = snp_cru_decide_valid_i && decide_ready;
   assign nack_fire    = l2m_cru_nack_valid_i && nack_ready;
-  assign nack_applies = nack_fire && tx_state.active && tx_state.chain_policy
-                     && l2m_cru_nack_i.tx;
+  assign nack_current = tx_state.active && l2m_cru_nack_i.tx
+                     && (l2m_cru_nack_i.epoch == tx_state.epoch);
+  assign nack_applies = nack_fire && nack_current && tx_state.chain_policy;
 
   logic     nack_applied_q;
   level_t   nacker_level_q;
@@ -96,6 +100,8 @@ module bft_cru_formal
   level_t   nack_level_q;
   logic     stalled_with_level_q;
   logic     active_with_level_q;
+  logic     stale_nack_q;
+  logic     active_q;
   level_t   level_q;
   epoch_t   epoch_q;
 
@@ -109,6 +115,8 @@ module bft_cru_formal
       nack_level_q         <= '0;
       stalled_with_level_q <= 1'b0;
       active_with_level_q  <= 1'b0;
+      stale_nack_q         <= 1'b0;
+      active_q             <= 1'b0;
       level_q              <= '0;
       epoch_q              <= '0;
     end else begin
@@ -120,6 +128,8 @@ module bft_cru_formal
       nack_level_q         <= decide_rsp.nack_level;
       stalled_with_level_q <= tx_state.stalled && tx_state.level.valid;
       active_with_level_q  <= tx_state.active && tx_state.level.valid;
+      stale_nack_q         <= nack_fire && !nack_current;
+      active_q             <= tx_state.active;
       level_q              <= tx_state.level;
       epoch_q              <= tx_state.epoch;
     end
@@ -156,6 +166,18 @@ module bft_cru_formal
     !(rst_ni && active_with_level_q) || !same_tx
     || (tx_state.level.valid && (tx_state.level.value >= level_q.value)));
 
+  // The L2 hand-off alone stalls the transaction
+  handoff_stalls : assert property (@(posedge clk_i)
+    !(rst_ni && tx_state.active && l2m_cru_nack_pending_i) || tx_state.stalled);
+
+  // A Nack of an ended epoch, or with no transaction, is dropped
+  stale_nack_no_end : assert property (@(posedge clk_i)
+    !(rst_ni && nack_fire && !nack_current) || (!end_valid && !nack_received));
+
+  stale_nack_no_change : assert property (@(posedge clk_i)
+    !(rst_ni && stale_nack_q) || (same_tx && (tx_state.level == level_q)
+                                   && (tx_state.active == active_q)));
+
   logic [4:0] fired;
 
   assign fired = {decide_fire, nack_fire, ac_cru_abort_valid_i && abort_ready,
@@ -173,6 +195,9 @@ module bft_cru_formal
 
   staller_raised : cover property (@(posedge clk_i)
     rst_ni && active_with_level_q && same_tx && (tx_state.level.value > level_q.value));
+
+  ended_epoch_nack_dropped : cover property (@(posedge clk_i)
+    rst_ni && nack_fire && tx_state.active && (l2m_cru_nack_i.epoch != tx_state.epoch));
 
   requester_kept_level : cover property (@(posedge clk_i)
     rst_ni && nack_applied_q && tx_state.active && tx_state.level.valid);
