@@ -67,6 +67,7 @@ module bft_store_buffer
   sb_vec_t    done_q;
   sb_vec_t    sent_q;
   sb_vec_t    own_sent_q;
+  sb_vec_t    own_want_q;
 
   // Pointers
   sb_ptr_t    head_q;
@@ -112,6 +113,17 @@ module bft_store_buffer
     end
   end
 
+  // Age matrix, bit other set when it is younger than entry
+  sb_vec_t younger [SbEntries];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      for (int unsigned other = 0; other < SbEntries; other++) begin
+        younger[entry][other] = position[other] > position[entry];
+      end
+    end
+  end
+
   // ===========================================================================
   // Store acceptance
   // ===========================================================================
@@ -154,20 +166,58 @@ module bft_store_buffer
   // Ownership requests
   // ===========================================================================
 
-  sb_vec_t own_match;
-  logic    own_needed;
-  logic    own_load;
+  sb_vec_t    own_match;
+  sb_vec_t    own_pending;
+  sb_vec_t    own_first;
+  sb_vec_t    own_taken;
+  logic       own_needed;
+  logic       own_free;
+  logic       own_from_store;
+  logic       own_load;
+  logic       own_wait;
+  own_req_t   own_next;
 
+  // A line is claimed by an entry whose request has left, or by a live entry still
+  // waiting to send one.
   always_comb begin
     for (int unsigned entry = 0; entry < SbEntries; entry++) begin
-      own_match[entry] = occupied[entry] && own_sent_q[entry] &&
-                         (word_to_line(addr_q[entry]) == word_to_line(core_sb_st_i.addr));
+      own_pending[entry] = own_want_q[entry] && live[entry];
+      own_match[entry]   = occupied[entry] && (own_sent_q[entry] || own_pending[entry]) &&
+                           (word_to_line(addr_q[entry]) == word_to_line(core_sb_st_i.addr));
     end
   end
 
-  // A request is skipped while the channel is busy, because it is only a prefetch
-  assign own_needed = st_write && (own_match == '0);
-  assign own_load   = own_needed && (!own_valid_q || l2_sb_own_ready_i);
+  // Oldest waiting entry. A transactional entry is passed over in the abort cycle.
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      own_first[entry] = own_pending[entry] &&
+                         !(ac_gang_i.abort_clear && tx_q[entry]) &&
+                         ((own_pending & ~younger[entry] & ~(sb_vec_t'(1) << entry)) == '0);
+    end
+  end
+
+  // The new store goes straight to the output only when no older entry waits
+  assign own_needed     = st_write && (own_match == '0);
+  assign own_free       = !own_valid_q || l2_sb_own_ready_i;
+  assign own_from_store = own_needed && (own_pending == '0);
+  assign own_load       = own_free && ((own_first != '0) || own_from_store);
+  assign own_wait       = own_needed && !(own_free && own_from_store);
+  assign own_taken      = (own_free && !own_from_store) ? own_first : '0;
+
+  always_comb begin
+    own_next = '0;
+    if (own_from_store) begin
+      own_next.line = word_to_line(core_sb_st_i.addr);
+      own_next.tx   = core_sb_st_i.tx;
+    end else begin
+      for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+        if (own_first[entry]) begin
+          own_next.line = word_to_line(addr_q[entry]);
+          own_next.tx   = tx_q[entry];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,8 +231,7 @@ module bft_store_buffer
 
   always_ff @(posedge clk_i) begin
     if (own_load) begin
-      own_q.line <= word_to_line(core_sb_st_i.addr);
-      own_q.tx   <= core_sb_st_i.tx;
+      own_q <= own_next;
     end
   end
 
@@ -359,8 +408,17 @@ module bft_store_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_sent_q <= '0;
-    end else if (st_write) begin
-      own_sent_q <= (own_sent_q & ~new_onehot) | (own_load ? new_onehot : '0);
+    end else if (st_write || own_load) begin
+      own_sent_q <= (own_sent_q & ~new_onehot) | own_taken |
+                    ((own_load && own_from_store) ? new_onehot : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_want_q <= '0;
+    end else if (st_write || own_load) begin
+      own_want_q <= (own_want_q & ~new_onehot & ~own_taken) | (own_wait ? new_onehot : '0);
     end
   end
 
@@ -369,17 +427,6 @@ module bft_store_buffer
   // ===========================================================================
   // Forwarding
   // ===========================================================================
-
-  // younger[entry][other]: other was stored after entry
-  sb_vec_t younger [SbEntries];
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
-      for (int unsigned other = 0; other < SbEntries; other++) begin
-        younger[entry][other] = position[other] > position[entry];
-      end
-    end
-  end
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_fwd
     sb_ptr_t  distance;

@@ -8,6 +8,7 @@ module bft_store_buffer_chk
   input  logic                        clk_i,
   input  logic                        rst_ni,
   input  logic                        init_done_i,
+  input  logic                        abort_clear_i,
   input  logic                        core_sb_st_valid_i,
   input  logic                        sb_core_st_ready_o,
   input  logic                        sb_l1_drain_valid_o,
@@ -24,7 +25,10 @@ module bft_store_buffer_chk
   input  logic [SbEntries-1:0]        sent_q,
   input  logic [SbEntries-1:0]        done_q,
   input  logic [SbEntries-1:0]        dead_q,
-  input  logic [SbEntries-1:0]        occupied
+  input  logic [SbEntries-1:0]        occupied,
+  input  logic [SbEntries-1:0]        own_want_q,
+  input  logic [SbEntries-1:0]        own_sent_q,
+  input  logic [SbEntries-1:0]        own_pending
 );
 
   // ===========================================================================
@@ -45,6 +49,18 @@ module bft_store_buffer_chk
   own_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sb_l2_own_valid_o && !l2_sb_own_ready_i |=>
       sb_l2_own_valid_o && $stable(sb_l2_own_o));
+
+  // ===========================================================================
+  // Ownership requests
+  // ===========================================================================
+
+  own_want_or_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (own_want_q & own_sent_q) == '0);
+
+  // A waiting entry is never passed over while the output register is free
+  own_not_skipped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (own_pending != '0) && (!sb_l2_own_valid_o || l2_sb_own_ready_i) &&
+      !abort_clear_i |=> sb_l2_own_valid_o);
 
   // ===========================================================================
   // Pointers
@@ -109,6 +125,8 @@ module bft_store_buffer_chk
     sb_l1_tail_o[SbPtrWidth-1] != sb_l1_head_o[SbPtrWidth-1]);
   dead_sent     : cover property (@(posedge clk_i) disable iff (!rst_ni)
     sb_l1_drain_valid_o && l1_sb_drain_ready_i && dead_q[sb_l1_drain_o.ptr[3:0]]);
+  own_backlog   : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $countones(own_pending) > 1);
 
 endmodule
 
@@ -116,6 +134,7 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .clk_i                   (clk_i),
   .rst_ni                  (rst_ni),
   .init_done_i             (init_done_i),
+  .abort_clear_i           (ac_gang_i.abort_clear),
   .core_sb_st_valid_i      (core_sb_st_valid_i),
   .sb_core_st_ready_o      (sb_core_st_ready_o),
   .sb_l1_drain_valid_o     (sb_l1_drain_valid_o),
@@ -132,5 +151,8 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .sent_q                  (sent_q),
   .done_q                  (done_q),
   .dead_q                  (dead_q),
-  .occupied                (occupied)
+  .occupied                (occupied),
+  .own_want_q              (own_want_q),
+  .own_sent_q              (own_sent_q),
+  .own_pending             (own_pending)
 );

@@ -15,7 +15,9 @@ module tb_store_buffer;
   int unsigned retry_pct    = 6;
   int unsigned abort_pct    = 2;
   int unsigned ready_pct    = 70;
+  int unsigned own_pct      = 0;
   int unsigned pool_words   = 12;
+  int unsigned pool_lines   = 3;
   int unsigned long_wait    = 0;
   int unsigned resets       = 1;
 
@@ -115,6 +117,7 @@ module tb_store_buffer;
     bit         dead;
     bit         finished;
     bit         own_sent;
+    bit         own_want;
   } model_store_t;
 
   // Stores indexed by sequence number; ptr = seq mod 32
@@ -317,21 +320,84 @@ module tb_store_buffer;
   sb_ptr_t     prev_head;
   bit          prev_own_valid;
   bit          prev_own_fire;
-  bit          prev_own_free;
-  bit          prev_written;
-  int unsigned prev_seq;
+  bit          own_expected;
+  int unsigned own_expected_seq;
+  bit          new_own_sent;
+  bit          new_own_want;
+  int unsigned own_requests;
+  int unsigned own_waited;
 
-  // An older store of the line in the buffer has already asked for ownership
-  function automatic bit older_own(int unsigned seq);
-    for (int unsigned older = seq_head; older < seq; older++) begin
-      if (stores[older].own_sent &&
-          (word_to_line(stores[older].addr) == word_to_line(stores[seq].addr))) return 1;
+  // Ownership step of the buffer, taken from the state before this edge. The oldest
+  // live store still wanting ownership goes first. A new store goes straight out only
+  // when none waits, and waits otherwise. Nothing leaves when the oldest waiting store
+  // is transactional and the abort pulse is high.
+  task automatic own_step();
+    int unsigned first_seq;
+    int unsigned candidate;
+    bit          pending;
+    bit          written;
+    bit          needed;
+    word_addr_t  addr;
+
+    // Request loaded at the previous edge
+    if (own_valid && (!prev_own_valid || prev_own_fire)) begin
+      checks++;
+      if (!own_expected) begin
+        fail("ownership request without a waiting store");
+      end else if ((own.line != word_to_line(stores[own_expected_seq].addr)) ||
+                   (own.tx != stores[own_expected_seq].tx)) begin
+        fail($sformatf("ownership payload, expected store %0d", own_expected_seq));
+      end
+      own_requests++;
+    end else if (own_expected) begin
+      fail($sformatf("ownership request for store %0d skipped", own_expected_seq));
     end
-    return 0;
-  endfunction
+    prev_own_valid = own_valid;
+    prev_own_fire  = own_valid && own_ready;
+    own_expected   = 0;
+
+    first_seq = (sb_head != prev_head) ? seq_head + 1 : seq_head;
+    pending   = 0;
+    candidate = 0;
+    for (int unsigned seq = first_seq; seq < seq_tail; seq++) begin
+      if (stores[seq].own_want && !stores[seq].dead && !stores[seq].finished) begin
+        pending   = 1;
+        candidate = seq;
+        break;
+      end
+    end
+
+    written = st_valid && st_ready && !(st_req.tx && (!tx_state.active || gang.abort_clear));
+    addr    = st_req.addr;
+    needed  = written;
+    for (int unsigned seq = first_seq; seq < seq_tail; seq++) begin
+      if ((stores[seq].own_sent ||
+           (stores[seq].own_want && !stores[seq].dead && !stores[seq].finished)) &&
+          (word_to_line(stores[seq].addr) == word_to_line(addr))) needed = 0;
+    end
+
+    new_own_sent = 0;
+    new_own_want = needed;
+    if (!own_valid || own_ready) begin
+      if (pending && !(stores[candidate].tx && gang.abort_clear)) begin
+        own_expected               = 1;
+        own_expected_seq           = candidate;
+        stores[candidate].own_sent = 1;
+        stores[candidate].own_want = 0;
+      end else if (needed && !pending) begin
+        own_expected     = 1;
+        own_expected_seq = seq_tail;
+        new_own_sent     = 1;
+        new_own_want     = 0;
+      end
+    end
+    if (new_own_want) own_waited++;
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
+      own_step();
+
       // Registered forwarding answers of last cycle's requests
       for (int port = 0; port < NumLoadPorts; port++) begin
         if (expect_valid[port]) begin
@@ -400,26 +466,6 @@ module tb_store_buffer;
         if (miss_open && (drain.ptr == miss_ptr)) fail("missed store resent before the wake");
       end
 
-      // A new ownership request belongs to the store accepted in the cycle before
-      if (own_valid && (!prev_own_valid || prev_own_fire)) begin
-        if (!prev_written) begin
-          fail("ownership request without a store");
-        end else begin
-          if ((own.line != word_to_line(stores[prev_seq].addr)) ||
-              (own.tx != stores[prev_seq].tx)) begin
-            fail("ownership payload");
-          end
-          if (older_own(prev_seq)) fail("second ownership request for a line");
-          stores[prev_seq].own_sent = 1;
-        end
-      end else if (prev_written && prev_own_free && !older_own(prev_seq)) begin
-        fail($sformatf("no ownership request for store %0d", prev_seq));
-      end
-      prev_own_valid = own_valid;
-      prev_own_fire  = own_valid && own_ready;
-      prev_own_free  = !own_valid || own_ready;
-      prev_written   = 0;
-
       // The head moves by one entry at a time, and only past finished or dead stores
       if (sb_head != prev_head) begin
         if (sb_head != prev_head + 1'b1) fail("head moved by more than one entry");
@@ -444,10 +490,9 @@ module tb_store_buffer;
           entry.epoch    = tx_state.epoch;
           entry.dead     = 0;
           entry.finished = 0;
-          entry.own_sent = 0;
+          entry.own_sent = new_own_sent;
+          entry.own_want = new_own_want;
           stores[seq_tail] = entry;
-          prev_written     = 1;
-          prev_seq         = seq_tail;
           seq_tail++;
           written_total++;
         end
@@ -474,8 +519,7 @@ module tb_store_buffer;
     prev_head    = '0;
     prev_own_valid = 0;
     prev_own_fire  = 0;
-    prev_own_free  = 1;
-    prev_written   = 0;
+    own_expected   = 0;
     foreach (pipe_valid[stage]) pipe_valid[stage] = 0;
     accepted_valid = 0;
     for (int port = 0; port < NumLoadPorts; port++) begin
@@ -508,14 +552,19 @@ module tb_store_buffer;
     void'($value$plusargs("retry_pct=%d", retry_pct));
     void'($value$plusargs("abort_pct=%d", abort_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("own_pct=%d", own_pct));
     void'($value$plusargs("pool=%d", pool_words));
+    void'($value$plusargs("lines=%d", pool_lines));
     void'($value$plusargs("long_wait=%d", long_wait));
     void'($value$plusargs("resets=%d", resets));
     void'($urandom(seed));
 
-    // Words of three lines, so stores share words, bytes and lines
+    // Words spread over a few lines, so stores share words, bytes and lines
+    if (own_pct == 0) own_pct = ready_pct;
     pool = new[pool_words];
-    foreach (pool[word]) pool[word] = word_addr_t'('h1000 + (word % 3) * 8 + (word / 3));
+    foreach (pool[word]) begin
+      pool[word] = word_addr_t'('h1000 + (word % pool_lines) * 8 + (word / pool_lines));
+    end
 
     st_valid    = 1'b0;
     st_req      = '0;
@@ -559,7 +608,7 @@ module tb_store_buffer;
       core_step();
       drain_step();
       load_step();
-      own_ready <= chance(ready_pct);
+      own_ready <= chance(own_pct);
       if (stores_sent == reset_at) begin
         reset_at = stores_total + 1;
         apply_reset(2);
@@ -584,7 +633,8 @@ module tb_store_buffer;
     if (dropped_seen != dropped_model) begin
       fail($sformatf("dropped %0d expected %0d", dropped_seen, dropped_model));
     end
-    $display("stores written %0d, dropped %0d, checks %0d", written_total, dropped_model, checks);
+    $display("stores written %0d, dropped %0d, ownership requests %0d (%0d waited), checks %0d",
+             written_total, dropped_model, own_requests, own_waited, checks);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
