@@ -238,9 +238,17 @@ The store buffer holds 16 retired stores in program order. Its pointers have
 a wrap bit, so the tail and head seen by the load pipelines also order
 entries across the wrap. It drains the oldest entry that is not done, one per
 cycle, and resends from the oldest entry that is not done after a miss or a
-retry. When a store enters and no older live store of the same line has sent
-one, the store buffer sends an ownership request to the L2. This only fetches
-write permission early, and it may be skipped when the channel is busy.
+retry.
+
+Each entry can ask the L2 once for ownership of its line. A store that enters
+is marked as wanting ownership unless an older store of the same line in the
+buffer has already sent a request or is still waiting to send one. Marked
+entries send their requests oldest first, one each time the channel accepts.
+A store that finds no marked entry and a free channel sends its request in the
+cycle after its acceptance. A mark is cleared when the entry is written or
+dropped before its request leaves, and a request is never skipped because the
+channel is busy. The request only fetches write permission early, and no
+store depends on it.
 
 After a miss or retry answer for entry p the store buffer resends p first,
 even if an abort has made it dead in the meantime. It resends only once every
