@@ -476,7 +476,9 @@
   // DR-8 peak outstanding fabric requests
   // ===========================================================================
 
-  task automatic dr8_outstanding_peak();
+  // With loads_first the stores start once every load miss holds an L1 MSHR, so no drain
+  // miss competes with the loads for one
+  task automatic dr8_outstanding_peak(bit loads_first = 1'b0);
     line_addr_t loaded [16];
     line_addr_t stored [16];
     int         ids    [16];
@@ -495,7 +497,10 @@
     fork
       for (int k = 0; k < 16; k += 2) issue_load(0, word_at(loaded[k], 0), 1'b0, ids[k]);
       for (int k = 1; k < 16; k += 2) issue_load(1, word_at(loaded[k], 0), 1'b0, ids[k]);
-      for (int k = 0; k < 16; k++) store(word_at(stored[k], 0), 64'h8888_0000 + k, 1'b0);
+      begin
+        if (loads_first) tick(60);
+        for (int k = 0; k < 16; k++) store(word_at(stored[k], 0), 64'h8888_0000 + k, 1'b0);
+      end
     join_none
     tick(300);
 
@@ -1066,6 +1071,7 @@
       "dr7_txload_vs_inv":         dr7_txload_vs_inv();
       "dr7_l2_fill_vs_inv":        dr7_txload_vs_inv(1'b1);
       "dr8_outstanding_peak":      dr8_outstanding_peak();
+      "dr8_outstanding_loads_first": dr8_outstanding_peak(1'b1);
       "dr10_conflict_latency":     dr10_conflict_latency(1'b0);
       "sr5_conflict_data_latency": dr10_conflict_latency(1'b1);
       "sr1_drain_vs_fwdgetx":      sr1_drain_vs_fwdgetx();
