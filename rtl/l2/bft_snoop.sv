@@ -199,7 +199,7 @@ module bft_snoop
   end
 
   // ===========================================================================
-  // S1: lookup pass into the L2 pipeline, update passes first
+  // S1: lookup pass into the L2 pipeline, lookups first
   // ===========================================================================
 
   logic [SnpEntries-1:0] busy_line;
@@ -210,6 +210,7 @@ module bft_snoop
   logic [SnpEntries-1:0] lookup_fire;
   logic [SnpEntries-1:0] update_fire;
   logic                  pass_fire;
+  logic                  lookup_go;
   snp_idx_t              lookup_idx;
   snp_idx_t              update_idx;
 
@@ -257,9 +258,14 @@ module bft_snoop
     end
   end
 
+  // A lookup goes ahead of queued updates because its answer may be a
+  // conflicting forward with a latency limit. Updates cannot starve, since
+  // every entry passes its lookup once.
+  assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i;
+
   always_comb begin
     snp_l2p_pass_o = '0;
-    if (update_ready != '0) begin
+    if (!lookup_go && (update_ready != '0)) begin
       snp_l2p_pass_o.op         = SnpPassUpdate;
       snp_l2p_pass_o.idx        = update_idx;
       snp_l2p_pass_o.line       = req_q[update_idx].line;
@@ -294,13 +300,11 @@ module bft_snoop
 
   // The lookup pass and the L1 look go together, so both are offered only in a
   // cycle in which both sides are ready; neither ready depends on these valids
-  assign snp_l2p_pass_valid_o = (update_ready != '0)
-                             || ((lookup_ready != '0) && l1_snp_look_ready_i);
-  assign snp_l1_look_valid_o  = (update_ready == '0) && (lookup_ready != '0)
-                             && l2p_snp_pass_ready_i && l1_snp_look_ready_i;
+  assign snp_l2p_pass_valid_o = lookup_go || (update_ready != '0);
+  assign snp_l1_look_valid_o  = lookup_go && l2p_snp_pass_ready_i;
   assign snp_l1_look_o        = '{tag: lookup_idx, line: req_q[lookup_idx].line};
   assign pass_fire            = snp_l2p_pass_valid_o && l2p_snp_pass_ready_i;
-  assign update_fire          = (pass_fire && (update_ready != '0)) ? update_pick : '0;
+  assign update_fire          = (pass_fire && !lookup_go) ? update_pick : '0;
   assign lookup_fire          = snp_l1_look_valid_o ? lookup_pick : '0;
 
   always_comb begin
