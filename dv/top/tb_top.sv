@@ -654,6 +654,12 @@ module tb_top;
     txn_body_t   body;
     step_t       step;
     int          fields;
+    int unsigned limit = '1;
+    int unsigned taken[NumCores];
+
+    // Requester-wins runs keep a prefix of each core's transactions, because
+    // that policy gives no progress bound under contention
+    void'($value$plusargs("per_core=%d", limit));
 
     if (fd == 0) begin
       fail($sformatf("cannot open %s", path));
@@ -677,7 +683,10 @@ module tb_top;
           step   = '{StepWrite, word_addr_t'(addr), reg_index, word_t'(add)};
           body.push_back(step);
         end
-        "E": push_txn(core, add_txn(body));
+        "E": begin
+          if (taken[core] < limit) push_txn(core, add_txn(body));
+          taken[core]++;
+        end
         "C": begin
           fields = $sscanf(line, "%s %h", kind, addr);
           conserved.push_back(word_addr_t'(addr));
