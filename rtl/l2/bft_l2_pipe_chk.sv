@@ -19,6 +19,7 @@ module bft_l2_pipe_chk
   input logic        l1_l2_victim_valid_i,
   input victim_t     l1_l2_victim_i,
   input logic        l2_l1_push_ready_o,
+  input logic        l2_l1_push_rsp_valid_o,
   input logic        l2p_l2m_fill_ready_o,
   input logic        l2p_snp_pass_ready_o,
 
@@ -40,7 +41,14 @@ module bft_l2_pipe_chk
   input line_addr_t  p2_line_q,
   input logic        mark_tracked,
   input logic        fq_alloc,
-  input logic [$clog2(FillQueueDepth+1)-1:0] fq_free
+  input logic [$clog2(FillQueueDepth+1)-1:0] fq_free,
+  input line_mark_t [FillQueueDepth+1:0]     fq_busy,
+  input logic        p0_fire,
+  input l2_op_e      p0_op,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the line and the kind of a pass are checked
+  input snp_pass_t   snp_l2p_pass_i
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SetWidth = $clog2(L2Sets);
@@ -71,6 +79,10 @@ module bft_l2_pipe_chk
   // The allocation is offered only in a cycle the MSHRs can take it
   alloc_with_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l2p_l2m_alloc_valid_o |-> l2m_l2p_alloc_ready_i);
+
+  // A push is answered in the cycle it is taken, also when it is refused
+  push_answered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1_push_ready_o |-> l2_l1_push_rsp_valid_o);
 
   victim_taken_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l2_l1_victim_ready_o |-> l1_l2_victim_valid_i);
@@ -106,6 +118,20 @@ module bft_l2_pipe_chk
   // Two operations on one set are never in flight between read and write
   one_update_per_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p2_valid_q |-> p1_line_q[SetWidth-1:0] != p2_line_q[SetWidth-1:0]);
+
+  // A snoop lookup never passes an L1 fill of its line that P2 has decided
+  logic fill_of_line;
+
+  always_comb begin
+    fill_of_line = (p1_valid_q && (p1_line_q == snp_l2p_pass_i.line))
+                || (p2_valid_q && (p2_line_q == snp_l2p_pass_i.line));
+    for (int mark = 0; mark < FillQueueDepth + 2; mark++) begin
+      fill_of_line |= fq_busy[mark].valid && (fq_busy[mark].line == snp_l2p_pass_i.line);
+    end
+  end
+
+  snoop_behind_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p0_fire && (p0_op == OpSnoop) && (snp_l2p_pass_i.op == SnpPassLookup) |-> !fill_of_line);
 
   tracked_current_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
     mark_tracked |-> tx_state_i.active && l1_l2_victim_i.read_set
