@@ -892,6 +892,9 @@ module tb_top;
     verbose = $test$plusargs("verbose");
     $display("tb_top: test %s seed %0d", test, seed);
 
+    // A falling edge on rst_ni so that flops starting from random values see the reset
+    rst_n = 1'b1;
+    #0;
     rst_n = 1'b0;
     set_memory_word(lock_addr, '0);
     reset_memory_order();
