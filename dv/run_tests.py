@@ -30,7 +30,9 @@ VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-O2", "--output-split", "20000",
+    "-O2", "--output-groups", "32",
+    # The 16-subsystem testbench makes over 100 MB of C++: compile it unoptimized
+    "-CFLAGS", "-O0",
 ]
 
 
@@ -152,7 +154,7 @@ def main():
             key = hashlib.sha1(f"{test['file_list']}:{test['top']}".encode()).hexdigest()[:12]
             test["key"] = key
             builds.setdefault(key, test)
-        per_build = max(1, args.jobs // max(1, min(len(builds), args.jobs)))
+        per_build = max(2, args.jobs // 2)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {pool.submit(verilator_build, key, test, build_root, per_build): key
                        for key, test in builds.items()}
