@@ -346,8 +346,9 @@ cycle t+2. Data, Grant and Nack are handed to the pipeline whole. After the
 pipeline has installed Data or Grant, the entry sends CompAck through the
 snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
 L1 MSHR. It is also passed to the CRU when the request came from the L1, is
-transactional, and its epoch is current and active at DAT intake. The Nacked
-entry is held until the CRU has accepted the Nack. A Nack of an ownership
+transactional, and its epoch is current and active at DAT intake, together
+with that epoch. The Nacked entry is held until the CRU has accepted the Nack,
+and ``l2m_cru_nack_pending`` stays high until the pipeline has passed it on. A Nack of an ownership
 request is dropped.
 
 A snoop look-up matches a request entry from its allocation until the
@@ -421,9 +422,14 @@ cycle from its five sources in a fixed order. The epoch advances by one at
 every commit and abort, and work tagged with an older epoch sets no bit. The
 unit accepts no event during reset or in the first cycle after it.
 
-The transaction is marked stalled from the arrival of a Nack, before
-the L1 MSHRs show the waiting entry, and the mark is held across that
-hand-over so that the level cannot rise in between.
+The transaction is marked stalled while it is active and either the L2
+MSHRs hold a Nack that has reached the CRU but not yet the L1 MSHRs
+(``l2m_cru_nack_pending``), or the L1 MSHRs hold an entry between its Nack
+and its grant. The pipeline passes a Nack to the L1 MSHRs in the same cycle as
+its fill done, so the two marks overlap and the level cannot rise in between.
+The CRU acts on a received Nack only while a transaction is active and the
+Nack's epoch (carried in ``nack_info_t``) is current. Any other Nack is
+accepted and dropped without a level change, an abort or a count.
 
 7.2 Core port
 -------------

@@ -292,19 +292,19 @@ Property                                     Harness                        Stat
 Nack edges point from lower to higher rank   CRU                            proved, abc pdr
 A stalled level never rises                  CRU                            proved, abc pdr
 At most one CRU event per cycle              CRU                            proved, abc pdr
-No wait-for cycle of two or three cores      three CRUs on one fabric       proved, abc pdr, for an L1
-                                                                            MSHR stall that follows its
-                                                                            Nack within 7 cycles
+No wait-for cycle of two or three cores      three CRUs on one fabric       proved, abc pdr, with the L1
+                                                                            MSHR stall lagging its Nack
+                                                                            by any number of cycles
 No core reads a write-set line before commit snoop handler, one-line L1     bounded, depth 18, passes
 No Nacked request is lost or duplicated      two L1 MSHR entries with an L2 proved, abc pdr
                                              and pipeline environment
 An abort leaves no speculative data visible  abort engine, reduced L1       proved, abc pdr
 ============================================ ============================== ==============================
 
-The wait-for proof assumes that the L1 MSHRs show the stall of a Nack at most
-7 cycles after the CRU takes it. The RTL does not yet bound that delay, so the
-proof covers the design only once the stall is held from the Nack's intake on
-DAT.
+The wait-for proof leaves the delay from a Nack to the L1 MSHRs' stall free.
+It relies on the L2 MSHRs' pending mark, which holds the stall from the
+Nack's intake on DAT until the pipeline has passed the Nack on. With that mark
+tied low the proof fails at step 8.
 
 7. Protocol Models
 ==================
