@@ -32,7 +32,7 @@ module bft_snoop
   output probe_look_t                 snp_l1_look_o,
   input  logic                        l1_snp_look_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  // The way and state of the L1 copy are the L1's own business
+  // The way of the L1 copy is the L1's own business
   input  probe_look_rsp_t             l1_snp_look_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                        snp_l1_act_valid_o,
@@ -108,6 +108,7 @@ module bft_snoop
   logic [SnpEntries-1:0]  l1_hit_q;
   logic [SnpEntries-1:0]  l1_read_q;
   logic [SnpEntries-1:0]  l1_write_q;
+  logic [SnpEntries-1:0]  l1_modified_q;
   logic [SnpEntries-1:0]  issued_q;
   logic [SnpEntries-1:0]  locked_q;
   logic [SnpEntries-1:0]  l2_done_q;
@@ -527,8 +528,12 @@ module bft_snoop
                          | {l2p_snp_beat_valid_i[1] && (l2p_snp_beat_i[1].idx == snp_idx_t'(entry)),
                             l2p_snp_beat_valid_i[0] && (l2p_snp_beat_i[0].idx == snp_idx_t'(entry))};
       act_arrive[entry]   = l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry));
+      // An L1 copy that is not modified adds no data, so the answer may leave
+      // before the act. The line stays locked against loads and drains until
+      // the act.
       raise_data[entry]   = proceed[entry] && !answered_q[entry] && is_forward[entry]
-                         && holds_data[entry] && (act_done_q[entry] || act_arrive[entry])
+                         && holds_data[entry]
+                         && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry])
                          && (!expect_beats[entry] || (beats_now[entry] == 2'b11));
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
                          && !locked_q[entry] && !update_q[entry] && !answer_q[entry]
@@ -688,9 +693,11 @@ module bft_snoop
         };
       end
       if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
-        l1_hit_q[entry]   <= l1_snp_look_i.hit;
-        l1_read_q[entry]  <= l1_snp_look_i.read_set;
-        l1_write_q[entry] <= l1_snp_look_i.write_set;      end
+        l1_hit_q[entry]      <= l1_snp_look_i.hit;
+        l1_read_q[entry]     <= l1_snp_look_i.read_set;
+        l1_write_q[entry]    <= l1_snp_look_i.write_set;
+        l1_modified_q[entry] <= l1_snp_look_i.hit && (l1_snp_look_i.state == MesiM);
+      end
       if (cru_decide[entry]) begin
         nack_level_q[entry]  <= cru_snp_decide_i.nack_level;
         abort_epoch_q[entry] <= tx_state_i.epoch;
