@@ -327,6 +327,13 @@ read into the writeback register, and the fill that needed it retries.
 An L1 victim whose hint is already clear is stale and is dropped. A victim
 keeps the hint set if an L1 fill of its line is still queued.
 
+Every L2 set keeps one way that a fill can take. An L1 Upgrade or an
+ownership request for a line in the last way of its set that is not pinned by
+a pending Upgrade or a kept line is sent to the fabric as GetX and pins
+nothing. Without this rule, sixteen pending Upgrades in one set would leave a
+fill of a seventeenth line with no victim, and the Grants queued behind that
+fill would never arrive.
+
 5.4 MSHRs and writebacks
 ------------------------
 
@@ -389,9 +396,12 @@ S6    data beat 1
 ===== ===================================================================================
 
 The L1 look and the L2 lookup pass are offered together, and only when both
-are ready. The conflict decision is made in the cycle the L2 result arrives,
-and the CRU is called only on a conflict. Ack and Nack may leave before the
-L1 act while the L1 line stays locked. AckData carries M when the line is
+are ready. Lookup passes go ahead of update passes at P0, which cannot starve
+because each entry makes one lookup. The conflict decision is made in the
+cycle the L2 result arrives, and the CRU is called only on a conflict. Ack
+and Nack may leave before the L1 act while the L1 line stays locked, and so
+may the AckData of a forward whose L1 copy was not M at the look, because its
+L2 data is then final. AckData carries M when the line is
 dirty in the L1, M in the L2 or dirty in the writeback buffer, and E
 otherwise.
 
