@@ -10,8 +10,23 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected, because the drain miss of the first store takes one of the 16 L1 miss entries and a load miss is refused
-- feature: top-level testbench ``tb_top`` with the five performance tests: not yet built
-- feature: line and branch coverage run: not yet built
-- feature: mutation table and runs: not yet built
-- feature: place and route of the layout build: not yet built
+- ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together, because the drain miss of the first store takes one of the 16 L1 miss entries and a load miss is refused. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
+- feature: line and branch coverage run (make coverage): not yet built
+- feature: full-size synthesis and timing (make synth): not yet built
+- feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
+- feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
+
+2. Weaknesses Found by Analysis
+===============================
+
+The points below were found by reading the design or by the models and have
+no failing test yet. Each is a line and a reason.
+
+- SNP acceptance can wait on the home: a snoop whose line sits in the L2 writeback register waits outside the pipeline until the writeback entry is acknowledged, so SNP may be held until a later PutAck arrives on DAT
+- a transactional request sent while no transaction is active carries the epoch that the next BEGIN keeps, so a Nack of it that arrives after that BEGIN is applied to the new transaction (found by reading, not run)
+- epochs are 8 bits: an L2 MSHR entry still waiting for its Nack hand-off exactly 256 epochs later would match again
+- the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
+- the eight writeback lines of the L2 MSHRs are 4,440 bits of flops, above the 4,096-bit limit for flop arrays, because the snoop look-up and the REQ flit read a whole line in the same cycle
+- the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
+- the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
+- the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
