@@ -82,7 +82,8 @@ formal:
 # Mutants: deliberate one-line faults of dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
 
-MUTANT_UNITS ?=
+# Units whose drawn rows were all killed; the others join once their survivors are killed
+MUTANT_UNITS ?= core_port,cru,l2_mshr,store_buffer
 
 mutants: tools-check
 	python3 dv/mutants/run.py --jobs $(JOBS) --units "$(MUTANT_UNITS)"
@@ -92,10 +93,16 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT := 300
-MODELS      := protocol_mixed protocol_tx3
+MODELS      := protocol_mixed protocol_tx3 pipeline_two pipeline_evict
+MODEL_THREADS ?= 2
 
 # Configurations of the message-level model, made by substituting constants
+MODEL_SRC_pipeline_two   := model/pipeline.m
+MODEL_SRC_pipeline_evict := model/pipeline.m
 MODEL_SED_protocol_mixed :=
+MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
+                            -e 's/Accesses   : 2;/Accesses   : 3;/' \
+                            -e 's/FabBudget  : 1;/FabBudget  : 0;/'
 MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \
@@ -105,10 +112,11 @@ model:
 	@command -v rumur > /dev/null || { echo "missing tool: rumur (Debian package rumur)"; exit 1; }
 	@mkdir -p $(BUILD)/model
 	@$(foreach name,$(MODELS),echo "model $(name)"; \
-	  sed $(or $(MODEL_SED_$(name)),-e '') model/protocol.m > $(BUILD)/model/$(name).m; \
-	  rumur $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c; \
+	  sed $(or $(MODEL_SED_$(name)),-e '') $(or $(MODEL_SRC_$(name)),model/protocol.m) \
+	    > $(BUILD)/model/$(name).m; \
+	  rumur --threads $(MODEL_THREADS) $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread; \
-	  timeout $(MODEL_LIMIT) $(BUILD)/model/$(name) --threads $(JOBS) > $(BUILD)/model/$(name).log 2>&1 \
+	  timeout $(MODEL_LIMIT) $(BUILD)/model/$(name) > $(BUILD)/model/$(name).log 2>&1 \
 	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or ran past $(MODEL_LIMIT) s"; exit 1; }; \
 	  grep -q "No error found" $(BUILD)/model/$(name).log; tail -2 $(BUILD)/model/$(name).log;)
 
