@@ -1239,18 +1239,14 @@ begin
       if p.hit & !o.way[w].kept & o.way[w].hint & owned(o.way[w].state) then
         s.way[w].state := MM;
         s.way[w].value := o.push.value;
-        if o.push.state = PushWait & o.push.clean & l1_has(o, l) & o.l1.state = MM then
+        if o.push.clean & l1_has(o, l) & o.l1.state = MM then
           s.l1.state := ME;
         endif;
       endif;
-      -- The drain looks for the answer only in PushWait, which it enters at this
-      -- same edge, so the answer of a push taken from PushSend is lost.
-      if o.push.state = PushWait then
-        undefine s.push;
-        s.push.state := PushIdle;
-      else
-        s.push.state := PushWait;
-      endif;
+      -- The answer leaves with the ready of P2, and the drain takes it in
+      -- PushSend as well as in PushWait
+      undefine s.push;
+      s.push.state := PushIdle;
 
     case OpReq:
       if p.hit & !o.way[w].kept & (o.l1m[l].req = ReqGetS | owned(o.way[w].state)) then
