@@ -59,10 +59,9 @@ it. A failing test is marked as such.
      - The L2 accepts a push only if the line is still owned and in the L1,
        a probe cancels a pending push, and the store checks permission again
        after the push.
-     - ``dr3_push_vs_fwdgets`` fails. A FwdGetS that meets a transactional
-       store 2 to 5 cycles after it leaves the transaction active with no
-       ownership request, and the COMMIT is never answered. ``l1_pipe_push``
-       and ``l2_directed`` pass at unit level.
+     - ``dr3_push_vs_fwdgets`` (a FwdGetS 0 to 5 cycles after a
+       transactional store to an M line), ``l1_pipe_push`` and
+       ``l2_directed`` pass.
    * - DR-4
      - COMMIT is accepted in cycle t and the bits clear in t+1. A
        non-transactional FwdGetX for a W line resolves in t+1 and aborts, so
@@ -102,11 +101,10 @@ it. A failing test is marked as such.
      - A probe is atomic against loads. Loads of the line wait from the set
        bit read to the action, loads already in the pipeline count as R, and
        a snoop waits for an L1 fill of its line in flight.
-     - ``dr7_txload_vs_inv``, ``l1_pipe_probe_load`` and ``l2_directed``
-       pass. ``dr7_l2_fill_vs_inv`` fails. A transactional load served by an
-       L2 hit is answered with the old data after an Inv of its line was
-       acknowledged, with no abort, so the L2-fill half of the case is still
-       open.
+     - ``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv`` (the L2-hit fill
+       half), ``l1_pipe_probe_load``, ``l1_pipe_probe_fill`` and
+       ``l2_directed`` pass. The L2 checker asserts that no snoop lookup
+       overtakes an L1 fill of its line.
    * - DR-8
      - Every L2 request came from one of the 16 L1 miss entries, so at most
        16 of the 32 L2 request entries could ever be used.
@@ -114,9 +112,10 @@ it. A failing test is marked as such.
      - The store buffer sends ownership requests straight to the L2 and
        writebacks have their own 8 entries, so 16 load or drain misses and 16
        ownership requests fill the 32 entries.
-     - ``dr8_outstanding_peak`` fails. It reaches 19 outstanding fabric
-       requests at the peak (15 GetS, 4 GetX) where 32 are expected, so the fix
-       is not yet shown to work.
+     - ``dr8_outstanding_loads_first`` passes with 32 fabric requests
+       outstanding (16 GetS, 16 GetX). ``dr8_outstanding_peak``, which starts
+       the loads and stores together, fails with 31, because the first
+       store's drain miss takes one of the 16 L1 miss entries.
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the
@@ -191,8 +190,8 @@ it. A failing test is marked as such.
      - The answer of a conflicting forward passes queued non-conflicting
        data answers at the next message boundary, and its data read gets the
        same priority.
-     - ``sr5_conflict_data_latency`` fails. The conflicting forward that needs
-       data is answered after 9 cycles, against the limit of 8, so the target
-       is missed. ``l2_directed`` answers the same case in 7 cycles behind six
-       data answers, and the top-level ``snoop_latency`` test does not reach
-       it because it measures only conflicts answered with a Nack.
+     - ``sr5_conflict_data_latency`` passes with the first RSP flit 6 cycles
+       after acceptance behind eight data answers, and ``dr10_conflict_latency``
+       with 5. ``l2_directed`` covers the same case at unit level. The
+       top-level ``snoop_latency`` test measures only conflicts answered with a
+       Nack.

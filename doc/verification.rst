@@ -340,12 +340,27 @@ harnesses of the conflict resolution unit (Section 6).
 
 A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
 cycle by cycle, with the L1 probe, drain and fill paths, one L1 set and one L2
-set of two lines each. It is not yet part of ``make model``. It has given two
-cases, written up in ``dv/tests/cases``. In the first, a clean-copy push
-answered in the cycle the L2 takes it was lost by the L1, which has been
-fixed. In the second, a fill victim is chosen in the cycle a transactional
-store passes D1, which the design avoids by holding the drains of that set.
-Its latest run ends in a deadlock trace that is not yet resolved. Each counterexample found by either model becomes a directed test.
+set of two lines each. ``make model`` runs it in two configurations: two lines
+with two accesses and one request of another core per round, and three lines
+with three accesses and none. They explored 335,166 and 819,431 states in 38 s
+and 94 s with no error. It has given two cases, written up in
+``dv/tests/cases``. In the first, a clean-copy push answered in the cycle the
+L2 takes it was lost by the drain. The RTL takes that answer, so the model was
+corrected to match, and ``l1_pipe_push`` and ``dr3_push_vs_fwdgets`` cover
+it. In the second, a fill victim is chosen in the cycle a transactional store
+passes D1, which the design avoids by holding the drains of that set. Two
+deliberate faults were caught by the model: the probe lock dropped against
+the drain, and a tracked bit set without the epoch check.
+
+The pipeline model leaves out the ownership requests of the store buffer, the
+second load port and the depths of the load queue and store buffer (one load
+and one store are in flight), all but one L1 MSHR per line and one writeback
+entry, the RSP beats, the L2 recent-use bits (a tie between victims goes
+either way), the CRU levels (a decision is Nack or abort by free choice),
+backoff timing, restart, reset and the sweep. Other cores are abstract, and
+each round runs one transaction from a cold start. It also predates two later
+changes of the snoop handler: lookup passes ahead of update passes, and early
+data answers of forwards whose L1 copy was not M.
 
 8. Status
 =========
@@ -370,7 +385,7 @@ Top-level tests                 ``tb_top`` with 18 tests. In the latest run unde
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
-Pipeline model                  written, two cases found, latest run in work
+Pipeline model                  both configurations pass (``make model``)
 Mutation runs                   draw and run scripts written, no table yet
 Coverage                        not yet run
 =============================== ====================================================
