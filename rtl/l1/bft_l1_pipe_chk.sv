@@ -12,6 +12,7 @@ module bft_l1_pipe_chk
   input logic                           clk_i,
   input logic                           rst_ni,
   input tx_state_t                      tx_state_i,
+  input gang_t                          ac_gang_i,
 
   // Core load ports
   input logic     [NumLoadPorts-1:0]    core_l1_ld_valid_i,
@@ -211,6 +212,40 @@ module bft_l1_pipe_chk
     !duplicate_tag);
 
   // ===========================================================================
+  // Abort leaves no speculative line
+  // ===========================================================================
+
+  logic [L1Sets-1:0][L1Ways-1:0] write_set_at_abort_q;
+  logic                          abort_seen_q;
+  logic                          speculative_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_seen_q <= 1'b0;
+    end else begin
+      abort_seen_q <= ac_gang_i.abort_clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ac_gang_i.abort_clear) begin
+      write_set_at_abort_q <= write_set_q;
+    end
+  end
+
+  always_comb begin
+    speculative_left = 1'b0;
+    for (int unsigned set = 0; set < L1Sets; set++) begin
+      for (int unsigned way = 0; way < L1Ways; way++) begin
+        speculative_left |= write_set_at_abort_q[set][way] && (state_q[set][way] != MesiI);
+      end
+    end
+  end
+
+  abort_leaves_no_speculative_line : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_seen_q |-> !speculative_left && !set_bits_outside);
+
+  // ===========================================================================
   // Victims and capacity
   // ===========================================================================
 
@@ -304,6 +339,7 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .clk_i                   (clk_i),
   .rst_ni                  (rst_ni),
   .tx_state_i              (tx_state_i),
+  .ac_gang_i               (ac_gang_i),
   .core_l1_ld_valid_i      (core_l1_ld_valid_i),
   .l1_core_ld_ready_o      (l1_core_ld_ready_o),
   .core_l1_ld_i            (core_l1_ld_i),
