@@ -22,6 +22,15 @@ SYN_TOOL := gatesyn
 ELAB_CMD = gatesyn lint --top bft_top --rules chip --no-latches $(1) -f rtl/bft_top.f
 
 # -----------------------------------------------------------------------------
+# Synthesis and timing for ASAP7 (make synth)
+# -----------------------------------------------------------------------------
+
+SYNTH_THREADS ?= 2
+
+# $(1): L1 sets, $(2): L2 sets, $(3): report folder
+SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) syn/bft_top.sdc $(SYNTH_THREADS)
+
+# -----------------------------------------------------------------------------
 # Presence check
 # -----------------------------------------------------------------------------
 
