@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, synthesis and model targets
 # =============================================================================
 
 SHELL := /bin/bash
@@ -16,7 +16,7 @@ PARAMS_full   := -GL1Sets=128 -GL2Sets=1024
 PARAMS_layout := -GL1Sets=32 -GL2Sets=128
 PARAMS_tb     := -GL1Sets=4 -GL2Sets=16
 
-.PHONY: all lint test elab model formal mutants regs tools-check clean
+.PHONY: all lint test elab synth model formal mutants regs tools-check clean
 
 all: lint test elab
 
@@ -61,6 +61,23 @@ elab: tools-check
 	@$(foreach size,$(SIZES),echo "elab $(size)"; \
 	  $(call ELAB_CMD,$(subst -G,-G ,$(PARAMS_$(size)))) > $(BUILD)/elab/$(size).log 2>&1 \
 	  || { tail -40 $(BUILD)/elab/$(size).log; exit 1; };)
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing (outside CI): ASAP7 slow corner at the core clock
+# -----------------------------------------------------------------------------
+
+SYNTH_SIZES       := full layout
+SYNTH_SETS_full   := 128 1024
+SYNTH_SETS_layout := 32 128
+
+synth: tools-check
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "missing ASAP7 platform under FLOW_HOME"; exit 1; }
+	@$(foreach size,$(SYNTH_SIZES),echo "synth $(size)"; \
+	  rm -rf $(BUILD)/synth/$(size); mkdir -p $(BUILD)/synth/$(size); \
+	  $(call SYNTH_CMD,$(word 1,$(SYNTH_SETS_$(size))),$(word 2,$(SYNTH_SETS_$(size))),$(BUILD)/synth/$(size)) \
+	    > $(BUILD)/synth/$(size)/synth.log 2>&1 \
+	  || { tail -40 $(BUILD)/synth/$(size)/synth.log; exit 1; };)
+	python3 syn/report.py $(addprefix $(BUILD)/synth/,$(SYNTH_SIZES))
 
 # -----------------------------------------------------------------------------
 # Formal proofs: every SymbiYosys job under formal/ must pass
