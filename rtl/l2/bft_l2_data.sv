@@ -93,12 +93,15 @@ module bft_l2_data
   // Data arrays, one per beat
   // ===========================================================================
 
+  // Every reader takes a beat in the cycle after its read, so no hold register
+
   beat_t ram0_rdata;
   beat_t ram1_rdata;
 
   bft_ram_1rw #(
-    .Depth (Depth),
-    .Width (BeatWidth)
+    .Depth    (Depth),
+    .Width    (BeatWidth),
+    .HoldData (1'b0)
   ) u_data_ram0 (
     .clk_i   (clk_i),
     .req_i   (ram_req_i),
@@ -109,8 +112,9 @@ module bft_l2_data
   );
 
   bft_ram_1rw #(
-    .Depth (Depth),
-    .Width (BeatWidth)
+    .Depth    (Depth),
+    .Width    (BeatWidth),
+    .HoldData (1'b0)
   ) u_data_ram1 (
     .clk_i   (clk_i),
     .req_i   (p3_valid_q),

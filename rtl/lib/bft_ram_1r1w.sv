@@ -8,6 +8,7 @@ module bft_ram_1r1w
   parameter int unsigned Depth     = 64,
   parameter int unsigned Width     = 32,
   parameter int unsigned MaskWidth = 1,
+  parameter bit          HoldData  = 1'b1,
 `ifdef BFT_ASAP7_MACROS
   parameter bit          UseMacros = 1'b1,
 `else
@@ -97,7 +98,7 @@ module bft_ram_1r1w
     logic [MacroAddrWidth-1:0] wr_macro_addr;
     logic [RowWidth-1:0]       rd_row;
     logic [RowWidth-1:0]       wr_row;
-    logic [RowWidth-1:0]       read_row_q;
+    logic [Width-1:0]          macro_rdata;
     logic [PadWidth-1:0]       wr_data_padded;
     logic [PadWidth-1:0]       wr_bit_mask;
     logic [PadWidth-1:0]       row_rdata [RowTiles];
@@ -119,14 +120,38 @@ module bft_ram_1r1w
       end
     end
 
-    // Row of the last read selects the held macro outputs
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        read_row_q <= rd_row;
+    // Row of the read selects the macro outputs
+    if (RowTiles > 1) begin : gen_row_select
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          read_row_q <= rd_row;
+        end
       end
+
+      assign macro_rdata = row_rdata[read_row_q][Width-1:0];
+    end else begin : gen_one_row
+      assign macro_rdata = row_rdata[0][Width-1:0];
     end
 
-    assign rd_data_o = row_rdata[read_row_q][Width-1:0];
+    // The macros drive read data only in the cycle after the read, so a
+    // hold register keeps it for readers that take it later
+    if (HoldData) begin : gen_hold
+      logic             read_q;
+      logic [Width-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= rd_en_i;
+        if (read_q) begin
+          hold_q <= macro_rdata;
+        end
+      end
+
+      assign rd_data_o = read_q ? macro_rdata : hold_q;
+    end else begin : gen_direct
+      assign rd_data_o = macro_rdata;
+    end
 
     for (genvar row_tile = 0; row_tile < RowTiles; row_tile++) begin : gen_row
       logic read_enable;

@@ -7,6 +7,7 @@ module bft_ram_1rw
 #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
+  parameter bit          HoldData = 1'b1,
 `ifdef BFT_ASAP7_MACROS
   parameter bit          UseMacros = 1'b1,
 `else
@@ -101,7 +102,7 @@ module bft_ram_1rw
     logic [FullAddrWidth-1:0]  full_addr;
     logic [MacroAddrWidth-1:0] macro_addr;
     logic [RowWidth-1:0]       row;
-    logic [RowWidth-1:0]       read_row_q;
+    logic [Width-1:0]          macro_rdata;
     logic [PadWidth-1:0]       wdata_padded;
     logic [PadWidth-1:0]       row_rdata [RowTiles];
 
@@ -110,14 +111,38 @@ module bft_ram_1rw
     assign row          = (RowTiles > 1) ? full_addr[FullAddrWidth-1:MacroAddrWidth] : '0;
     assign wdata_padded = PadWidth'(wdata_i);
 
-    // Row of the last read selects the held macro outputs
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_row_q <= row;
+    // Row of the read selects the macro outputs
+    if (RowTiles > 1) begin : gen_row_select
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          read_row_q <= row;
+        end
       end
+
+      assign macro_rdata = row_rdata[read_row_q][Width-1:0];
+    end else begin : gen_one_row
+      assign macro_rdata = row_rdata[0][Width-1:0];
     end
 
-    assign rdata_o = row_rdata[read_row_q][Width-1:0];
+    // The macros drive read data only in the cycle after the read, so a
+    // hold register keeps it for readers that take it later
+    if (HoldData) begin : gen_hold
+      logic             read_q;
+      logic [Width-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= req_i && !we_i;
+        if (read_q) begin
+          hold_q <= macro_rdata;
+        end
+      end
+
+      assign rdata_o = read_q ? macro_rdata : hold_q;
+    end else begin : gen_direct
+      assign rdata_o = macro_rdata;
+    end
 
     for (genvar row_tile = 0; row_tile < RowTiles; row_tile++) begin : gen_row
       logic chip_enable;

@@ -15,16 +15,41 @@ module bft_fakeram_model #(
   output logic [Width-1:0]     rd_out
 );
 
-  logic [Width-1:0] mem [Depth];
+  logic [Width-1:0]         mem [Depth];
+  logic                     read_q;
+  logic [Width-1:0]         read_data_q;
+  logic [Width-1:0]         noise;
 
-  // Read data is held until the next read, as a macro output latch would
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
     end
+    read_q <= ce_in && !we_in;
     if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
+      read_data_q <= mem[addr_in];
     end
   end
+
+  // Read data is valid only in the cycle after the read. In the other cycles
+  // it is unknown, and under two-state simulation a new random word, so that
+  // a reader relying on held data fails under both simulators.
+`ifdef VERILATOR
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] word;
+    word = '0;
+    for (int unsigned part = 0; part < Width; part += 32) begin
+      word = (word << 32) | Width'($urandom);
+    end
+    return word;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    noise <= random_word();
+  end
+`else
+  assign noise = 'x;
+`endif
+
+  assign rd_out = read_q ? read_data_q : noise;
 
 endmodule
