@@ -142,18 +142,21 @@ module bft_apb_regs
     end
   end
 
-  // Any write clears; an event of the clearing cycle is counted after the clear
+  // Any write clears; an event of the clearing cycle is counted after the clear.
+  // The clear selects after the adder, so the bus decode stays off the carry.
   for (genvar index = 0; index < NumCounters; index++) begin : gen_counter
     logic [CountWidth:0] sum;
 
     assign count_hit[index]   = address == CounterOffset[index];
     assign count_clear[index] = write && count_hit[index];
-    assign sum = {1'b0, count_clear[index] ? '0 : count_q[index]} + {1'b0, count_add[index]};
+    assign sum                = {1'b0, count_q[index]} + {1'b0, count_add[index]};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[index] <= '0;
-      end else if (count_clear[index] || (count_add[index] != '0)) begin
+      end else if (count_clear[index]) begin
+        count_q[index] <= count_add[index];
+      end else if (count_add[index] != '0) begin
         count_q[index] <= sum[CountWidth] ? '1 : sum[CountWidth-1:0];
       end
     end
