@@ -408,9 +408,6 @@ module bft_l2_mshr
   logic         dat_last;
   l2_mshr_idx_t dat_idx;
   l2_mshr_idx_t hand_idx;
-  origin_e      dat_origin;
-  logic         dat_tx;
-  epoch_t       dat_epoch;
 
   // Every fill has a line of its own in the buffer, so DAT never waits for
   // the pipeline. The pipeline may hold a fill until a writeback entry frees,
@@ -425,9 +422,6 @@ module bft_l2_mshr
   assign dat_first     = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && !dat_hdr.beat));
   assign dat_last      = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && dat_hdr.beat));
   assign dat_idx       = req_encode(req_dat_hit);
-  assign dat_origin    = req_entry_q[dat_idx].origin;
-  assign dat_tx        = req_entry_q[dat_idx].tx;
-  assign dat_epoch     = req_entry_q[dat_idx].epoch;
 
   // ===========================================================================
   // Fill line buffer
@@ -577,7 +571,6 @@ module bft_l2_mshr
   logic         load_cru;
   req_vec_t     cru_onehot;
   l2_mshr_idx_t cru_idx;
-  logic         dat_to_cru;
 
   assign load_cru = (req_cru != '0) && (!cru_out_valid_q || cru_l2m_nack_ready_i);
 
@@ -592,10 +585,6 @@ module bft_l2_mshr
   );
 
   assign cru_idx = req_encode(cru_onehot);
-
-  // Only Nacks of the running transaction reach the conflict resolution unit
-  assign dat_to_cru = dat_take && dat_is_nack && (dat_origin == OriginL1) && dat_tx
-                      && tx_active && (dat_epoch == tx_state_i.epoch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -637,6 +626,7 @@ module bft_l2_mshr
     logic       alloc_here;
     logic       send_here;
     logic       dat_here;
+    logic       nack_here;
     logic       last_here;
     logic       hand_here;
     logic       done_here;
@@ -651,6 +641,12 @@ module bft_l2_mshr
     assign send_here  = load_req && send_onehot[i];
     assign dat_here   = dat_first && req_dat_hit[i];
     assign last_here  = dat_last && req_dat_hit[i];
+
+    // Only Nacks of the running transaction reach the conflict resolution
+    // unit. The entry's own fields decide, which keeps the DAT match off the
+    // index encode.
+    assign nack_here  = dat_here && dat_is_nack && (req_entry_q[i].origin == OriginL1)
+                        && req_tx_current[i] && tx_active;
     assign hand_here  = buffer_read && hand_onehot[i];
     assign done_here  = l2p_l2m_fill_done_valid_i && (l2p_l2m_fill_done_i == l2_mshr_idx_t'(i))
                         && (req_phase_q[i] == ReqFill);
@@ -701,10 +697,10 @@ module bft_l2_mshr
         if (phase_en) begin
           req_phase_q[i] <= phase_d;
         end
-        if ((dat_here && dat_to_cru) || (load_cru && cru_onehot[i])) begin
+        if (nack_here || (load_cru && cru_onehot[i])) begin
           req_cru_q[i] <= dat_here;
         end
-        if ((dat_here && dat_to_cru) || done_here) begin
+        if (nack_here || done_here) begin
           req_handoff_q[i] <= dat_here;
         end
         if (alloc_here || block_end) begin
