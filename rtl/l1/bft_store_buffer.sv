@@ -462,13 +462,17 @@ module bft_store_buffer
       end
     end
 
+    // Loaded every cycle: the L1 stage reads it only in the cycle after the
+    // issue, and the issue valid stays off the enable
     always_ff @(posedge clk_i) begin
-      if (l1_sb_fwd_valid_i[port]) begin
-        fwd_q[port] <= result;
-      end
+      fwd_q[port] <= result;
     end
 
     assign sb_l1_fwd_o[port] = fwd_q[port];
   end
+
+  // Unused since the result loads every cycle
+  logic unused_fwd_valid;
+  assign unused_fwd_valid = ^l1_sb_fwd_valid_i;
 
 endmodule
