@@ -169,8 +169,9 @@ module bft_l2_mshr
       req_handoff[i] = req_handoff_q[i] && (req_entry_q[i].epoch == tx_state_i.epoch);
       req_open[i]    = (req_phase_q[i] != ReqFree) && (req_phase_q[i] != ReqAck)
                        && (req_phase_q[i] != ReqAckOut) && (req_phase_q[i] != ReqDone);
-      req_send[i]    = (req_phase_q[i] == ReqSend)
-                       && !(req_block_q[i] && (wb_phase_q[req_block_idx_q[i]] == WbSend));
+      // A block ends a cycle after its Put leaves, which keeps the writeback
+      // phase read off the send pick
+      req_send[i]    = (req_phase_q[i] == ReqSend) && !req_block_q[i];
       req_match[i]   = !req_free[i] && (req_entry_q[i].line == l2p_l2m_match_line_i);
       req_look[i]    = req_open[i] && (req_entry_q[i].line == snp_l2m_look_line_i);
       req_dat_hit[i] = ((req_phase_q[i] == ReqWait) || (req_phase_q[i] == ReqRecv))
