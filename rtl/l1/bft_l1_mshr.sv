@@ -375,12 +375,23 @@ module bft_l1_mshr
 
   entry_vec_t release_now;
 
+  // The retry delay is taken a cycle before the Nack reaches the entry, which
+  // keeps the bound arithmetic of the backoff unit off the entry state. The
+  // Nack has passed the L2 MSHR hand-off register by then.
+  backoff_t delay_q;
+  logic     short_delay_q;
+
+  always_ff @(posedge clk_i) begin
+    delay_q       <= bo_l1m_delay_i;
+    short_delay_q <= (bo_l1m_delay_i == '0);
+  end
+
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     logic sent_now;
     logic short_delay;
 
     assign sent_now    = req_load && req_grant[entry];
-    assign short_delay = (bo_l1m_delay_i == '0);
+    assign short_delay = short_delay_q;
 
     // Loads are released at the install, or at once when nothing needs the line
     assign release_now[entry] = done_now[entry] || dying[entry] ||
@@ -445,7 +456,7 @@ module bft_l1_mshr
     // Backoff count
     always_ff @(posedge clk_i) begin
       if (nack_now[entry]) begin
-        count_q[entry] <= bo_l1m_delay_i;
+        count_q[entry] <= delay_q;
       end else if (state_q[entry] == EntryBackoff) begin
         count_q[entry] <= count_q[entry] - 1'b1;
       end
