@@ -100,7 +100,7 @@ module bft_l1_fill
   logic                beat1_have_q;
   logic                half_q;
   l1_way_t             way_q;
-  logic [TagWidth-1:0] victim_tag_q;
+  logic [L1Ways-1:0][TagWidth-1:0] set_tags_q;
   logic                victim_read_pending_q;
   victim_t             victim_q;
   logic                capacity_q;
@@ -258,12 +258,13 @@ module bft_l1_fill
   // Way and victim payload
   always_ff @(posedge clk_i) begin
     if (state_q == FillChoose) begin
-      way_q        <= tag_match_any ? tag_match_way
+      way_q      <= tag_match_any ? tag_match_way
                     : (free_ways != '0) ? way_first(free_ways) : victim_way;
-      victim_tag_q <= tag_rd_data_i[victim_way];
+      set_tags_q <= tag_rd_data_i;
     end
     if (state_q == FillVictim) begin
-      victim_q.line     <= {victim_tag_q, line_q[SetWidth-1:0]};
+      // The victim tag is picked a cycle after the way choice, off its path
+      victim_q.line     <= {set_tags_q[way_q], line_q[SetWidth-1:0]};
       victim_q.state    <= set_state_i[way_q].state;
       victim_q.read_set <= set_state_i[way_q].read_set;
       victim_q.epoch    <= tx_epoch_i;
