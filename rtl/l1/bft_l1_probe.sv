@@ -218,17 +218,15 @@ module bft_l1_probe
     end
   end
 
+  // Only resolved looks mark a way. The fill chooses its way in the cycle
+  // after its own tag read, which holds off any look, so no look is answered
+  // in that cycle and the tag compare stays off the fill's way choice.
   always_comb begin
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       lock_valid_o[lock] = valid_q[lock];
       lock_line_o[lock]  = lock_q[lock].line;
       lock_hit_o[lock]   = valid_q[lock] && lock_q[lock].resolved && lock_q[lock].hit;
       lock_way_o[lock]   = lock_q[lock].way;
-      // The look answered this cycle already keeps the fill off its way
-      if (look_valid_q && (look_ptr_q == lock_ptr_t'(lock))) begin
-        lock_hit_o[lock] = hit;
-        lock_way_o[lock] = hit_way;
-      end
     end
   end
 
