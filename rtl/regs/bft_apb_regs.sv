@@ -64,6 +64,8 @@ module bft_apb_regs
   logic [LevelWidth-1:0] init_level_q;
   backoff_t              backoff_min_q;
   backoff_t              backoff_max_q;
+  backoff_t              backoff_top_q;
+  backoff_t              write_value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,12 +99,27 @@ module bft_apb_regs
     end
   end
 
+  // The larger bound is kept in its own register, written with either bound,
+  // so the compare stays off the backoff delay path
+  assign write_value = apb_pwdata_i[BackoffWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backoff_top_q <= (BackoffMaxReset < BackoffMinReset) ? BackoffMinReset[BackoffWidth-1:0]
+                                                           : BackoffMaxReset[BackoffWidth-1:0];
+    end else if (write && (address == RegBackoffMin)) begin
+      backoff_top_q <= (backoff_max_q < write_value) ? write_value : backoff_max_q;
+    end else if (write && (address == RegBackoffMax)) begin
+      backoff_top_q <= (write_value < backoff_min_q) ? backoff_min_q : write_value;
+    end
+  end
+
   always_comb begin
     cfg_o              = '0;
     cfg_o.chain_policy = policy_q;
     cfg_o.init_level   = init_level_q;
     cfg_o.backoff_min  = backoff_min_q;
-    cfg_o.backoff_max  = (backoff_max_q < backoff_min_q) ? backoff_min_q : backoff_max_q;
+    cfg_o.backoff_max  = backoff_top_q;
   end
 
   // ===========================================================================
