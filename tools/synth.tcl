@@ -48,7 +48,7 @@ set_thread_count $threads
 
 # Buffer trees before register and macro pins are built here, so the reports
 # time buffered nets; wider logic fan-out is still left to placement
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.9}
 
 # -----------------------------------------------------------------------------
 # Design
