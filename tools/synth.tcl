@@ -47,7 +47,8 @@ flow_source $platform/setRC.tcl
 set_thread_count $threads
 
 # Buffer trees before register and macro pins are built here, so the reports
-# time buffered nets; wider logic fan-out is still left to placement
+# time buffered nets. The logic is sized for nine tenths of the period because
+# the layout estimate that sizes it is more hopeful than the timing report.
 set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.9}
 
 # -----------------------------------------------------------------------------
