@@ -379,19 +379,20 @@ module bft_l1_mshr
   // keeps the bound arithmetic of the backoff unit off the entry state. The
   // Nack has passed the L2 MSHR hand-off register by then.
   backoff_t delay_q;
+  logic     short_delay;
   logic     short_delay_q;
+
+  assign short_delay = (bo_l1m_delay_i == '0);
 
   always_ff @(posedge clk_i) begin
     delay_q       <= bo_l1m_delay_i;
-    short_delay_q <= (bo_l1m_delay_i == '0);
+    short_delay_q <= short_delay;
   end
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     logic sent_now;
-    logic short_delay;
 
-    assign sent_now    = req_load && req_grant[entry];
-    assign short_delay = short_delay_q;
+    assign sent_now = req_load && req_grant[entry];
 
     // Loads are released at the install, or at once when nothing needs the line
     assign release_now[entry] = done_now[entry] || dying[entry] ||
@@ -418,7 +419,7 @@ module bft_l1_mshr
           EntrySent: begin
             if (nack_now[entry]) begin
               if (live_tx[entry]) begin
-                state_q[entry] <= short_delay ? EntryPend : EntryBackoff;
+                state_q[entry] <= short_delay_q ? EntryPend : EntryBackoff;
               end else if (live_ntx[entry]) begin
                 state_q[entry] <= EntryPend;
               end else begin
