@@ -207,10 +207,10 @@ and receives two fill beats or a Nack. After the fill the entry answers its
 loads, wakes the store buffer if it held a drain, and frees.
 
 A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
-at the Nack, and sends its request again with the level held at that time. An
-entry whose transaction has ended answers its transactional loads as aborted
-and is retried only for the non-transactional loads or drain it still
-holds. After an abort, an entry that still holds non-transactional work sends
+in the cycle before the Nack reached it, and sends its request again with the
+level held at that time. An entry whose transaction has ended answers its
+transactional loads as aborted and is retried only for the non-transactional
+loads or drain it still holds. After an abort, an entry that still holds non-transactional work sends
 its request again at once, without waiting for the rest of its delay. A
 transactional load taken while no transaction is live is answered aborted,
 even if a new transaction has begun under the same epoch before the answer.
@@ -344,7 +344,8 @@ loaded into the REQ output register and is held there under backpressure. It
 is zero unless a transaction is active under the chain-level policy with a
 valid level. Requests and Puts take turns on REQ when both wait, and a
 request waits behind an unsent Put of its own line, also one allocated in the
-same cycle.
+same cycle. The wait ends in the cycle after the Put has left, so the send
+pick reads a registered flag rather than the writeback phase.
 
 DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
@@ -495,7 +496,9 @@ bounds, and a draw above the span is rejected and the previous offset kept.
 Each draw is accepted with a probability of at least one half, so the offset
 stays uniform over the span. An offset held from before a bound change is
 folded into the new span. The bounds come straight from the register block
-and apply from the cycle after a write.
+and apply from the cycle after a write. The register block keeps the larger
+bound in a register of its own, written with either bound, so the delay path
+has no compare of the two.
 
 The stall count of a transaction includes the cycle of its end. The stall
 and futile-stall pulses to the register block come one cycle after their
@@ -548,6 +551,14 @@ For layout the wrappers map each RAM onto the ASAP7 macros with the smallest
 footprint, counting a 2 um placement halo. Every 1R1W array goes on the
 register-file macros, which have a bit mask and tile to any depth. The layout
 build uses the 99 macros listed below.
+
+A macro drives its read data only in the cycle after the read, and its output
+is unknown in every later cycle. Each wrapper therefore keeps the data of its
+last read in a hold register and gives it to readers that take it later. The
+two L2 data arrays are built without one, because the fill queue, the snoop
+handler and the writeback register each take a beat in the cycle after its
+read. The macro simulation models drive unknown data in those cycles, and a
+new random word in every cycle under Verilator.
 
 ========================= ====================== =====
 Array                     Macro                  Count
