@@ -11,6 +11,15 @@ module tb_top;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ResetCycles  = 8;
 
+  // The layout build runs on the RAM macro models
+`ifdef BFT_TB_LAYOUT
+  localparam int unsigned TbL1Sets     = L1SetsLayout;
+  localparam int unsigned TbL2Sets     = L2SetsLayout;
+`else
+  localparam int unsigned TbL1Sets     = L1SetsTb;
+  localparam int unsigned TbL2Sets     = L2SetsTb;
+`endif
+
   bit check_first_access;
 
   // ===========================================================================
@@ -65,8 +74,8 @@ module tb_top;
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
 
     bft_top #(
-      .L1Sets       (L1SetsTb),
-      .L2Sets       (L2SetsTb),
+      .L1Sets       (TbL1Sets),
+      .L2Sets       (TbL2Sets),
       .ApbAddrWidth (ApbAddrWidth)
     ) u_dut (
       .clk_i                (clk),
@@ -227,7 +236,7 @@ module tb_top;
     end
 
     // Nothing is accepted or raised in reset and in the cycles of the L2 sweep
-    if ((!rst_n && reset_cycles > 1) || (rst_n && since_release <= L2SetsTb + 2)) begin
+    if ((!rst_n && reset_cycles > 1) || (rst_n && since_release <= TbL2Sets + 2)) begin
       for (int core = 0; core < NumCores; core++) begin
         if (ld_ready_core[core] != '0 || st_ready[core] || cmd_ready[core] || snp_ready[core]
             || dat_ready[core] || pready[core] || ld_rsp_valid[core] != '0
@@ -251,15 +260,15 @@ module tb_top;
           end
         end
       end
-      if (check_first_access && since_release == L2SetsTb + 18) begin
+      if (check_first_access && since_release == TbL2Sets + 18) begin
         for (int core = 0; core < NumCores; core++) begin
           if (!dat_ready[core]) begin
-            fail($sformatf("subsystem %0d DAT ready still low in cycle %0d", core, L2SetsTb + 16));
+            fail($sformatf("subsystem %0d DAT ready still low in cycle %0d", core, TbL2Sets + 16));
           end
           for (int port = 0; port < 4; port++) begin
             if (first_accept_cycle[core][port] < 0) begin
               fail($sformatf("subsystem %0d port %0d has not accepted its first access by cycle %0d",
-                             core, port, L2SetsTb + 16));
+                             core, port, TbL2Sets + 16));
             end
           end
         end
@@ -269,7 +278,7 @@ module tb_top;
     end
 
     // DAT is always ready once initialization is done
-    if (rst_n && since_release > L2SetsTb + 18) begin
+    if (rst_n && since_release > TbL2Sets + 18) begin
       for (int core = 0; core < NumCores; core++) begin
         if (!dat_ready[core]) fail($sformatf("subsystem %0d holds DAT ready low", core));
       end
@@ -516,7 +525,7 @@ module tb_top;
       push_apb_read(core, RegCtrl);
     end
     release_reset();
-    wait_cycles(L2SetsTb + 20);
+    wait_cycles(TbL2Sets + 20);
     check_first_access = 0;
     void'($value$plusargs("stall_core=%d", stall_pct_core));
     random_traffic(150, 56);
@@ -795,7 +804,7 @@ module tb_top;
 
   task automatic test_commit_latency();
     // Write sets of 0 to 32 lines, the whole L1, each committed with nothing pending
-    for (int size = 0; size <= L1SetsTb * L1Ways; size = (size == 0) ? 1 : size * 2) begin
+    for (int size = 0; size <= TbL1Sets * L1Ways; size = (size == 0) ? 1 : size * 2) begin
       push_cmd(0, CmdBegin);
       for (int n = 0; n < size; n++) push_store(0, pool_word(n, n % 8), word_t'(size), '1, 1'b1);
       push_wait(0);
