@@ -14,7 +14,6 @@ built".
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
 - mutants: 8 of the 30 drawn faults survive their tests (M01, M06, M11, M12 and M20 in the L2 pipeline and snoop handler, M09 and M10 in the L1 fill victim choice, M27 in the L1 MSHR drain hand-off), so the rows of those three units stay out of CI until each survivor has a test that kills it or is shown equivalent
 - feature: line and branch coverage run (make coverage): not yet built
-- feature: full-size synthesis and timing (make synth): not yet built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 
@@ -27,9 +26,9 @@ no failing test yet. Each is a line and a reason.
 - SNP acceptance can wait on the home: a snoop whose line sits in the L2 writeback register waits outside the pipeline until the writeback entry is acknowledged, so SNP may be held until a later PutAck arrives on DAT
 - a transactional request sent while no transaction is active carries the epoch that the next BEGIN keeps, so a Nack of it that arrives after that BEGIN is applied to the new transaction (found by reading, not run)
 - epochs are 8 bits: an L2 MSHR entry still waiting for its Nack hand-off exactly 256 epochs later would match again
-- the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
 - the eight writeback lines of the L2 MSHRs are 4,440 bits of flops, above the 4,096-bit limit for flop arrays, because the snoop look-up and the REQ flit read a whole line in the same cycle
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
 - the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
 - ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
+- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
