@@ -207,7 +207,10 @@ and receives two fill beats or a Nack. After the fill the entry answers its
 loads, wakes the store buffer if it held a drain, and frees.
 
 A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
-at the Nack, and sends its request again with the level held at that time. An
+at the Nack, and sends its request again with the level held at that time.
+Each entry counts its own Nacks from its allocation, saturating at four, and
+reports the count of the Nacked entry to the backoff unit as the growth step
+of the delay. An
 entry whose transaction has ended answers its transactional loads as aborted
 and is retried only for the non-transactional loads or drain it still
 holds. After an abort, an entry that still holds non-transactional work sends
@@ -490,12 +493,15 @@ within one cycle of the fill status falling.
 --------------------------------
 
 The retry delay is drawn from a 32-bit Galois LFSR that advances 16 steps per
-cycle. A draw is masked to the next power of two above the span between the
-bounds, and a draw above the span is rejected and the previous offset kept.
-Each draw is accepted with a probability of at least one half, so the offset
-stays uniform over the span. An offset held from before a bound change is
-folded into the new span. The bounds come straight from the register block
-and apply from the cycle after a write.
+cycle. Each of the four growth steps keeps its own offset over its own span,
+the span between the bounds shifted right by three, two, one or no bits. A
+draw is masked to the next power of two above the step's span, and a draw
+above the span is rejected and the previous offset kept. Each draw is
+accepted with a probability of at least one half, so every offset stays
+uniform over its span. An offset held from before a bound change is folded
+into the new span. The delay is the lower bound plus the offset of the step
+that the L1 MSHRs report with the Nack. The bounds come straight from the
+register block and apply from the cycle after a write.
 
 The stall count of a transaction includes the cycle of its end. The stall
 and futile-stall pulses to the register block come one cycle after their

@@ -921,10 +921,29 @@ Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
 ----------------
 
 ``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``, while a
-read returns the value written. Each retry delay is drawn from a pseudo-random
-sequence within these bounds and sampled when the Nack arrives. ``CTRL`` and
-``INIT_LEVEL`` are latched at BEGIN. A write to a backoff bound applies to
-every delay sampled from the cycle after the write.
+read returns the value written. ``CTRL`` and ``INIT_LEVEL`` are latched at
+BEGIN. A write to a backoff bound applies to every delay sampled from the
+cycle after the write.
+
+Each retry delay is sampled when the Nack arrives and is drawn uniformly from
+a pseudo-random sequence over a range that grows with the Nacks of the same
+miss. The Nacks of a miss are counted from the allocation of its L1 miss entry
+until the entry frees, also across an abort for an entry that keeps
+non-transactional work. With S the span ``BACKOFF_MAX`` minus ``BACKOFF_MIN``
+(zero when ``BACKOFF_MAX`` is not above ``BACKOFF_MIN``), the ranges are
+listed below. Division rounds down.
+
+================= ============================================
+Nack of the miss  Delay range in cycles
+================= ============================================
+first             ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S/8
+second            ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S/4
+third             ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S/2
+fourth and later  ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S
+================= ============================================
+
+With the reset values the four ranges are 4 to 11, 4 to 19, 4 to 34 and 4 to
+64 cycles.
 
 The fields of ``STATUS`` are listed below.
 

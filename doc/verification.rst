@@ -79,7 +79,7 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 51 unit tests.
+test, and every test runs under both simulators. There are 55 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -93,8 +93,9 @@ Testbench           Tests                            Checks
 ``tb_cru_smoke``    ``cru_smoke``                    each receiver case and requester rule, directed
 ``tb_cru``          ``cru_rules_seed1``,             random decisions and Nacks against a model of the
                     ``cru_rules_seed4``              six cases, the requester rules and the event order
-``tb_backoff``      ``backoff_bounds_counters``      retry delay within the bounds, stall and
-                                                     futile-stall counts
+``tb_backoff``      ``backoff_bounds_counters``      retry delay of each growth step within its
+                                                     range and uniform over it, steps changed every
+                                                     cycle, stall and futile-stall counts
 ``tb_apb_regs``     ``apb_regs_seed1``,              reset values, access, unmapped errors, counter
                     ``apb_regs_seed9``               saturation and clearing
 ``tb_store_buffer`` ``sb_random``,                   program order, byte forwarding across the wrap,
@@ -117,11 +118,13 @@ Testbench           Tests                            Checks
                     ``l1_pipe_squash_abort``,
                     ``l1_pipe_throughput``
 ``tb_l1_mshr``      ``l1m_random``, ``l1m_full``,    merging, full table, fills, Nack backoff, abort
-                    ``l1m_merge``,                   with retries pending, drain wake, backpressure
-                    ``l1m_nack_backoff``,
-                    ``l1m_abort_retry``,
-                    ``l1m_drain_wake``,
-                    ``l1m_backpressure``
+                    ``l1m_merge``,                   with retries pending, drain wake, backpressure,
+                    ``l1m_nack_backoff``,            growth step of every Nack and a retry never
+                    ``l1m_abort_retry``,             before its delay (at exactly its delay in
+                    ``l1m_drain_wake``,              ``l1m_backoff_growth``), a drain taken by an
+                    ``l1m_backpressure``,            entry of its line that asks for write
+                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``)
+                    ``l1m_drain_merge``
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
@@ -136,6 +139,11 @@ library             ``fifo_random``,                 the shared cells
                     ``rst_sync_timing``,
                     ``ram_views``
 =================== ================================ ==================================================
+
+The L1 pipeline hands over every load miss as GetS, so in the product a drain
+never meets an entry of its line that asks for write permission without
+holding a drain. ``l1m_drain_merge`` gives half of its load misses the GetX
+type to reach the merge rule of such an entry at the unit's ports.
 
 3.2 Top-level tests
 -------------------

@@ -72,6 +72,7 @@ module bft_l1_mshr_formal
   logic                        tx_pending;
   logic                        fills_pending;
   logic                        retry;
+  backoff_step_t               step;
 
   bft_l1_mshr #(
     .Entries (Entries),
@@ -94,6 +95,7 @@ module bft_l1_mshr_formal
     .l1_l1m_fill_done_i       (fill_done),
     .l2m_l1m_nack_valid_i     (nack_valid),
     .l2m_l1m_nack_i           (nack_idx),
+    .l1m_bo_step_o            (step),
     .bo_l1m_delay_i           (delay),
     .l1m_l1_ans_valid_o       (ans_valid),
     .l1_l1m_ans_ready_i       (ans_ready),

@@ -42,6 +42,8 @@ module bft_l1_mshr
   input  logic                          l2m_l1m_nack_valid_i,
   input  l1_mshr_idx_t                  l2m_l1m_nack_i,
 
+  // Retry delay for the growth step of the Nacked entry
+  output backoff_step_t                 l1m_bo_step_o,
   input  backoff_t                      bo_l1m_delay_i,
 
   // Load answers
@@ -106,6 +108,7 @@ module bft_l1_mshr
   logic         sent_tx_q      [Entries];
   epoch_t       sent_epoch_q   [Entries];
   logic         retried_q      [Entries];
+  backoff_step_t nacks_q       [Entries];
   entry_vec_t   nacked_q;
 
   // ===========================================================================
@@ -451,6 +454,17 @@ module bft_l1_mshr
       end
     end
 
+    // Nacks of this miss so far, which set the growth step of its next delay
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nacks_q[entry] <= '0;
+      end else if (alloc_now[entry]) begin
+        nacks_q[entry] <= '0;
+      end else if (nack_now[entry] && (nacks_q[entry] != backoff_step_t'(BackoffSteps - 1))) begin
+        nacks_q[entry] <= nacks_q[entry] + 1'b1;
+      end
+    end
+
     // Stalled from a Nack of live transactional work until the first beat
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -732,6 +746,15 @@ module bft_l1_mshr
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] && !slot_dead_q[slot] &&
                     current(slot_epoch_q[slot], tx_state_i.active, tx_state_i.epoch);
+    end
+  end
+
+  always_comb begin
+    l1m_bo_step_o = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (nack_now[entry]) begin
+        l1m_bo_step_o = nacks_q[entry];
+      end
     end
   end
 

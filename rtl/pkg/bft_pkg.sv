@@ -49,6 +49,8 @@ package bft_pkg;
   localparam int unsigned SbPtrWidth     = 5;
 
   localparam int unsigned BackoffWidth   = 16;
+  localparam int unsigned BackoffSteps   = 4;
+  localparam int unsigned BackoffStepWidth = 2;
   localparam int unsigned CounterWidth   = 32;
 
   // ---------------------------------------------------------------------------
@@ -89,6 +91,7 @@ package bft_pkg;
   typedef logic [L1WayWidth-1:0]     l1_way_t;
   typedef logic [L2WayWidth-1:0]     l2_way_t;
   typedef logic [BackoffWidth-1:0]   backoff_t;
+  typedef logic [BackoffStepWidth-1:0] backoff_step_t;
 
   // Chain level: valid bit and value
   typedef struct packed {

@@ -131,6 +131,7 @@ module bft_top
   abort_cause_e ac_apb_abort_cause;
 
   // Backoff
+  backoff_step_t l1m_bo_step;
   backoff_t     bo_l1m_delay;
   logic         bo_apb_stall_cycle;
   logic         bo_apb_futile_valid;
@@ -324,6 +325,7 @@ module bft_top
     .tx_state_i             (tx_state),
     .cru_bo_end_valid_i     (cru_ac_end_valid),
     .cru_bo_end_i           (cru_ac_end),
+    .l1m_bo_step_i          (l1m_bo_step),
     .bo_l1m_delay_o         (bo_l1m_delay),
     .bo_apb_stall_cycle_o   (bo_apb_stall_cycle),
     .bo_apb_futile_valid_o  (bo_apb_futile_valid),
@@ -435,6 +437,7 @@ module bft_top
     .l1_l1m_fill_done_i       (l1_l1m_fill_done),
     .l2m_l1m_nack_valid_i     (l2_l1m_nack_valid),
     .l2m_l1m_nack_i           (l2_l1m_nack),
+    .l1m_bo_step_o            (l1m_bo_step),
     .bo_l1m_delay_i           (bo_l1m_delay),
     .l1m_l1_ans_valid_o       (l1m_l1_ans_valid),
     .l1_l1m_ans_ready_i       (l1_l1m_ans_ready),

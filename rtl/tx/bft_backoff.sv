@@ -14,7 +14,8 @@ module bft_backoff
   input  logic      cru_bo_end_valid_i,
   input  tx_end_t   cru_bo_end_i,
 
-  // Delay for the next retry, in [backoff_min, backoff_max]
+  // Delay for the Nack of this cycle, by the growth step of its miss
+  input  backoff_step_t l1m_bo_step_i,
   output backoff_t  bo_l1m_delay_o,
 
   // Counter pulses
@@ -58,9 +59,11 @@ module bft_backoff
   // ===========================================================================
 
   // Bounds are taken straight from the register block, so a new bound applies
-  // to the very next Nack
+  // to the very next Nack. Step s covers the span shifted right by three minus s.
   backoff_t span;
   backoff_t mask;
+  backoff_t step_span [BackoffSteps];
+  backoff_t step_mask [BackoffSteps];
 
   always_comb begin
     span = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max - cfg_i.backoff_min : '0;
@@ -70,32 +73,42 @@ module bft_backoff
     for (int unsigned shift = 1; shift < BackoffWidth; shift = shift * 2) begin
       mask = mask | (mask >> shift);
     end
+
+    for (int unsigned step = 0; step < BackoffSteps; step++) begin
+      step_span[step] = span >> (BackoffSteps - 1 - step);
+      step_mask[step] = mask >> (BackoffSteps - 1 - step);
+    end
   end
 
   // ===========================================================================
   // Draw
   // ===========================================================================
 
-  // A masked draw above the span is rejected and the previous offset kept. Each
-  // draw is accepted with probability at least one half, so the held offset is
-  // uniform over the span. After a bound change the held offset can lie above
-  // the new span until the next accepted draw, and it is folded into range.
-  backoff_t draw;
-  backoff_t offset_q;
-  backoff_t offset_fit;
+  // Each step keeps its own offset. A masked draw above the step's span is
+  // rejected and the previous offset kept. Each draw is accepted with
+  // probability at least one half, so the held offset is uniform over the span.
+  // After a bound change the held offset can lie above the new span until the
+  // next accepted draw, and it is folded into range.
+  backoff_t draw       [BackoffSteps];
+  backoff_t offset_q   [BackoffSteps];
+  backoff_t offset_fit [BackoffSteps];
 
-  assign draw = random_q[BackoffWidth-1:0] & mask;
+  for (genvar step = 0; step < BackoffSteps; step++) begin : gen_step
+    assign draw[step] = random_q[BackoffWidth-1:0] & step_mask[step];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offset_q <= '0;
-    end else if (draw <= span) begin
-      offset_q <= draw;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offset_q[step] <= '0;
+      end else if (draw[step] <= step_span[step]) begin
+        offset_q[step] <= draw[step];
+      end
     end
+
+    assign offset_fit[step] = (offset_q[step] <= step_span[step]) ? offset_q[step]
+                                                                  : offset_q[step] & (step_mask[step] >> 1);
   end
 
-  assign offset_fit     = (offset_q <= span) ? offset_q : offset_q & (mask >> 1);
-  assign bo_l1m_delay_o = cfg_i.backoff_min + offset_fit;
+  assign bo_l1m_delay_o = cfg_i.backoff_min + offset_fit[l1m_bo_step_i];
 
   // ===========================================================================
   // Stall and futile-stall counts

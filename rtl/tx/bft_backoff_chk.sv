@@ -11,6 +11,7 @@ module bft_backoff_chk
   input tx_state_t               tx_state_i,
   input logic                    cru_bo_end_valid_i,
   input tx_end_t                 cru_bo_end_i,
+  input backoff_step_t           l1m_bo_step_i,
   input backoff_t                bo_l1m_delay_o,
   input logic                    bo_apb_stall_cycle_o,
   input logic                    bo_apb_futile_valid_o,
@@ -21,12 +22,15 @@ module bft_backoff_chk
   // Delay bounds
   // ===========================================================================
 
-  backoff_t high;
+  // Upper end of the range of the step, the span divided by 8, 4, 2 or 1
+  logic [BackoffWidth:0] span;
+  logic [BackoffWidth:0] high;
 
-  assign high = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max : cfg_i.backoff_min;
+  assign span = (cfg_i.backoff_max > cfg_i.backoff_min) ? cfg_i.backoff_max - cfg_i.backoff_min : '0;
+  assign high = cfg_i.backoff_min + (span >> (BackoffSteps - 1 - l1m_bo_step_i));
 
   delay_in_bounds : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (bo_l1m_delay_o >= cfg_i.backoff_min) && (bo_l1m_delay_o <= high));
+    (bo_l1m_delay_o >= cfg_i.backoff_min) && ({1'b0, bo_l1m_delay_o} <= high));
 
   // ===========================================================================
   // Counter pulses

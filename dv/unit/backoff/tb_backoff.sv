@@ -15,6 +15,7 @@ module tb_backoff;
   tx_state_t               tx_state;
   logic                    end_valid;
   tx_end_t                 tx_end;
+  backoff_step_t           step;
   backoff_t                delay;
   logic                    stall_cycle;
   logic                    futile_valid;
@@ -27,6 +28,7 @@ module tb_backoff;
     .tx_state_i             (tx_state),
     .cru_bo_end_valid_i     (end_valid),
     .cru_bo_end_i           (tx_end),
+    .l1m_bo_step_i          (step),
     .bo_l1m_delay_o         (delay),
     .bo_apb_stall_cycle_o   (stall_cycle),
     .bo_apb_futile_valid_o  (futile_valid),
@@ -48,17 +50,36 @@ module tb_backoff;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > 3000000) $fatal(1, "watchdog expired");
+    if (cycle > 8000000) $fatal(1, "watchdog expired");
   end
 
   // ===========================================================================
   // Delay spread
   // ===========================================================================
 
+  // Range of each growth step: the span of the bounds divided by 8, 4, 2 or 1
+  function automatic int unsigned step_high(int unsigned low, int unsigned high_cfg,
+                                            int unsigned at_step);
+    int unsigned span;
+    span = (high_cfg > low) ? high_cfg - low : 0;
+    return low + (span >> (BackoffSteps - 1 - at_step));
+  endfunction
+
+  // Every cycle, whatever the step and the bounds of that cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((delay < cfg.backoff_min) || (delay > step_high(cfg.backoff_min, cfg.backoff_max, step))) begin
+        fail($sformatf("step %0d: delay %0d outside [%0d, %0d]", step, delay, cfg.backoff_min,
+                       step_high(cfg.backoff_min, cfg.backoff_max, step)));
+      end
+    end
+  end
+
   int unsigned histogram [int unsigned];
   int unsigned coarse [16];
 
-  task automatic check_bounds(int unsigned low, int unsigned high_cfg, int unsigned samples);
+  task automatic check_step(int unsigned low, int unsigned high_cfg, int unsigned at_step,
+                            int unsigned samples);
     int unsigned high;
     int unsigned span;
     int unsigned seen_low;
@@ -67,7 +88,7 @@ module tb_backoff;
     real mean;
     real expected;
 
-    high = (high_cfg > low) ? high_cfg : low;
+    high = step_high(low, high_cfg, at_step);
     span = high - low;
     histogram.delete();
     foreach (coarse[bucket]) coarse[bucket] = 0;
@@ -77,14 +98,12 @@ module tb_backoff;
 
     cfg.backoff_min <= backoff_t'(low);
     cfg.backoff_max <= backoff_t'(high_cfg);
+    step            <= backoff_step_t'(at_step);
 
     // Bounds hold from the first cycle after the change
 
     for (int unsigned sample = 0; sample < samples; sample++) begin
       @(posedge clk);
-      if ((delay < low) || (delay > high)) begin
-        fail($sformatf("delay %0d outside [%0d, %0d]", delay, low, high));
-      end
       if (span < 1024) histogram[delay - low]++;
       coarse[((delay - low) * 16) / (span + 1)]++;
       if (delay < seen_low) seen_low = delay;
@@ -97,11 +116,12 @@ module tb_backoff;
       expected = real'(samples) / real'(span + 1);
       for (int unsigned value = 0; value <= span; value++) begin
         if (!histogram.exists(value)) begin
-          fail($sformatf("bounds [%0d, %0d]: offset %0d never drawn", low, high, value));
+          fail($sformatf("bounds [%0d, %0d] step %0d: offset %0d never drawn", low, high_cfg,
+                         at_step, value));
         end else if ((real'(histogram[value]) < 0.7 * expected) ||
                      (real'(histogram[value]) > 1.3 * expected)) begin
-          fail($sformatf("bounds [%0d, %0d]: offset %0d drawn %0d times, expected about %0.0f",
-                         low, high, value, histogram[value], expected));
+          fail($sformatf("bounds [%0d, %0d] step %0d: offset %0d drawn %0d times, expected about %0.0f",
+                         low, high_cfg, at_step, value, histogram[value], expected));
         end
       end
     end
@@ -110,20 +130,49 @@ module tb_backoff;
     if (span >= 1024) begin
       mean = real'(sum) / real'(samples);
       if ((seen_low - low) > span / 256 || (high - seen_high) > span / 256) begin
-        fail($sformatf("bounds [%0d, %0d]: drawn only in [%0d, %0d]", low, high, seen_low, seen_high));
+        fail($sformatf("bounds [%0d, %0d] step %0d: drawn only in [%0d, %0d]", low, high_cfg,
+                       at_step, seen_low, seen_high));
       end
       if ((mean < low + 0.49 * span) || (mean > low + 0.51 * span)) begin
-        fail($sformatf("bounds [%0d, %0d]: mean %0.1f", low, high, mean));
+        fail($sformatf("bounds [%0d, %0d] step %0d: mean %0.1f", low, high_cfg, at_step, mean));
       end
       for (int bucket = 0; bucket < 16; bucket++) begin
         if ((coarse[bucket] < samples / 16 * 9 / 10) || (coarse[bucket] > samples / 16 * 11 / 10)) begin
-          fail($sformatf("bounds [%0d, %0d]: bucket %0d has %0d of %0d", low, high, bucket,
-                         coarse[bucket], samples));
+          fail($sformatf("bounds [%0d, %0d] step %0d: bucket %0d has %0d of %0d", low, high_cfg,
+                         at_step, bucket, coarse[bucket], samples));
         end
       end
     end
-    $display("bounds [%0d, %0d] (max %0d): %0d samples in [%0d, %0d]", low, high, high_cfg,
-             samples, seen_low, seen_high);
+    $display("bounds [%0d, %0d] step %0d: range [%0d, %0d], %0d samples in [%0d, %0d]", low,
+             high_cfg, at_step, low, high, samples, seen_low, seen_high);
+  endtask
+
+  // Each step of one pair of bounds, samples scaled to the step's range
+  task automatic check_bounds(int unsigned low, int unsigned high_cfg, int unsigned samples);
+    for (int unsigned at_step = 0; at_step < BackoffSteps; at_step++) begin
+      int unsigned share;
+      share = samples >> (BackoffSteps - 1 - at_step);
+      check_step(low, high_cfg, at_step, (share < 400) ? 400 : share);
+    end
+  endtask
+
+  // Steps changed every cycle, as Nacks of entries at different counts arrive
+  task automatic check_mixed_steps(int unsigned low, int unsigned high_cfg, int unsigned samples);
+    int unsigned top [BackoffSteps];
+    cfg.backoff_min <= backoff_t'(low);
+    cfg.backoff_max <= backoff_t'(high_cfg);
+    foreach (top[index]) top[index] = 0;
+    for (int unsigned sample = 0; sample < samples; sample++) begin
+      step <= backoff_step_t'($urandom);
+      @(posedge clk);
+      if (delay - low > top[step]) top[step] = delay - low;
+    end
+    for (int unsigned at_step = 0; at_step < BackoffSteps; at_step++) begin
+      if (top[at_step] != step_high(low, high_cfg, at_step) - low) begin
+        fail($sformatf("bounds [%0d, %0d] mixed steps: step %0d reached offset %0d of %0d", low,
+                       high_cfg, at_step, top[at_step], step_high(low, high_cfg, at_step) - low));
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -211,6 +260,7 @@ module tb_backoff;
     tx_state  = '0;
     end_valid = 1'b0;
     tx_end    = '0;
+    step      = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -226,6 +276,8 @@ module tb_backoff;
     check_bounds(300, 555, 256 * 400);
     check_bounds(0, 16'h8000, 1 << 18);
     check_bounds(0, 16'hFFFF, 1 << 20);
+    check_mixed_steps(4, 64, 4000);
+    check_mixed_steps(100, 1123, 40000);
 
     // Counters, with a reset inside
     run_transactions(600, 300);

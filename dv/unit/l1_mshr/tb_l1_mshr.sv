@@ -18,7 +18,12 @@ module tb_l1_mshr;
   int unsigned abort_pct   = 1;
   int unsigned ready_pct   = 70;
   int unsigned fill_delay  = 12;
+  int unsigned min_delay   = 0;
   int unsigned max_delay   = 8;
+  int unsigned load_getx_pct = 0;
+  bit          exact_retry = 0;
+  int unsigned need_steps  = 0;
+  int unsigned need_merges = 0;
   int unsigned resets      = 1;
 
   localparam int unsigned NumIds = 1 << LoadIdWidth;
@@ -44,6 +49,7 @@ module tb_l1_mshr;
   fill_done_t                    fill_done;
   logic                          nack_valid;
   l1_mshr_idx_t                  nack_idx;
+  backoff_step_t                 bo_step;
   backoff_t                      delay;
   logic     [NumLoadPorts-1:0]   ans_valid;
   logic     [NumLoadPorts-1:0]   ans_ready;
@@ -72,6 +78,7 @@ module tb_l1_mshr;
     .l1_l1m_fill_done_i       (fill_done),
     .l2m_l1m_nack_valid_i     (nack_valid),
     .l2m_l1m_nack_i           (nack_idx),
+    .l1m_bo_step_o            (bo_step),
     .bo_l1m_delay_i           (delay),
     .l1m_l1_ans_valid_o       (ans_valid),
     .l1_l1m_ans_ready_i       (ans_ready),
@@ -188,7 +195,7 @@ module tb_l1_mshr;
           m.line     = pool_line($urandom % lines_used);
           m.word     = 3'($urandom);
           m.kind     = MissLoad;
-          m.req      = ReqGetS;
+          m.req      = chance(load_getx_pct) ? ReqGetX : ReqGetS;
           m.port     = 1'(port);
           m.id       = load_id_t'(id);
           m.tx       = tx_state.active ? chance(60) : chance(3);
@@ -228,6 +235,22 @@ module tb_l1_mshr;
   endtask
 
   // ===========================================================================
+  // Backoff model
+  // ===========================================================================
+
+  // The delay offered for the Nack of this cycle follows the step the entry
+  // reports. Step s draws from the span of the bounds divided by 2 to the 3 - s.
+  backoff_t step_delay [BackoffSteps];
+
+  function automatic int unsigned step_span(int unsigned step);
+    int unsigned span;
+    span = (max_delay > min_delay) ? max_delay - min_delay : 0;
+    return span >> (BackoffSteps - 1 - step);
+  endfunction
+
+  assign delay = step_delay[bo_step];
+
+  // ===========================================================================
   // L2 model
   // ===========================================================================
 
@@ -243,10 +266,19 @@ module tb_l1_mshr;
   bit           entry_out [L1MshrEntries];
   line_addr_t   entry_line [L1MshrEntries];
   bit           entry_nacked [L1MshrEntries];
+  req_kind_e    entry_req [L1MshrEntries];
   bit           entry_sending [L1MshrEntries];
   bit           sent_tx [L1MshrEntries];
   epoch_t       sent_epoch [L1MshrEntries];
   int unsigned  nack_due [L1MshrEntries];
+  int unsigned  nack_count [L1MshrEntries];
+  int unsigned  nack_cycle [L1MshrEntries];
+  int unsigned  nack_delay [L1MshrEntries];
+  bit           ended_since_nack [L1MshrEntries];
+  int unsigned  step_seen [BackoffSteps];
+  int unsigned  exact_retries;
+  int unsigned  drain_merges;
+  int unsigned  wake_cycle;
   int unsigned  requests;
   int unsigned  nacks;
   int unsigned  retries_seen;
@@ -303,7 +335,9 @@ module tb_l1_mshr;
     end
 
     req_ready = chance(ready_pct);
-    delay     = backoff_t'($urandom % (max_delay + 1));
+    for (int unsigned step = 0; step < BackoffSteps; step++) begin
+      step_delay[step] = backoff_t'(min_delay + ($urandom % (step_span(step) + 1)));
+    end
     for (int port = 0; port < NumLoadPorts; port++) ans_ready[port] = chance(80);
   endtask
 
@@ -406,9 +440,39 @@ module tb_l1_mshr;
         if (fills_pending !== pending) fail($sformatf("fills_pending %0b", fills_pending));
       end
 
-      // Requests: a retry appears only for work that still needs the line
+      // Drain merge: a drain that meets a working entry of its line that asks for write
+      // permission is taken, unless a drain is still held or the entry is Nacked now
+      if (miss_valid[2] && !miss_ack[2] && (wake_cycle + 1 != cycle)) begin
+        foreach (entry_out[entry]) begin
+          if (entry_out[entry] && (entry_line[entry] == miss[2].line) &&
+              (entry_req[entry] != ReqGetS) && !(nack_valid && (nack_idx == l1_mshr_idx_t'(entry)))) begin
+            fail($sformatf("drain of line %h refused by entry %0d asking %s", miss[2].line, entry,
+                           entry_req[entry].name()));
+          end
+        end
+      end
+      if (miss_valid[2] && miss_ack[2]) begin
+        foreach (entry_out[entry]) begin
+          if (entry_out[entry] && (entry_line[entry] == miss[2].line)) drain_merges++;
+        end
+      end
+
+      // Requests: a retry appears only for work that still needs the line, and not
+      // before its delay has run out while the transaction of the Nack goes on
       if (req_valid && !prev_req_held && entry_nacked[req.idx] && !live_work(req.line, 0, 0)) begin
         fail($sformatf("retry of entry %0d with no live work", req.idx));
+      end
+      if (req_valid && !prev_req_held && entry_nacked[req.idx] && !ended_since_nack[req.idx]) begin
+        int unsigned due;
+        due = nack_cycle[req.idx] + nack_delay[req.idx] + 2;
+        if (cycle < due) begin
+          fail($sformatf("retry of entry %0d at %0d, before its delay %0d ran out at %0d", req.idx,
+                         cycle, nack_delay[req.idx], due));
+        end else if (exact_retry && (cycle != due)) begin
+          fail($sformatf("retry of entry %0d at %0d, expected at %0d", req.idx, cycle, due));
+        end else if (cycle == due) begin
+          exact_retries++;
+        end
       end
       if (req_valid) entry_sending[req.idx] = 1;
       prev_req_held = req_valid && !req_ready;
@@ -426,6 +490,8 @@ module tb_l1_mshr;
         end else if (retry) begin
           fail("retry pulse on a first request");
         end
+        if (!entry_nacked[req.idx]) nack_count[req.idx] = 0;
+        entry_req[req.idx]     = req.req;
         entry_out[req.idx]     = 1;
         entry_sending[req.idx] = 0;
         entry_line[req.idx]    = req.line;
@@ -447,6 +513,17 @@ module tb_l1_mshr;
 
       // Nack
       if (nack_valid) begin
+        int unsigned step;
+        step = (nack_count[nack_idx] < BackoffSteps) ? nack_count[nack_idx] : BackoffSteps - 1;
+        if (bo_step !== backoff_step_t'(step)) begin
+          fail($sformatf("Nack %0d of entry %0d asks step %0d, expected %0d", nack_count[nack_idx] + 1,
+                         nack_idx, bo_step, step));
+        end
+        step_seen[step]++;
+        nack_count[nack_idx]++;
+        nack_cycle[nack_idx]       = cycle;
+        nack_delay[nack_idx]       = delay;
+        ended_since_nack[nack_idx] = !live_work(entry_line[nack_idx], 1);
         nacks++;
         entry_out[nack_idx]     = 0;
         entry_nacked[nack_idx]  = live_work(entry_line[nack_idx], 0);
@@ -484,6 +561,10 @@ module tb_l1_mshr;
             break;
           end
         end
+      end
+
+      if (gang.abort_clear || gang.commit_clear) begin
+        foreach (ended_since_nack[entry]) ended_since_nack[entry] = 1;
       end
 
       if (gang.abort_clear) begin
@@ -549,6 +630,7 @@ module tb_l1_mshr;
       if (miss_valid[2] && miss_ack[2]) drain_acked = 1;
 
       if (wake) begin
+        wake_cycle = cycle;
         if (!drain_busy || !drain_acked) fail("wake without a drain");
         drain_busy = 0;
         drains_done++;
@@ -602,7 +684,7 @@ module tb_l1_mshr;
     fill_done       = '0;
     nack_valid      = 1'b0;
     nack_idx        = '0;
-    delay           = '0;
+    foreach (step_delay[step]) step_delay[step] = '0;
     ans_ready       = '0;
   endtask
 
@@ -618,7 +700,12 @@ module tb_l1_mshr;
     void'($value$plusargs("abort_pct=%d", abort_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("fill_delay=%d", fill_delay));
+    void'($value$plusargs("min_delay=%d", min_delay));
     void'($value$plusargs("max_delay=%d", max_delay));
+    void'($value$plusargs("load_getx_pct=%d", load_getx_pct));
+    void'($value$plusargs("need_steps=%d", need_steps));
+    void'($value$plusargs("need_merges=%d", need_merges));
+    exact_retry = $test$plusargs("exact_retry");
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("need_corner=%d", need_corner));
     void'($urandom(seed));
@@ -659,6 +746,12 @@ module tb_l1_mshr;
       fail("status not idle at the end");
     end
     if (corner_hits < need_corner) fail("no abort met a pending retry and an arriving fill");
+    foreach (step_seen[step]) begin
+      if (step_seen[step] < need_steps) fail($sformatf("%0d Nacks at step %0d", step_seen[step], step));
+    end
+    if (drain_merges < need_merges) fail($sformatf("%0d drains merged into an entry", drain_merges));
+    $display("Nacks by step %0d %0d %0d %0d, retries at exactly their delay %0d, drain merges %0d",
+             step_seen[0], step_seen[1], step_seen[2], step_seen[3], exact_retries, drain_merges);
     $display("loads %0d, aborted answers %0d, drains %0d, requests %0d, nacks %0d, retries %0d, aborts %0d, commits %0d, abort corners %0d",
              loads_made, aborted_answers, drains_done, requests, nacks, retries_seen, aborts, commits,
              corner_hits);
