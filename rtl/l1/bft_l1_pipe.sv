@@ -417,6 +417,7 @@ module bft_l1_pipe
     fwd_rsp_t    forward;
     logic        aborted;
     logic        full_forward;
+    logic        forward_only;
     logic        stale_forward;
     logic        locked;
     logic        wait_line;
@@ -454,28 +455,31 @@ module bft_l1_pipe
     // stores, so such a load is issued again rather than answered or handed off
     assign stale_forward = abort_seen_q && (forward.mask != '0);
     assign full_forward  = &forward.mask;
+    // Only a plain load is answered from the store buffer alone. A transactional one
+    // still hits or misses, so its line joins the read set.
+    assign forward_only  = full_forward && !load.req.tx;
     assign wait_line     = stale_forward || locked
                            || (fill_busy && (fill_line == l1_line[port]))
                            || (fill_set_hold && (fill_set == set))
                            || (hit && state_rd[port][hit_way].leaving);
-    assign miss          = !aborted && !full_forward && !wait_line && !hit;
+    assign miss          = !aborted && !forward_only && !wait_line && !hit;
 
     assign load_respond[port] = l1_valid_q[port]
-                                && (aborted || (full_forward && !stale_forward)
+                                && (aborted || (forward_only && !stale_forward)
                                     || (hit && !wait_line));
     assign l1_l1m_miss_valid_o[port] = l1_valid_q[port] && miss;
     assign retire_valid[port]  = load_respond[port]
                                  || (l1_valid_q[port] && miss && l1m_l1_miss_ack_i[port]);
     assign replay_valid[port]  = l1_valid_q[port] && !load_respond[port] && !retire_valid[port];
 
-    assign load_hit_valid[port]    = l1_valid_q[port] && !aborted && !full_forward
+    assign load_hit_valid[port]    = l1_valid_q[port] && !aborted && !forward_only
                                      && hit && !wait_line;
     assign load_hit_set[port]      = set;
     assign load_hit_way[port]      = hit_way;
     assign load_hit_read_set[port] = load.req.tx;
 
     assign load_rsp[port].id     = load.req.id;
-    assign load_rsp[port].data   = aborted ? '0 : (full_forward ? forward.data : merged);
+    assign load_rsp[port].data   = aborted ? '0 : (forward_only ? forward.data : merged);
     assign load_rsp[port].status = aborted ? LdAborted : LdOk;
 
     always_comb begin
