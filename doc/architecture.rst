@@ -250,7 +250,9 @@ entries send their requests oldest first, one each time the channel accepts.
 A store that finds no marked entry and a free channel sends its request in the
 cycle after its acceptance. A mark is cleared when the entry is written or
 dropped before its request leaves, and a request is never skipped because the
-channel is busy. The request only fetches write permission early, and no
+channel is busy. The request carries the store's transactional flag and
+epoch, so the L2 never counts a request of an ended transaction as pending
+work of the next one. The request only fetches write permission early, and no
 store depends on it.
 
 After a miss or retry answer for entry p the store buffer resends p first,

@@ -12,7 +12,10 @@ queues, errors and resets in mid-operation, and they recomputed its budgets.
 Only faults that could be shown with a failing case were kept. The
 architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
-which were fixed in the contracts and in the Interface Specification.
+which were fixed in the contracts and in the Interface Specification. The RV
+rows are faults and missing behaviour found later, by reading the RTL or by
+the top-level tests, and fixed in the RTL and, where it was silent, in the
+Interface Specification.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -195,3 +198,38 @@ it. A failing test is marked as such.
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
        Nack.
+   * - RV-1
+     - A line is contended by several cores and the same L1 miss entry is
+       Nacked again and again. Every retry delay is drawn from the whole
+       range between the bounds, so repeated Nacks do not spread the retries
+       further apart than the first one.
+     - medium
+     - The delay range grows with the Nacks of the entry, from an eighth of
+       the span at the first Nack to the whole span from the fourth on
+       (Interface Specification, Section 10.3). Each entry counts its own
+       Nacks and the backoff unit keeps one uniform offset per step.
+     - ``backoff_bounds_counters`` (range and spread of every step),
+       ``l1m_backoff_growth`` (step of every Nack, retry at exactly its
+       delay), the step and delay checks of every ``tb_l1_mshr`` test
+   * - RV-2
+     - A transactional store sends an ownership request, and the transaction
+       aborts before the request passes the L2 update stage. The L2 stamps
+       the request with the epoch current at that stage, which the next
+       BEGIN keeps, so the held request counts as pending work of the next
+       transaction, and its COMMIT waits until the home answers the old
+       request.
+     - high
+     - The ownership request carries the epoch of its store, and the L2
+       stamps its entry with it.
+     - ``l1_own_after_abort`` (fails before the fix with every COMMIT held)
+   * - RV-3
+     - A transactional load whose eight bytes all come from the store buffer
+       is answered at once and sets no R bit, and an absent line is not
+       fetched. A later Inv of the line meets no conflict, so a transaction
+       that read a fallback lock as free from its own buffered release goes
+       on to commit while another core holds the lock.
+     - high
+     - Only a non-transactional load is answered from the store buffer
+       alone. A transactional one hits or misses as usual, with the
+       forwarded bytes merged into its answer.
+     - top-level ``bank_transfer``, ``l1_pipe_random_tx``

@@ -423,9 +423,12 @@ dropped.
 5.5 Accesses outside a transaction
 ----------------------------------
 
-Every unit of work (load, store, miss, fill, victim) carries the epoch under
-which it was accepted. The epoch advances by one at every commit point and
-every abort point. Only work whose epoch is the current one, while a
+Every unit of work (load, store, miss, ownership request, fill, victim)
+carries the epoch under which it was accepted, and an ownership request
+carries the epoch of its store. The epoch advances by one at every commit
+point and every abort point. A request of an ended transaction is therefore
+never taken for one of the next transaction, although it may leave REQ while
+no transaction is active and its transactional flag stays set. Only work whose epoch is the current one, while a
 transaction is active, may set an R, W or tracked bit. A transactional load
 outside a transaction is answered ``LdAborted`` with zero data and a
 transactional store outside a transaction is dropped and counted.

@@ -25,7 +25,6 @@ The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
 - SNP acceptance can wait on the home: a snoop whose line sits in the L2 writeback register waits outside the pipeline until the writeback entry is acknowledged, so SNP may be held until a later PutAck arrives on DAT
-- a transactional request sent while no transaction is active carries the epoch that the next BEGIN keeps, so a Nack of it that arrives after that BEGIN is applied to the new transaction (found by reading, not run)
 - epochs are 8 bits: an L2 MSHR entry still waiting for its Nack hand-off exactly 256 epochs later would match again
 - the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
 - the eight writeback lines of the L2 MSHRs are 4,440 bits of flops, above the 4,096-bit limit for flop arrays, because the snoop look-up and the REQ flit read a whole line in the same cycle

@@ -210,6 +210,9 @@ Tests                                           Case
 ``sr5_conflict_data_latency``                   SR-5
 ``corner_nack_underflow`` and four more         the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+``l1_own_after_abort``                          RV-2, an ownership request that reaches the L2
+                                                after its transaction aborted, at three gaps
+                                                between the store and the ABORT
 =============================================== ==================================================
 
 3.4 Corner cases

@@ -1084,6 +1084,7 @@
       "corner_l2_evict_rset":      corner_l2_evict_rset();
       "reset_mid_traffic":         reset_mid_traffic();
       "reset_first_access":        reset_first_access();
+      "l1_own_after_abort":        l1_own_after_abort();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -207,13 +207,15 @@ module bft_store_buffer
   always_comb begin
     own_next = '0;
     if (own_from_store) begin
-      own_next.line = word_to_line(core_sb_st_i.addr);
-      own_next.tx   = core_sb_st_i.tx;
+      own_next.line  = word_to_line(core_sb_st_i.addr);
+      own_next.tx    = core_sb_st_i.tx;
+      own_next.epoch = tx_state_i.epoch;
     end else begin
       for (int unsigned entry = 0; entry < SbEntries; entry++) begin
         if (own_first[entry]) begin
-          own_next.line = word_to_line(addr_q[entry]);
-          own_next.tx   = tx_q[entry];
+          own_next.line  = word_to_line(addr_q[entry]);
+          own_next.tx    = tx_q[entry];
+          own_next.epoch = epoch_q[entry];
         end
       end
     end

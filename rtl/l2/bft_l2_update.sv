@@ -263,7 +263,7 @@ module bft_l2_update
             && !match_i.mshr_hit && alloc_ready_i) begin
           want_alloc_o   = 1'b1;
           alloc_o.tx     = own_i.tx;
-          alloc_o.epoch  = tx_state_i.epoch;
+          alloc_o.epoch  = own_i.epoch;
           alloc_o.origin = OriginOwn;
           alloc_o.req    = ReqGetX;
           if (p2_hit_i && !hit_entry.kept && spare_way) begin

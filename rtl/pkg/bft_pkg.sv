@@ -401,6 +401,7 @@ package bft_pkg;
   typedef struct packed {
     line_addr_t line;
     logic       tx;
+    epoch_t     epoch;
   } own_req_t;
 
   // ---------------------------------------------------------------------------

@@ -1202,7 +1202,7 @@ module tb_l2_snoop;
     if (!own_busy && chance(own_pct)) begin
       own_busy = 1;
       sb_l2_own_valid <= 1'b1;
-      sb_l2_own       <= '{line: random_addr(), tx: tx_live};
+      sb_l2_own       <= '{line: random_addr(), tx: tx_live, epoch: tx_state.epoch};
     end
 
     // Stores, pushes and transactional loads on resident lines
@@ -1743,7 +1743,7 @@ module tb_l2_snoop;
       last_alloc.delete(lines[index]);
       own_busy        = 1;
       sb_l2_own_valid = 1'b1;
-      sb_l2_own       = '{line: lines[index], tx: 1'b0};
+      sb_l2_own       = '{line: lines[index], tx: 1'b0, epoch: tx_state.epoch};
       while (own_busy) @(negedge clk);
       wait_cycles(4);
       expect_that(last_alloc.exists(lines[index]), "ownership request dropped");
