@@ -83,7 +83,7 @@ formal:
 # -----------------------------------------------------------------------------
 
 # Units whose drawn rows were all killed; the others join once their survivors are killed
-MUTANT_UNITS ?= core_port,cru,l2_mshr,store_buffer
+MUTANT_UNITS ?= core_port,cru,l1_mshr,l2_mshr,store_buffer
 
 mutants: tools-check
 	python3 dv/mutants/run.py --jobs $(JOBS) --units "$(MUTANT_UNITS)"

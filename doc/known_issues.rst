@@ -10,9 +10,9 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together, because the drain miss of the first store takes one of the 16 L1 miss entries and a load miss is refused. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
+- ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
-- mutants: 8 of the 30 drawn faults survive their tests (M01, M06, M11, M12 and M20 in the L2 pipeline and snoop handler, M09 and M10 in the L1 fill victim choice, M27 in the L1 MSHR drain hand-off), so the rows of those three units stay out of CI until each survivor has a test that kills it or is shown equivalent
+- mutants: 7 of the 30 drawn faults survive their tests (M01, M06, M11, M12 and M20 in the L2 pipeline and snoop handler, M09 and M10 in the L1 fill victim choice), so the rows of those two units stay out of CI until each survivor has a test that kills it or is shown equivalent
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: full-size synthesis and timing (make synth): not yet built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
