@@ -223,6 +223,7 @@ cases:
 
 - a load for an entry whose first fill beat has arrived,
 - a merge in the cycle of the entry's Nack,
+- a drain in the cycle of the entry's install,
 - a drain while another entry holds a drain,
 - a drain that meets a GetS entry of its line,
 - any hand-off to an entry in the cycle after its install.

@@ -233,3 +233,14 @@ it. A failing test is marked as such.
        alone. A transactional one hits or misses as usual, with the
        forwarded bytes merged into its answer.
      - top-level ``bank_transfer``, ``l1_pipe_random_tx``
+   * - RV-4
+     - A drain meets an entry of its line that asks for write permission
+       and holds no drain, in the cycle in which the entry's line is
+       installed. The drain is taken, but the entry releases its loads in
+       that cycle without a wake, so the store buffer waits for the drain
+       forever. The L1 pipeline hands over loads as GetS only, so only the
+       unit's own stimulus reaches this merge.
+     - high
+     - The L1 MSHRs refuse a drain in the cycle of the entry's install, and
+       the L1 pipeline replays it.
+     - ``l1m_drain_merge``

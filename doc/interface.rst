@@ -553,7 +553,8 @@ The block obeys the following rules on the fabric.
   order than their SNP messages arrived. CompAck may be sent between answers
   in any order.
 - A load or drain miss whose request is Nacked is retried after a backoff
-  delay, and the retry carries the level held when it is offered. The retry
+  delay (Section 10.3), and the retry carries the level held when it is
+  offered. The retry
   leaves on REQ no earlier than ``BACKOFF_MIN`` cycles after the Nack is
   accepted on DAT. With REQ ready and no other traffic, it leaves no later
   than ``BACKOFF_MAX + 32`` cycles after the Nack. A Nacked ownership request

@@ -150,12 +150,13 @@ module bft_l1_mshr
       nack_now[entry] = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
 
       // A load merges only before the first beat, so every word it needs is still to come.
-      // Nothing merges in the cycle of a Nack, which may free the entry.
+      // Nothing merges in the cycle of a Nack, which may free the entry, and a drain not
+      // in the cycle of the install, whose release would miss its wake.
       load_ok[entry]  = !dying[entry] && !nack_now[entry] &&
                         ((state_q[entry] == EntryPend) || (state_q[entry] == EntryBackoff) ||
                          ((state_q[entry] == EntrySent) && !beat_now[entry]));
       drain_ok[entry] = working[entry] && !dying[entry] && !nack_now[entry] &&
-                        (req_q[entry] != ReqGetS);
+                        !done_now[entry] && (req_q[entry] != ReqGetS);
     end
   end
 
@@ -749,6 +750,7 @@ module bft_l1_mshr
     end
   end
 
+  // Growth step of the Nacked entry
   always_comb begin
     l1m_bo_step_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin

@@ -92,6 +92,7 @@ module bft_backoff
   backoff_t draw       [BackoffSteps];
   backoff_t offset_q   [BackoffSteps];
   backoff_t offset_fit [BackoffSteps];
+  backoff_t step_delay [BackoffSteps];
 
   for (genvar step = 0; step < BackoffSteps; step++) begin : gen_step
     assign draw[step] = random_q[BackoffWidth-1:0] & step_mask[step];
@@ -104,11 +105,15 @@ module bft_backoff
       end
     end
 
-    assign offset_fit[step] = (offset_q[step] <= step_span[step]) ? offset_q[step]
-                                                                  : offset_q[step] & (step_mask[step] >> 1);
+    assign offset_fit[step] = (offset_q[step] <= step_span[step])
+                              ? offset_q[step]
+                              : offset_q[step] & (step_mask[step] >> 1);
+
+    assign step_delay[step] = cfg_i.backoff_min + offset_fit[step];
   end
 
-  assign bo_l1m_delay_o = cfg_i.backoff_min + offset_fit[l1m_bo_step_i];
+  // The step arrives late, with the Nack, so it only selects a finished sum
+  assign bo_l1m_delay_o = step_delay[l1m_bo_step_i];
 
   // ===========================================================================
   // Stall and futile-stall counts

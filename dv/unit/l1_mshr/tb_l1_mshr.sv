@@ -441,11 +441,13 @@ module tb_l1_mshr;
       end
 
       // Drain merge: a drain that meets a working entry of its line that asks for write
-      // permission is taken, unless a drain is still held or the entry is Nacked now
+      // permission is taken, unless a drain is still held or the entry is Nacked or
+      // installed now
       if (miss_valid[2] && !miss_ack[2] && (wake_cycle + 1 != cycle)) begin
         foreach (entry_out[entry]) begin
           if (entry_out[entry] && (entry_line[entry] == miss[2].line) &&
-              (entry_req[entry] != ReqGetS) && !(nack_valid && (nack_idx == l1_mshr_idx_t'(entry)))) begin
+              (entry_req[entry] != ReqGetS) && !(nack_valid && (nack_idx == l1_mshr_idx_t'(entry))) &&
+              !(fill_done_valid && (fill_done.idx == l1_mshr_idx_t'(entry)))) begin
             fail($sformatf("drain of line %h refused by entry %0d asking %s", miss[2].line, entry,
                            entry_req[entry].name()));
           end
