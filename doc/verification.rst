@@ -99,7 +99,8 @@ Testbench           Tests                            Checks
 ``tb_apb_regs``     ``apb_regs_seed1``,              reset values, access, unmapped errors, counter
                     ``apb_regs_seed9``               saturation and clearing
 ``tb_store_buffer`` ``sb_random``,                   program order, byte forwarding across the wrap,
-                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake
+                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake, ownership
+                                                     requests with the flag and epoch of their store
                     ``sb_forward_bytes``,
                     ``sb_abort_mix``,
                     ``sb_miss_wake``
@@ -188,7 +189,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 28 tests of
+offset between the two racing events over several cycles. The 30 tests of
 ``dv/directed/tests.list`` are listed below.
 
 =============================================== ==================================================
@@ -381,11 +382,11 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      12 testbenches with 51 tests
+Unit tests                      12 testbenches with 55 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
-Directed tests                  28 tests, 24 pass under both simulators (seed 1),
-                                and the other 4 are known issues
+Directed tests                  30 tests, 29 pass under both simulators (seed 1),
+                                and ``dr8_outstanding_peak`` is a known issue
 Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
                                 the simulator ``hot_counter_rw`` stopped at the
                                 watchdog after 29 commits. ``throughput``
@@ -397,6 +398,9 @@ Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
 Pipeline model                  both configurations pass (``make model``)
-Mutation runs                   draw and run scripts written, no table yet
+Mutation runs                   table of 30 rows. The rows of the L1 MSHRs, the
+                                core port and the CRU were last run by
+                                ``dv/mutants/run.py`` and are all killed, and the
+                                survivors are listed in the known issues
 Coverage                        not yet run
 =============================== ====================================================

@@ -345,7 +345,8 @@ module tb_store_buffer;
       if (!own_expected) begin
         fail("ownership request without a waiting store");
       end else if ((own.line != word_to_line(stores[own_expected_seq].addr)) ||
-                   (own.tx != stores[own_expected_seq].tx)) begin
+                   (own.tx != stores[own_expected_seq].tx) ||
+                   (own.epoch != stores[own_expected_seq].epoch)) begin
         fail($sformatf("ownership payload, expected store %0d", own_expected_seq));
       end
       own_requests++;
