@@ -1042,6 +1042,7 @@ module tb_directed;
     if (rsp_q.size() != 0) fail($sformatf("%s: extra RSP %s", what, msg_text(rsp_q[0])));
   endtask
 
+  `include "tb_directed_l2.svh"
   `include "tb_directed_tests.svh"
 
   // ===========================================================================

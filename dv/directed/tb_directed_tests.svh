@@ -1084,6 +1084,9 @@
       "corner_l2_evict_rset":      corner_l2_evict_rset();
       "reset_mid_traffic":         reset_mid_traffic();
       "reset_first_access":        reset_first_access();
+      "l2_snoop_meets_putm":       l2_snoop_meets_writeback(1'b1);
+      "l2_snoop_meets_pute":       l2_snoop_meets_writeback(1'b0);
+      "l2_stale_request_epoch_wrap": l2_stale_request_epoch_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1,0 +1,229 @@
+// =============================================================================
+// tb_directed_l2.svh : L2 writeback and MSHR epoch scenarios
+// =============================================================================
+
+  // ===========================================================================
+  // Shared steps
+  // ===========================================================================
+
+  localparam int unsigned WbSet      = 7;
+  localparam int unsigned WbOldTag   = 400;
+  localparam int unsigned WbNewTag   = 440;
+  localparam int unsigned WbNewLines = 10;
+  localparam int unsigned WbAnswer   = 300;
+
+  line_addr_t wb_old_lines [16];
+  line_addr_t wb_new_lines [WbNewLines];
+  int         wb_new_ids   [WbNewLines];
+  message_t   wb_puts      [$];
+
+  function automatic word_t wb_value(int k);
+    return 64'hD0D0_0000_0000_0000 | word_t'(k);
+  endfunction
+
+  function automatic line_data_t wb_line_data(int k, bit dirty);
+    line_data_t data = pattern(wb_old_lines[k], 0);
+    return dirty ? with_word(data, 1, wb_value(k)) : data;
+  endfunction
+
+  function automatic int wb_old_index(line_addr_t line);
+    foreach (wb_old_lines[k]) begin
+      if (wb_old_lines[k] == line) return k;
+    end
+    return -1;
+  endfunction
+
+  // The store buffer is read through the hierarchy, so a store still waiting
+  // to drain is not mistaken for a quiet fabric
+  task automatic wait_fabric_idle(int quiet = 50);
+    int still   = 0;
+    int waited  = 0;
+    while (still < quiet) begin
+      tick();
+      still = (req_outstanding == 0 && auto_req_q.size() == 0 && dat_q.size() == 0
+               && st_q.size() == 0
+               && u_dut.u_store_buffer.sb_l1_head_o == u_dut.u_store_buffer.sb_l1_tail_o)
+            ? still + 1 : 0;
+      if (++waited > 4 * ReqTimeout) hang("fabric never idle");
+    end
+  endtask
+
+  // Sixteen owned lines fill one L2 set and their Puts are held by the test.
+  // Ten misses of other lines of the set then need victims: eight Puts fill
+  // the writeback entries and the later fills wait for a PutAck.
+  task automatic own_old_lines(bit dirty);
+    for (int k = 0; k < 16; k++) begin
+      wb_old_lines[k] = line_at(WbOldTag + k, WbSet);
+      if (dirty) begin
+        store(word_at(wb_old_lines[k], 1), wb_value(k), 1'b0);
+      end else begin
+        fetch_line(wb_old_lines[k], "owned line");
+      end
+    end
+    wait_fabric_idle();
+    foreach (wb_old_lines[k]) scripted[wb_old_lines[k]] = 1'b1;
+  endtask
+
+  task automatic start_new_misses(bit dirty);
+    message_t m;
+
+    for (int k = 0; k < int'(WbNewLines); k++) begin
+      wb_new_lines[k] = line_at(WbNewTag + k, WbSet);
+      issue_load(k % 2, word_at(wb_new_lines[k], 0), 1'b0, wb_new_ids[k]);
+    end
+    tick(400);
+
+    wb_puts.delete();
+    while (script_req_q.size() > 0) begin
+      m = script_req_q.pop_front();
+      if (wb_old_index(m.addr) < 0 || m.msg != (dirty ? MsgPutM : MsgPutE)) begin
+        fail($sformatf("expected a Put of an owned line, REQ %s", msg_text(m)));
+      end else if (dirty && m.data != wb_line_data(wb_old_index(m.addr), 1'b1)) begin
+        fail($sformatf("PutM of line 0x%0h carries word 1 0x%0h", m.addr, word_of(m.data, 1)));
+      end
+      wb_puts.push_back(m);
+    end
+    if (wb_puts.size() != int'(WbEntries)) begin
+      fail($sformatf("%0d Puts wait for PutAck, expected %0d", wb_puts.size(), WbEntries));
+    end
+  endtask
+
+  function automatic bit put_sent(line_addr_t line);
+    foreach (wb_puts[i]) begin
+      if (wb_puts[i].addr == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A snoop must be answered while every PutAck is still held
+  task automatic answer_without_putack(msg_e msg, int k, bit dirty, string what);
+    message_t answer;
+    int       number;
+    int       accepted;
+    mesi_e    state;
+
+    number = send_snp(msg, wb_old_lines[k], HigherId, '0, 1'b0);
+    wait_snp_accepted(number, accepted);
+    expect_rsp(wb_old_lines[k], answer, WbAnswer);
+    home_after_snoop(answer, msg);
+    state = dirty ? MesiM : MesiE;
+    if (msg == MsgInv) begin
+      if (answer.msg != MsgAck) fail($sformatf("%s: Inv answered %s", what, answer.msg.name()));
+    end else if (answer.msg != MsgAckData) begin
+      fail($sformatf("%s: %s answered %s", what, msg.name(), answer.msg.name()));
+    end else begin
+      if (answer.data != wb_line_data(k, dirty)) begin
+        fail($sformatf("%s: AckData of line 0x%0h carries wrong data", what, wb_old_lines[k]));
+      end
+      if (answer.state != state) begin
+        fail($sformatf("%s: AckData state %0d, expected %0d", what, answer.state, state));
+      end
+    end
+  endtask
+
+  // PutAcks in order, the home keeping the data of a Put from the owner only
+  task automatic release_writebacks(bit dirty);
+    foreach (wb_puts[i]) begin
+      line_addr_t line = wb_puts[i].addr;
+      if (dir_owner.exists(line) && dir_owner[line]) begin
+        if (wb_puts[i].msg == MsgPutM) memory[line] = wb_puts[i].data;
+        dir_owner[line] = 1'b0;
+      end
+      send_putack(line);
+    end
+    wb_puts.delete();
+    foreach (wb_old_lines[k]) scripted[wb_old_lines[k]] = 1'b0;
+  endtask
+
+  task automatic wait_new_lines();
+    word_t      data;
+    ld_status_e status;
+    for (int k = 0; k < int'(WbNewLines); k++) begin
+      wait_load(k % 2, wb_new_ids[k], data, status);
+      if (status != LdOk || data != word_of(memory_of(wb_new_lines[k]), 0)) begin
+        fail($sformatf("load of line 0x%0h answered %s 0x%0h", wb_new_lines[k], status.name(), data));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Snoops of lines on their way out, answered before the PutAck
+  // ===========================================================================
+
+  task automatic l2_snoop_meets_writeback(bit dirty);
+    int in_l2 [$];
+    int in_wb [$];
+
+    own_old_lines(dirty);
+    start_new_misses(dirty);
+    foreach (wb_old_lines[k]) begin
+      if (put_sent(wb_old_lines[k])) in_wb.push_back(k);
+      else in_l2.push_back(k);
+    end
+
+    // Owned lines not yet put, one of which may be the next victim
+    foreach (in_l2[i]) begin
+      answer_without_putack(MsgFwdGetX, in_l2[i], dirty, "line not yet put");
+    end
+
+    // Lines whose Put waits for its PutAck
+    if (in_wb.size() >= 3) begin
+      answer_without_putack(MsgFwdGetS, in_wb[0], dirty, "FwdGetS meets a Put");
+      answer_without_putack(MsgInv, in_wb[1], dirty, "Inv meets a Put");
+      answer_without_putack(MsgFwdGetX, in_wb[2], dirty, "FwdGetX meets a Put");
+    end
+
+    release_writebacks(dirty);
+    wait_new_lines();
+    serve_scripted(100);
+    check_quiet("snoop meets writeback");
+  endtask
+
+  // ===========================================================================
+  // Request of an ended transaction still open 256 epochs later
+  // ===========================================================================
+
+  // The ownership request of a transactional store stays open while the
+  // transaction aborts and 255 more begin and abort. The epoch then has its
+  // old value again, and the commit of the new transaction must not wait for
+  // that request. An older non-transactional store whose miss is held keeps
+  // the transactional store from draining, so no L1 miss of it holds the
+  // restart.
+  task automatic l2_stale_request_epoch_wrap();
+    line_addr_t held = line_at(501, 2);
+    line_addr_t line = line_at(500, 1);
+    message_t   request;
+    message_t   held_request;
+
+    scripted[held] = 1'b1;
+    scripted[line] = 1'b1;
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    store(word_at(held, 0), 64'h1111, 1'b0);
+    expect_req(held, held_request);
+    store(word_at(line, 0), 64'h5A5A, 1'b1);
+    expect_req(line, request);
+    if (!(request.msg inside {MsgGetX, MsgUpgrade}) || !request.tx) begin
+      fail($sformatf("transactional store sent %s", msg_text(request)));
+    end
+
+    for (int k = 0; k < (1 << EpochWidth); k++) begin
+      if (k > 0) command_expect(CmdBegin, CmdOk, 1, $sformatf("begin %0d", k));
+      command_expect(CmdAbort, CmdAborted, 0, $sformatf("abort %0d", k), 8'h5A);
+      expect_restart(CauseExplicit, $sformatf("abort %0d", k));
+    end
+
+    command_expect(CmdBegin, CmdOk, 1, "begin after the wrap");
+    command_expect(CmdCommit, CmdOk, 0, "commit after the wrap");
+
+    send_data(line, MesiM, memory_of(line));
+    dir_owner[line] = 1'b1;
+    send_data(held, MesiM, memory_of(held));
+    dir_owner[held] = 1'b1;
+    wait_compack(line);
+    wait_compack(held);
+    scripted[held] = 1'b0;
+    scripted[line] = 1'b0;
+    serve_scripted(200);
+    load_expect(word_at(held, 0), 1'b0, 64'h1111, "held store");
+    check_quiet("stale request epoch wrap");
+  endtask
