@@ -538,6 +538,7 @@ module bft_l2_pipe
     .alloc_ready_i     (l2m_l2p_alloc_ready_i),
     .fill_queued_i     (fill_queued),
     .wb_busy_i         (wb_busy_q),
+    .wb_room_i         (l2m_l2p_wb_ready_i),
     .evict_busy_i      (evict_valid_q || fill_wait_q),
     .tag_we_o          (tag_we),
     .tag_wdata_o       (tag_wdata),

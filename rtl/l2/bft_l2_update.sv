@@ -36,6 +36,7 @@ module bft_l2_update
   input  logic                          alloc_ready_i,
   input  logic                          fill_queued_i,
   input  logic                          wb_busy_i,
+  input  logic                          wb_room_i,
   input  logic                          evict_busy_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -346,8 +347,11 @@ module bft_l2_update
                 fq_state_o     = owned(fill_i.state) ? MesiE : MesiS;
               end
             end else if (p2_victim_kind_i == VictimClean) begin
-              // Owned victim: read it out to the writeback register, install on retry
-              if (!wb_busy_i) begin
+              // Owned victim: read it out to the writeback register, install on
+              // retry. The register is loaded only while a writeback entry is
+              // free, so it never waits for a PutAck and a snoop of its line
+              // waits a few cycles at most.
+              if (!wb_busy_i && wb_room_i) begin
                 wb_load_o                         = 1'b1;
                 tag_we_o                          = 1'b1;
                 tag_wdata[p2_victim_way_i]      = '0;
