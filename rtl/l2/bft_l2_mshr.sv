@@ -121,6 +121,7 @@ module bft_l2_mshr
   mesi_e      req_state_q      [L2MshrEntries];
   logic       req_cru_q        [L2MshrEntries];
   logic       req_handoff_q    [L2MshrEntries];
+  logic       req_current_q    [L2MshrEntries];
   nacker_t    req_nacker_q     [L2MshrEntries];
   logic       req_block_q      [L2MshrEntries];
   wb_idx_t    req_block_idx_q  [L2MshrEntries];
@@ -153,12 +154,27 @@ module bft_l2_mshr
   wb_vec_t  wb_look;
   wb_vec_t  wb_dat_hit;
   wb_vec_t  wb_alloc_hit;
+  req_vec_t req_live;
   logic     tx_active;
+  epoch_t   epoch_last_q;
+  logic     epoch_change;
 
   fab_hdr_t dat_hdr;
 
   assign dat_hdr = fab_l2m_dat_i.hdr;
   assign tx_active = tx_state_i.active;
+
+  // An entry counts for the current epoch only until the epoch first changes,
+  // so an entry still open 256 epochs later cannot match again
+  assign epoch_change = (tx_state_i.epoch != epoch_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_last_q <= '0;
+    end else begin
+      epoch_last_q <= tx_state_i.epoch;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < L2MshrEntries; i++) begin
@@ -166,7 +182,8 @@ module bft_l2_mshr
       req_full[i]    = (req_phase_q[i] == ReqFull);
       req_ack[i]     = (req_phase_q[i] == ReqAck);
       req_cru[i]     = req_cru_q[i];
-      req_handoff[i] = req_handoff_q[i] && (req_entry_q[i].epoch == tx_state_i.epoch);
+      req_live[i]    = req_current_q[i] && !epoch_change;
+      req_handoff[i] = req_handoff_q[i] && req_live[i];
       req_open[i]    = (req_phase_q[i] != ReqFree) && (req_phase_q[i] != ReqAck)
                        && (req_phase_q[i] != ReqAckOut) && (req_phase_q[i] != ReqDone);
       req_send[i]    = (req_phase_q[i] == ReqSend)
@@ -175,8 +192,7 @@ module bft_l2_mshr
       req_look[i]    = req_open[i] && (req_entry_q[i].line == snp_l2m_look_line_i);
       req_dat_hit[i] = ((req_phase_q[i] == ReqWait) || (req_phase_q[i] == ReqRecv))
                        && (req_entry_q[i].line == dat_hdr.addr);
-      req_tx_current[i] = req_open[i] && req_entry_q[i].tx
-                          && (req_entry_q[i].epoch == tx_state_i.epoch);
+      req_tx_current[i] = req_open[i] && req_entry_q[i].tx && req_live[i];
     end
     for (int k = 0; k < WbEntries; k++) begin
       wb_free[k]      = (wb_phase_q[k] == WbFree);
@@ -410,7 +426,6 @@ module bft_l2_mshr
   l2_mshr_idx_t hand_idx;
   origin_e      dat_origin;
   logic         dat_tx;
-  epoch_t       dat_epoch;
 
   // Every fill has a line of its own in the buffer, so DAT never waits for
   // the pipeline. The pipeline may hold a fill until a writeback entry frees,
@@ -427,7 +442,6 @@ module bft_l2_mshr
   assign dat_idx       = req_encode(req_dat_hit);
   assign dat_origin    = req_entry_q[dat_idx].origin;
   assign dat_tx        = req_entry_q[dat_idx].tx;
-  assign dat_epoch     = req_entry_q[dat_idx].epoch;
 
   // ===========================================================================
   // Fill line buffer
@@ -595,7 +609,7 @@ module bft_l2_mshr
 
   // Only Nacks of the running transaction reach the conflict resolution unit
   assign dat_to_cru = dat_take && dat_is_nack && (dat_origin == OriginL1) && dat_tx
-                      && tx_active && (dat_epoch == tx_state_i.epoch);
+                      && tx_active && req_live[dat_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -696,6 +710,7 @@ module bft_l2_mshr
         req_phase_q[i]   <= ReqFree;
         req_cru_q[i]     <= 1'b0;
         req_handoff_q[i] <= 1'b0;
+        req_current_q[i] <= 1'b0;
         req_block_q[i]   <= 1'b0;
       end else begin
         if (phase_en) begin
@@ -709,6 +724,9 @@ module bft_l2_mshr
         end
         if (alloc_here || block_end) begin
           req_block_q[i] <= alloc_here && alloc_block;
+        end
+        if (alloc_here || epoch_change) begin
+          req_current_q[i] <= alloc_here && (l2p_l2m_alloc_i.epoch == tx_state_i.epoch);
         end
       end
     end
