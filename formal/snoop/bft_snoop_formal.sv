@@ -121,6 +121,7 @@ module bft_snoop_formal
     .cru_snp_decide_ready_i  (1'b1),
     .snp_cru_decide_o        (decide),
     .cru_snp_decide_i        (decision),
+    .snp_l2m_look_valid_o    (),
     .snp_l2m_look_line_o     (wb_look_line),
     .l2m_snp_look_i          (wb_look),
     .l2m_snp_compack_valid_i (compack_valid_q),

@@ -39,6 +39,7 @@ module bft_l2_mshr
   input  wb_req_t         l2p_l2m_wb_i,
 
   // Snoop handler look-up and CompAck
+  input  logic            snp_l2m_look_valid_i,
   input  line_addr_t      snp_l2m_look_line_i,
   output l2m_look_rsp_t   l2m_snp_look_o,
   output logic            l2m_snp_compack_valid_o,
@@ -126,12 +127,10 @@ module bft_l2_mshr
   logic       req_block_q      [L2MshrEntries];
   wb_idx_t    req_block_idx_q  [L2MshrEntries];
 
-  // The eight writeback lines are flops although they total 4,440 bits
-  // (8 x 555), over the flop limit. A snoop look-up and the REQ flit both
-  // read a whole line combinationally, which a RAM with a read latency
-  // would turn into a second pipeline stage on both paths.
-  wb_phase_e wb_phase_q [WbEntries];
-  wb_req_t   wb_entry_q [WbEntries];
+  // Writeback line and dirty flag; the line data is in u_wb_data
+  wb_phase_e  wb_phase_q [WbEntries];
+  line_addr_t wb_line_q  [WbEntries];
+  logic       wb_dirty_q [WbEntries];
 
   // ===========================================================================
   // Entry decode
@@ -197,10 +196,10 @@ module bft_l2_mshr
     for (int k = 0; k < WbEntries; k++) begin
       wb_free[k]      = (wb_phase_q[k] == WbFree);
       wb_send[k]      = (wb_phase_q[k] == WbSend);
-      wb_match[k]     = !wb_free[k] && (wb_entry_q[k].line == l2p_l2m_match_line_i);
-      wb_look[k]      = !wb_free[k] && (wb_entry_q[k].line == snp_l2m_look_line_i);
-      wb_dat_hit[k]   = (wb_phase_q[k] == WbWait) && (wb_entry_q[k].line == dat_hdr.addr);
-      wb_alloc_hit[k] = wb_send[k] && (wb_entry_q[k].line == l2p_l2m_alloc_i.line);
+      wb_match[k]     = !wb_free[k] && (wb_line_q[k] == l2p_l2m_match_line_i);
+      wb_look[k]      = !wb_free[k] && (wb_line_q[k] == snp_l2m_look_line_i);
+      wb_dat_hit[k]   = (wb_phase_q[k] == WbWait) && (wb_line_q[k] == dat_hdr.addr);
+      wb_alloc_hit[k] = wb_send[k] && (wb_line_q[k] == l2p_l2m_alloc_i.line);
     end
   end
 
@@ -249,6 +248,9 @@ module bft_l2_mshr
   wb_vec_t wb_onehot;
   wb_idx_t wb_idx;
   logic    wb_take;
+  logic    load_req;
+  logic    load_wb;
+  logic    put_second;
 
   bft_fp_arb #(
     .Num (WbEntries)
@@ -268,38 +270,143 @@ module bft_l2_mshr
   assign alloc_block_idx = wb_same_cycle ? wb_idx : wb_encode(wb_alloc_hit);
 
   // ===========================================================================
+  // Writeback data and Put read stage
+  // ===========================================================================
+
+  // The snoop look-up has the read port first, because its result is not
+  // held. A Put beat is read into the stage a cycle before it is loaded into
+  // the REQ register, and the stage keeps the beat after its read cycle.
+  // Beat 1 of a PutM is read in the cycle its beat 0 leaves the stage, so it
+  // is ready when beat 0 is taken on REQ.
+  logic       look_read;
+  logic       wb_read;
+  wb_idx_t    wb_read_idx;
+  line_data_t wb_read_data;
+
+  logic       put_stage_valid_q;
+  logic       put_stage_fresh_q;
+  logic       put_stage_beat_q;
+  wb_idx_t    put_stage_idx_q;
+  beat_t      put_stage_data_q;
+
+  logic       put_stage_take;
+  logic       put_stage_free;
+  logic       put_stage_dirty;
+  logic       put_beat1_need;
+  logic       put_fetch;
+  logic       put_fetch_beat;
+  wb_idx_t    put_fetch_idx;
+  beat_t      put_beat;
+  wb_vec_t    put_cand;
+  wb_vec_t    put_onehot;
+  wb_idx_t    put_idx;
+
+  assign look_read   = snp_l2m_look_valid_i && (wb_look != '0);
+  assign wb_read     = look_read || put_fetch;
+  assign wb_read_idx = look_read ? wb_encode(wb_look) : put_fetch_idx;
+
+  bft_ram_1r1w #(
+    .Depth     (WbEntries),
+    .Width     (LineWidth),
+    .MaskWidth (1)
+  ) u_wb_data (
+    .clk_i     (clk_i),
+    .rd_en_i   (wb_read),
+    .rd_addr_i (wb_read_idx),
+    .rd_data_o (wb_read_data),
+    .wr_en_i   (wb_take),
+    .wr_addr_i (wb_idx),
+    .wr_data_i (l2p_l2m_wb_i.data),
+    .wr_mask_i (1'b1)
+  );
+
+  // A Put whose beat 0 is in the stage is no longer a candidate
+  always_comb begin
+    put_cand = wb_send;
+    if (put_stage_valid_q && !put_stage_beat_q) begin
+      put_cand[put_stage_idx_q] = 1'b0;
+    end
+  end
+
+  bft_rr_arb #(
+    .Num (WbEntries)
+  ) u_put_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (put_cand),
+    .advance_i (put_fetch && !put_fetch_beat),
+    .gnt_o     (put_onehot)
+  );
+
+  assign put_idx         = wb_encode(put_onehot);
+  assign put_stage_dirty = wb_dirty_q[put_stage_idx_q];
+  assign put_stage_take  = put_stage_valid_q && (load_wb || put_second);
+  assign put_stage_free  = !put_stage_valid_q || put_stage_take;
+
+  assign put_beat1_need = load_wb && put_stage_dirty;
+
+  always_comb begin
+    put_fetch      = 1'b0;
+    put_fetch_beat = 1'b0;
+    put_fetch_idx  = put_idx;
+    if (!look_read && put_stage_free) begin
+      if (put_beat1_need) begin
+        put_fetch      = 1'b1;
+        put_fetch_beat = 1'b1;
+        put_fetch_idx  = put_stage_idx_q;
+      end else if (put_cand != '0) begin
+        put_fetch = 1'b1;
+      end
+    end
+  end
+
+  assign put_beat = !put_stage_fresh_q ? put_stage_data_q
+                  : put_stage_beat_q   ? wb_read_data[BeatWidth+:BeatWidth]
+                                       : wb_read_data[0+:BeatWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      put_stage_valid_q <= 1'b0;
+      put_stage_fresh_q <= 1'b0;
+    end else begin
+      put_stage_valid_q <= put_fetch || (put_stage_valid_q && !put_stage_take);
+      put_stage_fresh_q <= put_fetch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (put_fetch) begin
+      put_stage_idx_q  <= put_fetch_idx;
+      put_stage_beat_q <= put_fetch_beat;
+    end
+    if (put_stage_fresh_q) begin
+      put_stage_data_q <= put_beat;
+    end
+  end
+
+  // ===========================================================================
   // REQ arbitration and output register
   // ===========================================================================
 
   logic         req_out_valid_q;
   fab_flit_t    req_out_q;
-  logic         req_out_wb_q;
-  logic         req_out_last_q;
-  wb_idx_t      req_out_wb_idx_q;
+  logic         put_open_q;
   logic         prefer_wb_q;
 
-  logic         req_out_take;
   logic         req_out_free;
-  logic         put_second;
-  logic         load_req;
-  logic         load_wb;
+  logic         put_ready;
   req_vec_t     send_onehot;
-  wb_vec_t      put_onehot;
   l2_mshr_idx_t send_idx;
-  wb_idx_t      put_idx;
   level_t       send_level;
   line_addr_t   send_line;
   req_kind_e    send_req;
   logic         send_tx;
-  wb_req_t      put_entry;
-  line_addr_t   second_line;
-  beat_t        second_beat;
 
-  assign req_out_take = req_out_valid_q && fab_l2m_req_ready_i;
   assign req_out_free = !req_out_valid_q || fab_l2m_req_ready_i;
+  assign put_ready    = put_stage_valid_q && !put_stage_beat_q;
 
-  // Second flit of a PutM follows its first with nothing in between
-  assign put_second = req_out_take && req_out_wb_q && !req_out_last_q;
+  // Second flit of a PutM follows its first with nothing else in between
+  assign put_second = put_open_q && req_out_free && put_stage_valid_q && put_stage_beat_q;
 
   bft_rr_arb #(
     .Num (L2MshrEntries)
@@ -311,22 +418,14 @@ module bft_l2_mshr
     .gnt_o     (send_onehot)
   );
 
-  bft_rr_arb #(
-    .Num (WbEntries)
-  ) u_put_arb (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .req_i     (wb_send),
-    .advance_i (load_wb),
-    .gnt_o     (put_onehot)
-  );
-
-  // Requests and Puts take turns when both wait
+  // Requests and Puts take turns when both wait. The first beat of a PutM
+  // waits while a snoop look-up holds the read port.
   always_comb begin
     load_req = 1'b0;
     load_wb  = 1'b0;
-    if (req_out_free && !put_second) begin
-      if ((wb_send != '0) && ((req_send == '0) || prefer_wb_q)) begin
+    if (req_out_free && !put_open_q) begin
+      if (put_ready && !(put_stage_dirty && look_read)
+          && ((req_send == '0) || prefer_wb_q)) begin
         load_wb = 1'b1;
       end else if (req_send != '0) begin
         load_req = 1'b1;
@@ -335,13 +434,9 @@ module bft_l2_mshr
   end
 
   assign send_idx     = req_encode(send_onehot);
-  assign put_idx      = wb_encode(put_onehot);
   assign send_line    = req_entry_q[send_idx].line;
   assign send_req     = req_entry_q[send_idx].req;
   assign send_tx      = req_entry_q[send_idx].tx;
-  assign put_entry    = wb_entry_q[put_idx];
-  assign second_line  = wb_entry_q[req_out_wb_idx_q].line;
-  assign second_beat  = wb_entry_q[req_out_wb_idx_q].data[BeatWidth+:BeatWidth];
 
   // Level is stamped when the flit is loaded, so it stays stable under backpressure
   assign send_level = (tx_state_i.active && tx_state_i.chain_policy && tx_state_i.level.valid)
@@ -354,15 +449,15 @@ module bft_l2_mshr
     req_out_d.hdr.core_id  = core_id_i;
     if (put_second) begin
       req_out_d.hdr.msg   = MsgPutM;
-      req_out_d.hdr.addr  = second_line;
+      req_out_d.hdr.addr  = wb_line_q[put_stage_idx_q];
       req_out_d.hdr.beat  = 1'b1;
       req_out_d.hdr.state = MesiM;
-      req_out_d.data      = second_beat;
+      req_out_d.data      = put_beat;
     end else if (load_wb) begin
-      req_out_d.hdr.msg   = put_entry.dirty ? MsgPutM : MsgPutE;
-      req_out_d.hdr.addr  = put_entry.line;
-      req_out_d.hdr.state = put_entry.dirty ? MesiM : MesiE;
-      req_out_d.data      = put_entry.dirty ? put_entry.data[0+:BeatWidth] : '0;
+      req_out_d.hdr.msg   = put_stage_dirty ? MsgPutM : MsgPutE;
+      req_out_d.hdr.addr  = wb_line_q[put_stage_idx_q];
+      req_out_d.hdr.state = put_stage_dirty ? MesiM : MesiE;
+      req_out_d.data      = put_stage_dirty ? put_beat : '0;
     end else begin
       unique case (send_req)
         ReqGetX:    req_out_d.hdr.msg = MsgGetX;
@@ -382,19 +477,15 @@ module bft_l2_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_out_valid_q  <= 1'b0;
-      req_out_wb_q     <= 1'b0;
-      req_out_last_q   <= 1'b0;
-      req_out_wb_idx_q <= '0;
-      prefer_wb_q      <= 1'b0;
+      req_out_valid_q <= 1'b0;
+      put_open_q      <= 1'b0;
+      prefer_wb_q     <= 1'b0;
     end else begin
       if (req_out_free) begin
         req_out_valid_q <= req_out_load;
       end
-      if (req_out_load) begin
-        req_out_wb_q     <= put_second || load_wb;
-        req_out_last_q   <= put_second || (load_wb && !put_entry.dirty) || load_req;
-        req_out_wb_idx_q <= put_second ? req_out_wb_idx_q : put_idx;
+      if ((load_wb && put_stage_dirty) || put_second) begin
+        put_open_q <= load_wb;
       end
       if (load_wb || load_req) begin
         prefer_wb_q <= load_req;
@@ -772,7 +863,7 @@ module bft_l2_mshr
     logic putack_here;
 
     assign wb_here     = wb_take && wb_onehot[k];
-    assign put_here    = load_wb && put_onehot[k];
+    assign put_here    = load_wb && (put_stage_idx_q == wb_idx_t'(k));
     assign putack_here = dat_take && dat_is_putack && wb_dat_hit[k];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -789,7 +880,8 @@ module bft_l2_mshr
 
     always_ff @(posedge clk_i) begin
       if (wb_here) begin
-        wb_entry_q[k] <= l2p_l2m_wb_i;
+        wb_line_q[k]  <= l2p_l2m_wb_i.line;
+        wb_dirty_q[k] <= l2p_l2m_wb_i.dirty;
       end
     end
   end
@@ -814,9 +906,11 @@ module bft_l2_mshr
     l2m_snp_look_o.mshr_req = req_kind_e'(look_req);
     l2m_snp_look_o.wb_hit   = (wb_look != '0);
     for (int k = 0; k < WbEntries; k++) begin
-      l2m_snp_look_o.wb_dirty |= wb_look[k] && wb_entry_q[k].dirty;
-      l2m_snp_look_o.wb_data  |= {LineWidth{wb_look[k]}} & wb_entry_q[k].data;
+      l2m_snp_look_o.wb_dirty |= wb_look[k] && wb_dirty_q[k];
     end
+
+    // Line data of a look-up one cycle later
+    l2m_snp_look_o.wb_data = wb_read_data;
   end
 
   assign l2m_ac_tx_pending_o = tx_active && (req_tx_current != '0);

@@ -48,6 +48,7 @@ module bft_snoop
   input  decide_rsp_t                 cru_snp_decide_i,
 
   // L2 MSHR look-up and CompAck
+  output logic                        snp_l2m_look_valid_o,
   output line_addr_t                  snp_l2m_look_line_o,
   input  l2m_look_rsp_t               l2m_snp_look_i,
   input  logic                        l2m_snp_compack_valid_i,
@@ -444,7 +445,10 @@ module bft_snoop
   // L2 MSHR and writeback look-up, in the cycle the L2 result arrives
   // ===========================================================================
 
-  assign snp_l2m_look_line_o = req_q[l2p_snp_look_i.idx].line;
+  // The writeback line data comes back one cycle later and only for forwards
+  assign snp_l2m_look_line_o  = req_q[l2p_snp_look_i.idx].line;
+  assign snp_l2m_look_valid_o = l2p_snp_look_valid_i
+                             && (req_q[l2p_snp_look_i.idx].kind inside {KindFwdGetS, KindFwdGetX});
 
   // ===========================================================================
   // RSP channel
@@ -713,6 +717,8 @@ module bft_snoop
   logic [SnpDataSlots-1:0] slot_free;
   snp_slot_t               look_slot;
   snp_slot_t               act_slot;
+  logic                    look_wb_q;
+  snp_slot_t               look_wb_slot_q;
 
   assign look_slot = req_q[l2p_snp_look_i.idx].slot;
   assign act_slot  = req_q[l1_snp_act_i.tag].slot;
@@ -733,8 +739,18 @@ module bft_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
+      look_wb_q   <= 1'b0;
     end else begin
       slot_busy_q <= (slot_busy_q & ~slot_free) | slot_take;
+      look_wb_q   <= snp_l2m_look_valid_o && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit;
+    end
+  end
+
+  // An answer raised from a writeback hit leaves no earlier than the cycle
+  // after this write
+  always_ff @(posedge clk_i) begin
+    if (snp_l2m_look_valid_o) begin
+      look_wb_slot_q <= look_slot;
     end
   end
 
@@ -746,10 +762,9 @@ module bft_snoop
     if (l2p_snp_beat_valid_i[1]) begin
       slot_data_q[req_q[l2p_snp_beat_i[1].idx].slot][1] <= l2p_snp_beat_i[1].data;
     end
-    if (l2p_snp_look_valid_i && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit
-        && (req_q[l2p_snp_look_i.idx].kind inside {KindFwdGetS, KindFwdGetX})) begin
-      slot_data_q[look_slot][0] <= l2m_snp_look_i.wb_data[BeatWidth-1:0];
-      slot_data_q[look_slot][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
+    if (look_wb_q) begin
+      slot_data_q[look_wb_slot_q][0] <= l2m_snp_look_i.wb_data[BeatWidth-1:0];
+      slot_data_q[look_wb_slot_q][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
     end
     if (l1_snp_act_valid_i && l1_snp_act_i.dirty && (req_q[l1_snp_act_i.tag].kind != KindInv)) begin
       slot_data_q[act_slot][0] <= l1_snp_act_i.data[BeatWidth-1:0];

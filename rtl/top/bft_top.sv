@@ -211,6 +211,7 @@ module bft_top
   wb_req_t       l2p_l2m_wb;
 
   // Snoop handler and L2 MSHRs
+  logic          snp_l2m_look_valid;
   line_addr_t    snp_l2m_look_line;
   l2m_look_rsp_t l2m_snp_look;
   logic          l2m_snp_compack_valid;
@@ -554,6 +555,7 @@ module bft_top
     .l2p_l2m_wb_valid_i        (l2p_l2m_wb_valid),
     .l2m_l2p_wb_ready_o        (l2m_l2p_wb_ready),
     .l2p_l2m_wb_i              (l2p_l2m_wb),
+    .snp_l2m_look_valid_i      (snp_l2m_look_valid),
     .snp_l2m_look_line_i       (snp_l2m_look_line),
     .l2m_snp_look_o            (l2m_snp_look),
     .l2m_snp_compack_valid_o   (l2m_snp_compack_valid),
@@ -592,6 +594,7 @@ module bft_top
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
     .cru_snp_decide_i        (cru_snp_decide),
+    .snp_l2m_look_valid_o    (snp_l2m_look_valid),
     .snp_l2m_look_line_o     (snp_l2m_look_line),
     .l2m_snp_look_i          (l2m_snp_look),
     .l2m_snp_compack_valid_i (l2m_snp_compack_valid),

@@ -406,7 +406,18 @@ module tb_l2_snoop;
   stub_entry_t stub [StubEntries];
   stub_wb_t    stub_wb [StubWb];
 
-  // Match and look-up are combinational, as in the L2 MSHR
+  // Match and look-up are combinational, as in the L2 MSHR, and the line
+  // data of a look-up follows one cycle later
+  line_data_t stub_look_data;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < StubWb; entry++) begin
+      if (stub_wb[entry].valid && (stub_wb[entry].line == snp_l2m_look_line)) begin
+        stub_look_data <= stub_wb[entry].data;
+      end
+    end
+  end
+
   always_comb begin
     l2m_l2p_match = '0;
     l2m_snp_look  = '0;
@@ -426,9 +437,9 @@ module tb_l2_snoop;
       if (stub_wb[entry].valid && (stub_wb[entry].line == snp_l2m_look_line)) begin
         l2m_snp_look.wb_hit   = 1'b1;
         l2m_snp_look.wb_dirty = stub_wb[entry].dirty;
-        l2m_snp_look.wb_data  = stub_wb[entry].data;
       end
     end
+    l2m_snp_look.wb_data = stub_look_data;
   end
 
   function automatic bit wb_pending(line_addr_t line);

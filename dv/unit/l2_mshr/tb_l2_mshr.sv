@@ -64,8 +64,11 @@ module tb_l2_mshr;
   logic          wb_valid;
   logic          wb_ready;
   wb_req_t       wb;
+  logic          look_valid;
   line_addr_t    look_line;
   l2m_look_rsp_t look;
+  logic          look_data_due;
+  line_data_t    look_data_expect;
   logic          compack_valid;
   logic          compack_ready;
   line_addr_t    compack;
@@ -102,6 +105,7 @@ module tb_l2_mshr;
     .l2p_l2m_wb_valid_i        (wb_valid),
     .l2m_l2p_wb_ready_o        (wb_ready),
     .l2p_l2m_wb_i              (wb),
+    .snp_l2m_look_valid_i      (look_valid),
     .snp_l2m_look_line_i       (look_line),
     .l2m_snp_look_o            (look),
     .l2m_snp_compack_valid_o   (compack_valid),
@@ -293,7 +297,11 @@ module tb_l2_mshr;
       fail($sformatf("match wb_hit %0b for line %h", match.wb_hit, line));
     end
 
-    // Snoop look-up
+    // Snoop look-up, its line data one cycle after a valid look-up
+    if (look_data_due && (look.wb_data != look_data_expect)) begin
+      fail("look wb data one cycle after the look-up");
+    end
+    look_data_due = 1'b0;
     line       = look_line;
     expect_hit = look_open(line);
     if (look.mshr_hit != expect_hit) begin
@@ -308,8 +316,12 @@ module tb_l2_mshr;
       fail($sformatf("look wb_hit %0b for line %h", look.wb_hit, line));
     end else if (look.wb_hit) begin
       look_wb_hits++;
-      if ((look.wb_dirty != wbs[line].entry.dirty) || (look.wb_data != wbs[line].entry.data)) begin
-        fail($sformatf("look wb data for line %h", line));
+      if (look.wb_dirty != wbs[line].entry.dirty) begin
+        fail($sformatf("look wb dirty for line %h", line));
+      end
+      if (look_valid) begin
+        look_data_due    = 1'b1;
+        look_data_expect = wbs[line].entry.data;
       end
     end
 
@@ -869,6 +881,7 @@ module tb_l2_mshr;
     match_line <= line;
 
     // Look line: writebacks and open requests get most looks
+    look_valid <= chance(50);
     if (mode == ModeStale) begin
       look_line <= stale_line;
       return;
@@ -916,6 +929,7 @@ module tb_l2_mshr;
 
     // Reset and initialization windows accept nothing
     if (!init_done) begin
+      look_data_due = 1'b0;
       if (alloc_ready || wb_ready || dat_ready || req_valid || fill_valid || compack_valid
           || cru_valid) begin
         fail("activity before init done");
@@ -1073,6 +1087,8 @@ module tb_l2_mshr;
     tx_state     <= '0;
     match_line   <= '0;
     look_line    <= '0;
+    look_valid   <= 1'b0;
+    look_data_due = 1'b0;
     alloc        <= '0;
     wb           <= '0;
     dat_flit     <= '0;
