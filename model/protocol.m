@@ -744,6 +744,39 @@ invariant "every wait-for edge points to a higher rank"
       rank_below(core[c].level, c, core[core[c].nacker].level, core[c].nacker)
   endforall;
 
+invariant "a Put of the listed owner carries the last committed value"
+  forall c : core_t do
+    forall l : line_t do
+      (core[c].lines[l].wb & home[l].owner_v & home[l].owner = c) ->
+      core[c].lines[l].wb_value = golden[l]
+    endforall
+  endforall;
+
+-- Races of a snoop with a Put that waits for its PutAck. A cover that is not
+-- hit is an error; a configuration without evictions has no writebacks.
+cover "forward meets a writeback"
+  !Evictions |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind != Inv &
+    core[c].lines[snp_q[c].slot[0].line].wb
+  endexists;
+
+cover "Inv meets a writeback"
+  !Evictions |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind = Inv &
+    core[c].lines[snp_q[c].slot[0].line].wb
+  endexists;
+
+cover "Put served after its owner answered a forward"
+  !Evictions |
+  exists c : core_t do
+    req_q[c].count > 0 &
+    (req_q[c].slot[0].kind = PutM | req_q[c].slot[0].kind = PutE) &
+    !home[req_q[c].slot[0].line].busy &
+    !(home[req_q[c].slot[0].line].owner_v & home[req_q[c].slot[0].line].owner = c)
+  endexists;
+
 invariant "a stalled level never changes"
   forall c : core_t do
     core[c].stalled -> (core[c].level.valid & core[c].level.value = core[c].stall_level.value)
