@@ -541,6 +541,8 @@ module bft_l2_mshr
   // One 512-bit row per request entry, written a beat at a time from DAT
   logic [BeatsPerLine-1:0] buffer_mask;
   logic                    buffer_read;
+  logic                    buffer_rd_en;
+  l2_mshr_idx_t            buffer_rd_idx;
   line_data_t              buffer_data;
 
   assign buffer_mask = dat_hdr.beat ? 2'b10 : 2'b01;
@@ -551,8 +553,8 @@ module bft_l2_mshr
     .MaskWidth (BeatsPerLine)
   ) u_fill_buffer (
     .clk_i     (clk_i),
-    .rd_en_i   (buffer_read),
-    .rd_addr_i (hand_idx),
+    .rd_en_i   (buffer_rd_en),
+    .rd_addr_i (buffer_rd_idx),
     .rd_data_o (buffer_data),
     .wr_en_i   (dat_take && dat_is_data),
     .wr_addr_i (dat_idx),
@@ -571,9 +573,12 @@ module bft_l2_mshr
 
   assign fill_out_take = fill_out_valid_q && l2p_l2m_fill_ready_i;
 
-  // The buffer is read only when the output register is loaded, so its read
-  // data stays with the register until the pipeline takes the fill
-  assign buffer_read = (req_full != '0) && (!fill_out_valid_q || l2p_l2m_fill_ready_i);
+  // The buffer is read when the output register is loaded, and the row of a
+  // held fill is read again in every cycle, so its read data is never used
+  // later than the cycle after a read
+  assign buffer_read   = (req_full != '0) && (!fill_out_valid_q || l2p_l2m_fill_ready_i);
+  assign buffer_rd_en  = buffer_read || fill_out_valid_q;
+  assign buffer_rd_idx = buffer_read ? hand_idx : fill_out_q.idx;
 
   bft_rr_arb #(
     .Num (L2MshrEntries)
