@@ -61,6 +61,8 @@ module bft_tb_home
   } dir_entry_t;
 
   dir_entry_t directory[line_addr_t];
+  // Cores that gave a line away by AckData and may still send a Put of it
+  logic [NumCores-1:0] late_put[line_addr_t];
   message_t   pending[$];
   message_t   req_partial[NumCores];
   message_t   rsp_partial[NumCores];
@@ -167,7 +169,11 @@ module bft_tb_home
           entry.state   = DirI;
           entry.owner   = -1;
           entry.sharers = '0;
+        end else if (!late_put.exists(line) || !late_put[line][sender]) begin
+          fail($sformatf("home: %s %h from core %0d, which neither owns the line nor gave it away",
+                         request.hdr.msg.name(), line, sender));
         end
+        if (late_put.exists(line)) late_put[line][sender] = 1'b0;
         send_single(sender, MsgPutAck, line, request.hdr);
       end
 
@@ -260,6 +266,7 @@ module bft_tb_home
       entry.busy          = 0;
       entry.wait_comp_ack = 0;
       directory[line]     = entry;
+      if (late_put.exists(line)) late_put[line][sender] = 1'b0;
       return;
     end
 
@@ -293,6 +300,8 @@ module bft_tb_home
         if (entry.state == DirOwned) begin
           home_memory[line]         = response.data;
           entry.owner_answered_data = 1;
+          if (!late_put.exists(line)) late_put[line] = '0;
+          late_put[line][sender] = 1'b1;
         end else begin
           fail($sformatf("home: AckData %h from core %0d answers an Inv", line, sender));
         end
@@ -438,6 +447,7 @@ module bft_tb_home
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       directory.delete();
+      late_put.delete();
       pending.delete();
       for (int core = 0; core < NumCores; core++) begin
         snp_queue[core].delete();
