@@ -349,8 +349,10 @@ same cycle.
 DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
-cycle t+2. Data, Grant and Nack are handed to the pipeline whole. After the
-pipeline has installed Data or Grant, the entry sends CompAck through the
+cycle t+2. While the pipeline holds the fill back, its buffer row is read
+again in every cycle, so RAM read data is never used later than the cycle
+after its read. Data, Grant and Nack are handed to the pipeline whole. After
+the pipeline has installed Data or Grant, the entry sends CompAck through the
 snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
 L1 MSHR. It is also passed to the CRU when the request came from the L1, is
 transactional, and its epoch is current and active at DAT intake, together
@@ -369,11 +371,28 @@ data is kept in a transient state that serves no load. Grant makes it M, Data
 replaces it, and a Nack invalidates it before the entry frees.
 
 The 8 writeback entries hold PutM and PutE until PutAck and keep their data
-until then. A forward that meets one is answered from its data. A writeback
-leaves on REQ before any later request for its line. The writeback lines are
-flops although they total 4,440 bits, above the flop limit of Section 9. A
-snoop look-up and the REQ flit each read a whole line in the same cycle, and
-a RAM read latency would add a stage to both paths.
+until then. A writeback leaves on REQ before any later request for its line.
+The line address and the dirty flag of each entry are flops, and the line
+data is an 8 x 512 1R1W RAM written whole when the pipeline hands a victim
+over. The read port serves the snoop look-up first, because the look-up
+result is not held. A PutM or PutE beat is read into a one-beat stage a
+cycle before it is loaded into the REQ register, and the stage keeps the beat
+after its read cycle. Beat 1 of a PutM is read in the cycle beat 0 leaves the
+stage, so the two beats still leave back to back. Beat 0 is not loaded in a
+cycle in which a look-up takes the read port.
+
+A forward that meets a writeback entry is answered from its data without
+waiting for the PutAck. The look-up matches the line in the cycle the L2
+result arrives, and the line data reaches the snoop handler's answer slot one
+cycle later, before the answer can be raised. The pipeline reads an owned
+victim into its writeback register only while a writeback entry is free, so
+the register is handed over within a few cycles and never waits for a PutAck.
+
+Each request entry has a current flag, set at allocation when the entry's
+epoch is the current one and cleared at the first epoch change. The pending
+flag of the transaction, the Nack report to the CRU and
+``l2m_cru_nack_pending`` use this flag instead of comparing epochs, so an
+entry still open 256 epochs later cannot match again.
 
 6. Snoop Handler
 ================
@@ -407,8 +426,10 @@ otherwise.
 
 A snoop waits outside the L2 pipeline while its line is in the L1 fill
 queue, was installed by the L1 within the last 2 cycles, or sits in the
-writeback register. Answers without data, and answers of conflicting
-forwards, pass queued data answers at the next message boundary on RSP. The
+writeback register. The last wait lasts a few cycles, because the register
+is loaded only while a writeback entry is free (Section 5.4). Answers without
+data, and answers of conflicting forwards, pass queued data answers at the
+next message boundary on RSP. The
 handler has 8 snoop entries and 4 data answer slots, and an Inv takes no
 slot. SNP is held while every entry or every slot is in use, and in a cycle
 in which an L2 eviction enters. CompAck from the L2 MSHRs is merged into RSP
@@ -523,23 +544,51 @@ Specification.
 =================
 
 Arrays over 4,096 bits are RAMs behind ``bft_ram_1rw`` and ``bft_ram_1r1w``,
-and smaller arrays are flops. The main arrays at full size are listed below.
+and smaller arrays are flops. Every array of the design at full size is
+listed below with its size at the default parameters, as declared in the
+source. Each field array of an entry file counts on its own. The wrappers place an array of 4,096 bits or less in flops.
 
-======================== ========== ======== ======================================
-Array                    Kind       Copies   Size of one copy
-======================== ========== ======== ======================================
-L1 data bank             1R1W, mask 4        256 rows of 8 x 64 bits
-L1 tags                  1R1W       4        128 rows of 8 tags
-L1 state, R, W           flops      1        4 bits per line (1,024 lines)
-L1 pseudo-LRU            flops      1        7 bits per set
-L2 tags and state        1R1W       1        1,024 rows of 16 ways
-L2 data                  1RW        2        16,384 rows of 256 bits
-L2 current flags         flops      1        1,024 bits
-L2 MSHR line buffers     1R1W, mask 1        32 rows of 512 bits
-Writeback lines          flops      1        8 entries of 555 bits
-======================== ========== ======== ======================================
+====================================== ============== ========= =============
+Array                                  Unit           Bits      Kind
+====================================== ============== ========= =============
+L1 data banks (4 x 256 x 512)          L1 pipeline    524,288   1R1W, mask
+L1 tag copies (4 x 128 x 280)          L1 pipeline    143,360   1R1W
+L1 line state                          L1 pipeline    2,048     flops
+L1 R bits                              L1 pipeline    1,024     flops
+L1 W bits                              L1 pipeline    1,024     flops
+L1 leaving bits                        L1 pipeline    1,024     flops
+L1 pseudo-LRU                          L1 pipeline    896       flops
+L1 load queues (2 x 4 entries)         L1 pipeline    520       flops
+L1 fill line                           L1 pipeline    512       flops
+L1 MSHR load slot data (32 x 64)       L1 MSHRs       2,048     flops
+L1 MSHR slot masks, epochs, words      L1 MSHRs       640       flops
+L1 MSHR entry fields (16 entries)      L1 MSHRs       818       flops
+Store buffer addresses (16 x 45)       store buffer   720       flops
+Store buffer data (16 x 64)            store buffer   1,024     flops
+Store buffer masks, epochs, flags      store buffer   272       flops
+L2 tags and state (1,024 x 608)        L2 pipeline    622,592   1R1W
+L2 recent-use bits (1,024 x 16)        L2 pipeline    16,384    1R1W
+L2 data (2 x 16,384 x 256)             L2 pipeline    8,388,608 1RW
+L2 current flags                       L2 pipeline    1,024     flops
+L2 request buffer (4 x 57)             L2 pipeline    228       flops
+L2 fill queue data (4 x 512)           L2 pipeline    2,048     flops
+L2 fill queue heads (4 x 48)           L2 pipeline    192       flops
+L2 writeback register                  L2 pipeline    555       flops
+L2 MSHR line buffers (32 x 512)        L2 MSHRs       16,384    1R1W, mask
+L2 MSHR request entries (32 x 59)      L2 MSHRs       1,888     flops
+L2 MSHR request status fields          L2 MSHRs       1,120     flops
+Writeback line data (8 x 512)          L2 MSHRs       4,096     1R1W
+Writeback lines and flags (8 x 45)     L2 MSHRs       360       flops
+Put read stage beat                    L2 MSHRs       256       flops
+Snoop answer slots (4 x 512)           snoop handler  2,048     flops
+Snoop entries (8 x 60)                 snoop handler  480       flops
+Snoop entry fields and epochs          snoop handler  304       flops
+====================================== ============== ========= =============
 
-Writeback lines are the one flop array above the limit (Section 5.4).
+No flop array is above the limit. The writeback line data is exactly at it,
+so the wrapper keeps it in flops at this size. The four L1 line-state arrays
+total 5,120 bits, but they are separate arrays and must stay flops, because
+commit and abort change every line in one cycle.
 
 RAM contents are not reset and nothing reads them before they are written or
 validated by reset state.

@@ -13,6 +13,8 @@ Only faults that could be shown with a failing case were kept. The
 architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
 which were fixed in the contracts and in the Interface Specification.
+Weaknesses found later by reading the RTL are kept as WR rows once a
+directed test had failed on them before the fix.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -195,3 +197,27 @@ it. A failing test is marked as such.
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
        Nack.
+   * - WR-1
+     - Eight Puts wait for their PutAcks, and a ninth owned victim is read
+       into the L2 writeback register, where it waits for a free writeback
+       entry. A FwdGetX for that line waits outside the pipeline until a
+       PutAck arrives, so its answer and, once the snoop entries fill, SNP
+       itself wait on the home.
+     - high
+     - The pipeline reads an owned victim into the writeback register only
+       while a writeback entry is free, so the fill waits instead. A snoop
+       that meets a writeback entry is answered from it without waiting for
+       the PutAck, and the Interface Specification states the race.
+     - ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` and its
+       backpressure variant
+   * - WR-2
+     - The ownership request of a transactional store is still open when
+       the transaction aborts, and 255 more transactions begin and abort.
+       The 8-bit epoch then has the request's value again, the request counts
+       as pending work of the new transaction, and its COMMIT waits for the
+       old request's Data.
+     - high
+     - Each L2 MSHR request entry has a current flag that is cleared at the
+       first epoch change, and the pending flag, the Nack report and the
+       Nack pending mark use it instead of comparing epochs.
+     - ``l2_stale_request_epoch_wrap``

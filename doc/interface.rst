@@ -426,7 +426,9 @@ dropped.
 Every unit of work (load, store, miss, fill, victim) carries the epoch under
 which it was accepted. The epoch advances by one at every commit point and
 every abort point. Only work whose epoch is the current one, while a
-transaction is active, may set an R, W or tracked bit. A transactional load
+transaction is active, may set an R, W or tracked bit. The 8-bit epoch
+returns to a value after 256 advances, and work still waiting from an earlier
+use of that value never counts as current. A transactional load
 outside a transaction is answered ``LdAborted`` with zero data and a
 transactional store outside a transaction is dropped and counted.
 Non-transactional loads and stores are served
@@ -572,6 +574,7 @@ Inv, Upgrade of the line pending   Ack                    kept without permissio
 FwdGetS, line held E or M          AckData, current line  S in both caches
 FwdGetX, line held E or M          AckData, current line  invalid in both caches
 Forward, line in writeback buffer  AckData, buffered line writeback continues
+Inv, line in writeback buffer      Ack                    writeback continues
 Abort, line had W set              as above, data from    as above
                                    the L2 copy
 Abort, any other line              as above, L1 data if M as above
@@ -580,6 +583,16 @@ Abort, any other line              as above, L1 data if M as above
 The current line is the L1 copy when the L1 holds it in M, otherwise the L2
 copy. The L2 copy of a line with W set is the value before the transaction,
 because such a line is pushed to the L2 before its first transactional write.
+
+A forward or an Inv may meet a line whose PutM or PutE waits for its PutAck,
+whether the Put has left on REQ or not. The block answers it from the
+writeback buffer and never waits for the PutAck. A forward is answered
+AckData with the buffered line, in state M for a PutM and E for a PutE, and
+an Inv is answered Ack. The Put is not withdrawn. The home serves the snoop's
+transaction before it reaches the Put, so the Put then comes from a core that
+is no longer the owner. The home answers it PutAck and drops its data
+(Section 7.2). A core that answered a FwdGetS this way stays listed as a
+sharer of a line it no longer holds, and a later Inv to it is answered Ack.
 
 7. Home Node Model
 ==================
@@ -674,6 +687,8 @@ does not expect. The list is complete for a correct block.
   message of a non-transactional request, or a Nack from a core whose
   transaction runs under the requester-wins policy.
 - A CompAck for a line that is not waiting for a CompAck from that core.
+- A PutM or PutE from a core that is not the owner of the line and has not
+  answered a forward of the line with AckData since it last obtained it.
 
 8. Conflict Resolution
 ======================

@@ -180,7 +180,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 28 tests of
+offset between the two racing events over several cycles. The 32 tests of
 ``dv/directed/tests.list`` are listed below.
 
 =============================================== ==================================================
@@ -202,7 +202,20 @@ Tests                                           Case
 ``sr5_conflict_data_latency``                   SR-5
 ``corner_nack_underflow`` and four more         the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
+``l2_stale_request_epoch_wrap``                 WR-2
 =============================================== ==================================================
+
+The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
+of every Put, so ten later misses of the set fill the eight writeback
+entries and leave the remaining fills waiting. Every owned line not yet put
+must then be answered within 300 cycles, and a FwdGetS, an Inv and a FwdGetX
+of lines whose Put waits must be answered from the writeback entries, with
+the Put's data and state. The WR-2 test holds the ownership request of a
+transactional store, runs 256 aborted transactions and then requires the
+commit of a new transaction. All three failed on the design before the fixes
+of WR-1 and WR-2, the first two with no answer for the line in the writeback
+register and the third with the COMMIT never answered.
 
 3.4 Corner cases
 ----------------
@@ -328,9 +341,22 @@ REQ queue of each core in order, so a request for a busy line holds back that
 core's later requests for other lines, which the Interface Specification
 allows to pass.
 
+The model also covers the race of a snoop with a Put. A core answers a
+forward that meets its waiting Put from the Put's data and an Inv with Ack,
+and the home answers a Put from a core that is no longer the owner with
+PutAck and drops its data. An invariant checks that a Put whose sender the
+home still lists as owner carries the last committed value. Three cover
+properties require a forward and an Inv that meet a waiting Put and a Put
+served after its sender answered a forward, and Rumur reports a cover that
+is not hit as an error. They hold trivially in the configuration without
+evictions, which has no Puts. The model lets a core access a line only after
+the PutAck of its Put, so a request that follows its own Put on REQ is not
+modelled.
+
 Both configurations were run by ``make model`` with no error found. The
-mixed configuration explored 3,213,693 states in 115 s and the configuration
-of three transactional cores 4,008,539 states in 146 s. The model was also run
+mixed configuration explored 3,213,693 states in 125 s, with the forward, Inv
+and Put covers hit 93,674, 50,238 and 582,756 times, and the configuration
+of three transactional cores 4,008,539 states in 128 s. The model was also run
 on copies with deliberate faults. A Nack that leaves a kept Upgrade copy
 readable (second review case 2) broke the single-writer invariant. A staller
 whose level still rises while it is stalled was not caught: the freeze rule
