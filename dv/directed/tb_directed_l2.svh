@@ -48,9 +48,7 @@
     end
   endtask
 
-  // Sixteen owned lines fill one L2 set and their Puts are held by the test.
-  // Ten misses of other lines of the set then need victims: eight Puts fill
-  // the writeback entries and the later fills wait for a PutAck.
+  // Sixteen owned lines fill one L2 set, and their Puts are held by the test
   task automatic own_old_lines(bit dirty);
     for (int k = 0; k < 16; k++) begin
       wb_old_lines[k] = line_at(WbOldTag + k, WbSet);
@@ -64,6 +62,8 @@
     foreach (wb_old_lines[k]) scripted[wb_old_lines[k]] = 1'b1;
   endtask
 
+  // Ten misses of other lines of the set need victims: eight Puts fill the
+  // writeback entries and the later fills wait for a PutAck
   task automatic start_new_misses(bit dirty);
     message_t m;
 
