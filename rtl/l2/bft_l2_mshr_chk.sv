@@ -191,10 +191,29 @@ module bft_l2_mshr_chk
   req_second_beat_putm : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l2m_fab_req_valid_o && l2m_fab_req_o.hdr.beat |-> (l2m_fab_req_o.hdr.msg == MsgPutM));
 
-  data_adjacent : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dat_take && (fab_l2m_dat_i.hdr.msg == MsgData) && !fab_l2m_dat_i.hdr.beat
-    |=> fab_l2m_dat_valid_i && (fab_l2m_dat_i.hdr.msg == MsgData) && fab_l2m_dat_i.hdr.beat
-        && (fab_l2m_dat_i.hdr.addr == $past(fab_l2m_dat_i.hdr.addr)));
+  // The home may leave idle cycles between the beats of a Data, but no other
+  // DAT flit
+  logic       data_open_q;
+  line_addr_t data_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_open_q <= 1'b0;
+    end else if (dat_take) begin
+      data_open_q <= (fab_l2m_dat_i.hdr.msg == MsgData) && !fab_l2m_dat_i.hdr.beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_take) begin
+      data_line_q <= fab_l2m_dat_i.hdr.addr;
+    end
+  end
+
+  data_beats_paired : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_take && data_open_q
+    |-> (fab_l2m_dat_i.hdr.msg == MsgData) && fab_l2m_dat_i.hdr.beat
+        && (fab_l2m_dat_i.hdr.addr == data_line_q));
 
   // ===========================================================================
   // Entry invariants
