@@ -1984,9 +1984,11 @@ module tb_l2_sys;
     wait_quiet(1000);
     hold_l1_fill = 1;
     taken = stat_reqs;
+    // Spaced requests find the pipeline empty, so only the queue limits them
     for (int line = 0; line < 10; line++) begin
       @(negedge clk);
       idx[line] = l1_request(line_at(line, 50), ReqGetS, 1'b0);
+      wait_cycles(8);
     end
     wait_cycles(100);
     expect_that(l1_req_queue.size() == 10 - 8,
