@@ -12,10 +12,9 @@ queues, errors and resets in mid-operation, and they recomputed its budgets.
 Only faults that could be shown with a failing case were kept. The
 architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
-which were fixed in the contracts and in the Interface Specification. The RV
-rows are faults and missing behaviour found later, by reading the RTL or by
-the top-level tests, and fixed in the RTL and, where it was silent, in the
-Interface Specification.
+which were fixed in the contracts and in the Interface Specification.
+Faults and missing behaviour found later, by reading the RTL or by the tests,
+are kept as WR rows once a test had failed on them before the fix.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -198,7 +197,31 @@ it. A failing test is marked as such.
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
        Nack.
-   * - RV-1
+   * - WR-1
+     - Eight Puts wait for their PutAcks, and a ninth owned victim is read
+       into the L2 writeback register, where it waits for a free writeback
+       entry. A FwdGetX for that line waits outside the pipeline until a
+       PutAck arrives, so its answer and, once the snoop entries fill, SNP
+       itself wait on the home.
+     - high
+     - The pipeline reads an owned victim into the writeback register only
+       while a writeback entry is free, so the fill waits instead. A snoop
+       that meets a writeback entry is answered from it without waiting for
+       the PutAck, and the Interface Specification states the race.
+     - ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` and its
+       backpressure variant
+   * - WR-2
+     - The ownership request of a transactional store is still open when
+       the transaction aborts, and 255 more transactions begin and abort.
+       The 8-bit epoch then has the request's value again, the request counts
+       as pending work of the new transaction, and its COMMIT waits for the
+       old request's Data.
+     - high
+     - Each L2 MSHR request entry has a current flag that is cleared at the
+       first epoch change, and the pending flag, the Nack report and the
+       Nack pending mark use it instead of comparing epochs.
+     - ``l2_stale_request_epoch_wrap``
+   * - WR-3
      - A line is contended by several cores and the same L1 miss entry is
        Nacked again and again. Every retry delay is drawn from the whole
        range between the bounds, so repeated Nacks do not spread the retries
@@ -211,7 +234,7 @@ it. A failing test is marked as such.
      - ``backoff_bounds_counters`` (range and spread of every step),
        ``l1m_backoff_growth`` (step of every Nack, retry at exactly its
        delay), the step and delay checks of every ``tb_l1_mshr`` test
-   * - RV-2
+   * - WR-4
      - A transactional store sends an ownership request, and the transaction
        aborts before the request passes the L2 update stage. The L2 stamps
        the request with the epoch current at that stage, which the next
@@ -222,7 +245,7 @@ it. A failing test is marked as such.
      - The ownership request carries the epoch of its store, and the L2
        stamps its entry with it.
      - ``l1_own_after_abort`` (fails before the fix with every COMMIT held)
-   * - RV-3
+   * - WR-5
      - A transactional load whose eight bytes all come from the store buffer
        is answered at once and sets no R bit, and an absent line is not
        fetched. A later Inv of the line meets no conflict, so a transaction
@@ -233,7 +256,7 @@ it. A failing test is marked as such.
        alone. A transactional one hits or misses as usual, with the
        forwarded bytes merged into its answer.
      - top-level ``bank_transfer``, ``l1_pipe_random_tx``
-   * - RV-4
+   * - WR-6
      - A drain meets an entry of its line that asks for write permission
        and holds no drain, in the cycle in which the entry's line is
        installed. The drain is taken, but the entry releases its loads in
