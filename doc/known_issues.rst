@@ -28,5 +28,5 @@ no failing test yet. Each is a line and a reason.
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
 - the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
-- ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
+- ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision. The likely cause is the fully forwarded transactional load that set no R bit (design review WR-5), which the same lock word showed in ``bank_transfer``; ``zipf_mix`` was not rerun under Verilator since that fix
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

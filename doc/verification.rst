@@ -192,31 +192,31 @@ instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
 offset between the two racing events over several cycles. The 34 tests of
 ``dv/directed/tests.list`` are listed below.
 
-=============================================== ==================================================
-Tests                                           Case
-=============================================== ==================================================
-``dr1_committed_increment``                     DR-1
-``dr2_capacity_abort_forward``                  DR-2, also with REQ and RSP stalls of 30 %
-``dr3_push_vs_fwdgets``                         DR-3
-``dr4_commit_vs_snoop``                         DR-4, also with stalls
-``dr5_rset_victim_abort``                       DR-5
-``dr6_upgrade_grant``, ``dr6_upgrade_data``     DR-6, the data variant also with stalls
-``dr6_upgrade_nack``                            SR-2
-``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``   DR-7, load in the pipeline and L2 fill in flight
-``dr8_outstanding_peak``                        DR-8
-``dr10_conflict_latency``                       DR-10
-``sr1_drain_vs_fwdgetx``                        SR-1, also with stalls
-``sr3_snoop_waits_fill``                        SR-3, also with stalls
-``sr4_nested_begin_abort``                      SR-4
-``sr5_conflict_data_latency``                   SR-5
-``corner_nack_underflow`` and four more         the corner cases of Section 3.4
-``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+================================================ ==================================================
+Tests                                            Case
+================================================ ==================================================
+``dr1_committed_increment``                      DR-1
+``dr2_capacity_abort_forward``                   DR-2, also with REQ and RSP stalls of 30 %
+``dr3_push_vs_fwdgets``                          DR-3
+``dr4_commit_vs_snoop``                          DR-4, also with stalls
+``dr5_rset_victim_abort``                        DR-5
+``dr6_upgrade_grant``, ``dr6_upgrade_data``      DR-6, the data variant also with stalls
+``dr6_upgrade_nack``                             SR-2
+``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``    DR-7, load in the pipeline and L2 fill in flight
+``dr8_outstanding_peak``                         DR-8
+``dr10_conflict_latency``                        DR-10
+``sr1_drain_vs_fwdgetx``                         SR-1, also with stalls
+``sr3_snoop_waits_fill``                         SR-3, also with stalls
+``sr4_nested_begin_abort``                       SR-4
+``sr5_conflict_data_latency``                    SR-5
+``corner_nack_underflow`` and four more          the corner cases of Section 3.4
+``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
-``l2_stale_request_epoch_wrap``                 WR-2
-``l1_own_after_abort``                          WR-4, an ownership request that reaches the L2
-                                                after its transaction aborted, at three gaps
-                                                between the store and the ABORT
-=============================================== ==================================================
+``l2_stale_request_epoch_wrap``                  WR-2
+``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
+                                                 after its transaction aborted, at three gaps
+                                                 between the store and the ABORT
+================================================ ==================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
 of every Put, so ten later misses of the set fill the eight writeback
@@ -411,7 +411,7 @@ Part                            State
 Unit tests                      13 testbenches with 61 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
-Directed tests                  30 tests, 29 pass under both simulators (seed 1),
+Directed tests                  34 tests, 33 pass under both simulators (seed 1),
                                 and ``dr8_outstanding_peak`` is a known issue
 Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
                                 the simulator ``hot_counter_rw`` stopped at the
