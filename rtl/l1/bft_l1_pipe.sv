@@ -448,9 +448,10 @@ module bft_l1_pipe
       end
     end
 
+    // A transactional load still here at the commit point is answered after it
     assign aborted      = load.req.tx && (!load.tx_live || !tx_state_i.active
                                           || (load.epoch != tx_state_i.epoch)
-                                          || ac_gang_i.abort_clear);
+                                          || ac_gang_i.abort_clear || ac_gang_i.commit_clear);
     // Bytes forwarded in the cycle of an abort may come from the dropped transactional
     // stores, so such a load is issued again rather than answered or handed off
     assign stale_forward = abort_seen_q && (forward.mask != '0);
