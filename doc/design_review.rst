@@ -267,3 +267,11 @@ it. A failing test is marked as such.
      - The L1 MSHRs refuse a drain in the cycle of the entry's install, and
        the L1 pipeline replays it.
      - ``l1m_drain_merge``
+   * - WR-7
+     - A transactional load reaches stage L1 of a load pipeline in the cycle
+       of the commit pulse and hits. It is answered ``LdOk`` after the commit
+       point, where the Interface Specification requires ``LdAborted``.
+     - medium
+     - The commit pulse counts as the end of the transaction at stage L1, as
+       the abort pulse does.
+     - no test on this branch yet (the L1 pipeline tests pass with the fix)

@@ -11,6 +11,7 @@ runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
+- ``zipf_mix``: fails under the simulator at seed 1 on this revision, as it once did under Verilator on an earlier one: core 6 reads the fallback lock word as 0x10 at cycle 10715 where the reference model expects 0 after core 15's release. In the trace core 15 answers core 6's FwdGetS with AckData 0x10 between the Grant of its Upgrade and a second Upgrade of the same line. The test passes with either the growing retry delay or the forwarding fix of design review WR-5 taken out, which only moves the timing, so the cause is open
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
 - mutants: 7 of the 30 drawn faults survive their tests (M01, M06, M11, M12 and M20 in the L2 pipeline and snoop handler, M09 and M10 in the L1 fill victim choice), so the rows of those two units stay out of CI until each survivor has a test that kills it or is shown equivalent
 - feature: line and branch coverage run (make coverage): not yet built
@@ -24,9 +25,9 @@ built".
 The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
+- a probe act applies to the way recorded at its look, so when a fill takes the looked line as its victim in the look cycle and installs another line in that way before the act, the act invalidates or downgrades the new line (seen by the L1 pipeline testbench of another branch, not fixed: clearing the lock's hit when the victim leaves also needs the L2 to order that victim against the snoop)
 - the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
 - the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
-- ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision. The likely cause is the fully forwarded transactional load that set no R bit (design review WR-5), which the same lock word showed in ``bank_transfer``; ``zipf_mix`` was not rerun under Verilator since that fix
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
