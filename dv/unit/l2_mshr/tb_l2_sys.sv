@@ -122,6 +122,7 @@ module tb_l2_sys;
   logic            cru_snp_decide_ready;
   decide_req_t     snp_cru_decide;
   decide_rsp_t     cru_snp_decide;
+  logic            snp_l2m_look_valid;
   line_addr_t      snp_l2m_look_line;
   l2m_look_rsp_t   l2m_snp_look;
   logic            l2m_snp_compack_valid;
@@ -231,6 +232,7 @@ module tb_l2_sys;
     .l2p_l2m_wb_valid_i        (l2p_l2m_wb_valid),
     .l2m_l2p_wb_ready_o        (l2m_l2p_wb_ready),
     .l2p_l2m_wb_i              (l2p_l2m_wb),
+    .snp_l2m_look_valid_i      (snp_l2m_look_valid),
     .snp_l2m_look_line_i       (snp_l2m_look_line),
     .l2m_snp_look_o            (l2m_snp_look),
     .l2m_snp_compack_valid_o   (l2m_snp_compack_valid),
@@ -269,6 +271,7 @@ module tb_l2_sys;
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
     .cru_snp_decide_i        (cru_snp_decide),
+    .snp_l2m_look_valid_o    (snp_l2m_look_valid),
     .snp_l2m_look_line_o     (snp_l2m_look_line),
     .l2m_snp_look_i          (l2m_snp_look),
     .l2m_snp_compack_valid_i (l2m_snp_compack_valid),
@@ -472,6 +475,7 @@ module tb_l2_sys;
   int unsigned stat_puts;
   int unsigned race_fwd_wb;
   int unsigned race_stale_put;
+  int unsigned race_inv_wb;
   int unsigned race_upgrade_inv;
   int unsigned race_upgrade_data;
   int unsigned race_upgrade_grant;
@@ -1297,6 +1301,9 @@ module tb_l2_sys;
           upgrade_open: alloc_open.exists(line) && alloc_rec.exists(line)
                         && (alloc_rec[line].req == ReqUpgrade)
         };
+        if (open_put.exists(line) && (fab_snp.hdr.msg == MsgInv)) begin
+          race_inv_wb++;
+        end
         if (open_put.exists(line) && (fab_snp.hdr.msg != MsgInv)) begin
           race_fwd_wb++;
           put_stale[line] = 1;
@@ -1319,7 +1326,8 @@ module tb_l2_sys;
             line_data_t data;
             data = {flit.data, rsp_first.data};
             if (data != truth_of(flit.hdr.addr)) begin
-              fail($sformatf("AckData of line %h is not the latest value", flit.hdr.addr));
+              fail($sformatf("AckData of line %h is not the latest value (%h, expected %h)",
+                             flit.hdr.addr, data[63:0], truth_of(flit.hdr.addr)[63:0]));
             end
             finish_snoop(flit.hdr.addr, MsgAckData);
           end
@@ -1887,6 +1895,11 @@ module tb_l2_sys;
     for (int core = 1; core <= 3 && core <= evicted.size(); core++) begin
       wait_agent(core);
     end
+    // The FwdGetS left this block listed as a sharer: an Inv meets the Put
+    if (evicted.size() >= 2) begin
+      agent_get(4, MsgGetX, evicted[1]);
+      wait_agent(4);
+    end
     @(negedge clk);
     hold_req = 0;
     wait_quiet(4000);
@@ -2211,6 +2224,7 @@ module tb_l2_sys;
       test_hint_clear();
       expect_that(race_fwd_wb != 0, "no forward met a writeback");
       expect_that(race_stale_put != 0, "no stale Put acknowledged");
+      expect_that(race_inv_wb != 0, "no Inv met a writeback");
       expect_that(race_upgrade_inv != 0, "no Inv met an Upgrade");
       expect_that(race_own_nack + race_l1_nack != 0, "no Nack handed off");
       expect_that(peak_open == L2MshrEntries, "requests never reached every entry");
@@ -2247,10 +2261,11 @@ module tb_l2_sys;
              stat_capacity);
     $display("pushes %0d (%0d accepted), decisions %0d (%0d Nack), commits %0d, aborts %0d",
              stat_pushes, stat_push_ok, stat_decides, stat_cru_nacks, stat_commits, stat_aborts);
-    $display("races: forward on writeback %0d, stale Put %0d, Inv on Upgrade %0d (Data %0d, Grant %0d, Nack %0d), Inv of absent line %0d, Nack of L1 request %0d, of ownership request %0d",
-             race_fwd_wb, race_stale_put, race_upgrade_inv, race_upgrade_data,
-             race_upgrade_grant, race_upgrade_nack, race_inv_absent, race_l1_nack,
-             race_own_nack);
+    $display("races: forward on writeback %0d, Inv on writeback %0d, stale Put %0d, Inv on Upgrade %0d, Inv on lost Upgrade then Nack %0d, Inv of absent line %0d",
+             race_fwd_wb, race_inv_wb, race_stale_put, race_upgrade_inv, race_upgrade_nack,
+             race_inv_absent);
+    $display("Upgrades ended by Data %0d, by Grant %0d; Nacks of L1 requests %0d, of ownership requests %0d",
+             race_upgrade_data, race_upgrade_grant, race_l1_nack, race_own_nack);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
