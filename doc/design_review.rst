@@ -221,3 +221,39 @@ it. A failing test is marked as such.
        first epoch change, and the pending flag, the Nack report and the
        Nack pending mark use it instead of comparing epochs.
      - ``l2_stale_request_epoch_wrap``
+
+3. L2 Races
+===========
+
+The races that the Interface Specification gives for the L2 side are run
+against the home node model in ``tb_l2_sys``, together with the L2 pipeline,
+the L2 MSHRs and the snoop handler. They are listed below with the tests that
+cover them. Each random test prints how often it met each race.
+
+======================================================= ======================================
+Race                                                    Covered by
+======================================================= ======================================
+Forward meets a pending writeback, answered from its    ``l2s_directed`` (REQ held, three
+data                                                    forwards), every random ``l2s`` test
+Inv meets a pending writeback, answered Ack             ``l2s_directed``
+Stale Put acknowledged after a forward took the line    ``l2s_directed``, every random ``l2s``
+                                                        test
+Inv meets an Upgrade, then Data (DR-6)                  ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
+Inv meets an Upgrade, then Nack (SR-2)                  ``l2s_directed``
+Upgrade of a shared line granted                        ``l2s_directed``, every random ``l2s``
+                                                        test
+Inv for a line no longer held                           every random ``l2s`` test
+Nack handed to the L1 MSHR and the CRU                  ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
+Nack of an ownership request dropped                    ``l2s_random_tx``, ``l2s_reset``,
+                                                        ``l2s_pressure``
+CompAck only after the fill passed the update stage     every ``l2s`` test
+At most one request per line                            every ``l2s`` test, and the home model
+32 requests outstanding (DR-8)                          ``l2s_directed``
+8 writebacks outstanding                                ``l2s_directed``
+Tracked and plain lines snooped back to back (DR-9)     ``l2s_directed``
+Reset in mid-traffic                                    ``l2s_reset``, ``l2s_directed``
+Data beats with idle cycles between them                ``l2s_beat_gaps`` (fails, see the
+                                                        known issues)
+======================================================= ======================================

@@ -12,6 +12,7 @@ built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together, because the drain miss of the first store takes one of the 16 L1 miss entries and a load miss is refused. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
+- ``l2s_beat_gaps``: the L2 MSHR checker (property ``data_adjacent``) requires beat 1 of a Data in the cycle after beat 0 is taken, while the Interface Specification (Section 6.4) lets the home leave idle cycles between the beats; with the property off the same run passes every data check, so the MSHR logic takes the gap and the checker is too strict
 - mutants: 8 of the 30 drawn faults survive their tests (M01, M06, M11, M12 and M20 in the L2 pipeline and snoop handler, M09 and M10 in the L1 fill victim choice, M27 in the L1 MSHR drain hand-off), so the rows of those three units stay out of CI until each survivor has a test that kills it or is shown equivalent
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: full-size synthesis and timing (make synth): not yet built
@@ -30,4 +31,5 @@ no failing test yet. Each is a line and a reason.
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
 - the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
 - ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
+- the home node model reports a GetS, GetX or Upgrade that reaches it before the CompAck of the same core's previous request for that line, although REQ and RSP are not ordered and the block may send the request once the CompAck has left (Interface Specification, Sections 6.5 and 7.4), so a correct block could be reported. The agents of ``tb_l2_sys`` wait 64 cycles after a CompAck before asking for the line again; the block was not seen to do it in the ``l2s`` runs
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

@@ -79,7 +79,7 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 51 unit tests.
+test, and every test runs under both simulators. There are 59 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -130,12 +130,47 @@ Testbench           Tests                            Checks
                     ``l2m_contended``,               stale Puts, DAT stalls, random initial state
                     ``l2m_nack_heavy``,
                     ``l2m_random_init``
+``tb_l2_sys``       ``l2s_random``,                  the whole L2 side against the home node model:
+                    ``l2s_random_tx``,               data of every fill, answer and writeback, one
+                    ``l2s_reset``,                   request per line, CompAck after the update
+                    ``l2s_pressure``,                stage, Nack hand-off, missed or spurious
+                    ``l2s_beat_gaps``,               conflict decisions, stale hints, full request
+                    ``l2s_directed``                 and writeback entries, victim order, the L2
+                                                     races of the Design Review, Section 3
 library             ``fifo_random``,                 the shared cells
                     ``arb_random``,
                     ``lfsr_period``,
                     ``rst_sync_timing``,
                     ``ram_views``
 =================== ================================ ==================================================
+
+3.1.1 L2 system testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_l2_sys`` connects the L2 pipeline, the L2 MSHRs and the snoop handler
+as in ``bft_top`` to the network and home node models of ``dv/lib``. The
+block is core 0 of the home, and cores 1 to 15 are agents that send GetS and
+GetX, write lines they own, evict them with PutM or PutE, and answer snoops
+with Ack, AckData or Nack. The L1 side is modelled from the channel structs:
+L1 MSHR misses, ownership requests, victims, clean-copy pushes and probe
+answers, with transactions, commits, aborts and a conflict decision model.
+The testbench keeps the latest value of every line, and every fill to the L1,
+every answer with data and every writeback must carry it. REQ, RSP and DAT
+of the block are held at random, DAT only at message boundaries except in
+``l2s_beat_gaps``. ``l2s_reset`` resets the block, the home and the agents
+in mid-traffic from a random MSHR state. After every reset an L1 request
+offered from the release must be taken between 16 and 30 cycles later.
+
+The directed test ``l2s_directed`` resets before each step and checks exact
+counts. With DAT held, 16 misses and 24 ownership requests leave exactly 32
+requests open. With REQ held after 16 owned lines of one set, nine fills leave
+exactly 8 writebacks, and forwards and an Inv meet them. An Upgrade ends with
+Grant, with Data after an Inv, and with a Nack after an Inv. A tracked line
+and a plain line are snooped in consecutive cycles. With the L1 fill held,
+spaced L2 hits fill the four-entry fill queue and the four-entry request
+buffer and no more. A fill into a full set of clean lines must not take a
+line used since the recent-use bits were last cleared, and a line given back
+by the L1 while another line's fill waits must not be probed at eviction.
 
 3.2 Top-level tests
 -------------------
@@ -396,7 +431,7 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      12 testbenches with 51 tests
+Unit tests                      13 testbenches with 59 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
 Directed tests                  28 tests, 24 pass under both simulators (seed 1),
