@@ -1014,6 +1014,8 @@ module tb_l2_sys;
       // L1 side transfers
       // -----------------------------------------------------------------------
       if (req_fire) begin
+        // From here on the L2 may mark the line present again
+        hint_clear.delete(l1m_l2_req.line);
         void'(l1_req_queue.pop_front());
         l1m_l2_req_valid <= 1'b0;
       end
