@@ -678,7 +678,10 @@ does not expect. The list is complete for a correct block.
   0, a beat sent out of order, or a second flit of another message between
   the two beats of one message.
 - A GetS, GetX or Upgrade from a core that already has one for the same line
-  queued or in service.
+  queued or in service. A request in service that waits only for the
+  CompAck of that core does not count, because REQ and RSP are not ordered
+  and the block may send its next request once the CompAck has left. The
+  new request waits in the queue of the line.
 - A GetS, GetX or Upgrade from the current owner of the line.
 - An Ack, AckData or Nack for a line on which the home awaits no answer from
   that core.

@@ -31,5 +31,4 @@ no failing test yet. Each is a line and a reason.
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
 - the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
 - ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
-- the home node model reports a GetS, GetX or Upgrade that reaches it before the CompAck of the same core's previous request for that line, although REQ and RSP are not ordered and the block may send the request once the CompAck has left (Interface Specification, Sections 6.5 and 7.4), so a correct block could be reported. The agents of ``tb_l2_sys`` wait 64 cycles after a CompAck before asking for the line again; the block was not seen to do it in the ``l2s`` runs
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

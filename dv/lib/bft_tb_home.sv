@@ -393,14 +393,17 @@ module bft_tb_home
     end
   endfunction
 
-  // One GetS, GetX or Upgrade per line and core, queued or in service
+  // One GetS, GetX or Upgrade per line and core, queued or in service. One
+  // that waits only for the core's CompAck is done on the core's side, and
+  // its CompAck may still be behind the next request on another channel.
   function automatic bit request_open(int sender, line_addr_t line);
     foreach (pending[i]) begin
       if (pending[i].sender == sender && pending[i].hdr.addr == line
           && pending[i].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
     end
     if (directory.exists(line) && directory[line].busy && directory[line].request.sender == sender
-        && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
+        && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}
+        && !directory[line].wait_comp_ack) return 1;
     return 0;
   endfunction
 
