@@ -208,9 +208,11 @@ loads, wakes the store buffer if it held a drain, and frees.
 
 A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
 in the cycle before the Nack reached it, and sends its request again with the
-level held at that time. An entry whose transaction has ended answers its
-transactional loads as aborted and is retried only for the non-transactional
-loads or drain it still holds. After an abort, an entry that still holds non-transactional work sends
+level held at that time. Each entry counts its own Nacks from its allocation,
+saturating at four, and reports the count of the Nacked entry to the backoff
+unit as the growth step of the delay. An entry whose transaction has ended
+answers its transactional loads as aborted and is retried only for the
+non-transactional loads or drain it still holds. After an abort, an entry that still holds non-transactional work sends
 its request again at once, without waiting for the rest of its delay. A
 transactional load taken while no transaction is live is answered aborted,
 even if a new transaction has begun under the same epoch before the answer.
@@ -220,6 +222,7 @@ cases:
 
 - a load for an entry whose first fill beat has arrived,
 - a merge in the cycle of the entry's Nack,
+- a drain in the cycle of the entry's install,
 - a drain while another entry holds a drain,
 - a drain that meets a GetS entry of its line,
 - any hand-off to an entry in the cycle after its install.
@@ -247,7 +250,9 @@ entries send their requests oldest first, one each time the channel accepts.
 A store that finds no marked entry and a free channel sends its request in the
 cycle after its acceptance. A mark is cleared when the entry is written or
 dropped before its request leaves, and a request is never skipped because the
-channel is busy. The request only fetches write permission early, and no
+channel is busy. The request carries the store's transactional flag and
+epoch, so the L2 never counts a request of an ended transaction as pending
+work of the next one. The request only fetches write permission early, and no
 store depends on it.
 
 After a miss or retry answer for entry p the store buffer resends p first,
@@ -512,14 +517,17 @@ within one cycle of the fill status falling.
 --------------------------------
 
 The retry delay is drawn from a 32-bit Galois LFSR that advances 16 steps per
-cycle. A draw is masked to the next power of two above the span between the
-bounds, and a draw above the span is rejected and the previous offset kept.
-Each draw is accepted with a probability of at least one half, so the offset
-stays uniform over the span. An offset held from before a bound change is
-folded into the new span. The bounds come straight from the register block
-and apply from the cycle after a write. The register block keeps the larger
-bound in a register of its own, written with either bound, so the delay path
-has no compare of the two.
+cycle. Each of the four growth steps keeps its own offset over its own span,
+the span between the bounds shifted right by three, two, one or no bits. A
+draw is masked to the next power of two above the step's span, and a draw
+above the span is rejected and the previous offset kept. Each draw is
+accepted with a probability of at least one half, so every offset stays
+uniform over its span. An offset held from before a bound change is folded
+into the new span. The delay is the lower bound plus the offset of the step
+that the L1 MSHRs report with the Nack. The bounds come straight from the
+register block and apply from the cycle after a write. The register block
+keeps the larger bound in a register of its own, written with either bound,
+so the delay path has no compare of the two.
 
 The stall count of a transaction includes the cycle of its end. The stall
 and futile-stall pulses to the register block come one cycle after their

@@ -13,8 +13,8 @@ Only faults that could be shown with a failing case were kept. The
 architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
 which were fixed in the contracts and in the Interface Specification.
-Weaknesses found later by reading the RTL are kept as WR rows once a
-directed test had failed on them before the fix.
+Faults and missing behaviour found later, by reading the RTL or by the tests,
+are kept as WR rows once a test had failed on them before the fix.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -222,9 +222,6 @@ it. A failing test is marked as such.
        Nack pending mark use it instead of comparing epochs.
      - ``l2_stale_request_epoch_wrap``
 
-3. L2 Races
-===========
-
 The races that the Interface Specification gives for the L2 side are run
 against the home node model in ``tb_l2_sys``, together with the L2 pipeline,
 the L2 MSHRs and the snoop handler. They are listed below with the tests that
@@ -257,3 +254,52 @@ Reset in mid-traffic                                    ``l2s_reset``, ``l2s_dir
 Data beats with idle cycles between them                ``l2s_beat_gaps`` (fails, see the
                                                         known issues)
 ======================================================= ======================================
+=======
+   * - WR-3
+     - A line is contended by several cores and the same L1 miss entry is
+       Nacked again and again. Every retry delay is drawn from the whole
+       range between the bounds, so repeated Nacks do not spread the retries
+       further apart than the first one.
+     - medium
+     - The delay range grows with the Nacks of the entry, from an eighth of
+       the span at the first Nack to the whole span from the fourth on
+       (Interface Specification, Section 10.3). Each entry counts its own
+       Nacks and the backoff unit keeps one uniform offset per step.
+     - ``backoff_bounds_counters`` (range and spread of every step),
+       ``l1m_backoff_growth`` (step of every Nack, retry at exactly its
+       delay), the step and delay checks of every ``tb_l1_mshr`` test
+   * - WR-4
+     - A transactional store sends an ownership request, and the transaction
+       aborts before the request passes the L2 update stage. The L2 stamps
+       the request with the epoch current at that stage, which the next
+       BEGIN keeps, so the held request counts as pending work of the next
+       transaction, and its COMMIT waits until the home answers the old
+       request.
+     - high
+     - The ownership request carries the epoch of its store, and the L2
+       stamps its entry with it.
+     - ``l1_own_after_abort`` (fails before the fix with every COMMIT held)
+   * - WR-5
+     - A transactional load whose eight bytes all come from the store buffer
+       is answered at once and sets no R bit, and an absent line is not
+       fetched. A later Inv of the line meets no conflict, so a transaction
+       that read a fallback lock as free from its own buffered release goes
+       on to commit while another core holds the lock.
+     - high
+     - Only a non-transactional load is answered from the store buffer
+       alone. A transactional one hits or misses as usual, with the
+       forwarded bytes merged into its answer.
+     - top-level ``bank_transfer``, ``l1_pipe_random_tx``
+   * - WR-6
+     - A drain meets an entry of its line that asks for write permission
+       and holds no drain, in the cycle in which the entry's line is
+       installed. The drain is taken, but the entry releases its loads in
+       that cycle without a wake, so the store buffer waits for the drain
+       forever. The L1 pipeline hands over loads as GetS only, so only the
+       unit's own stimulus reaches this merge.
+     - high
+     - The L1 MSHRs refuse a drain in the cycle of the entry's install, and
+       the L1 pipeline replays it.
+     - ``l1m_drain_merge``
+
+3. L2 Races

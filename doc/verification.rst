@@ -79,7 +79,7 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 59 unit tests.
+test, and every test runs under both simulators. There are 61 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -93,12 +93,14 @@ Testbench           Tests                            Checks
 ``tb_cru_smoke``    ``cru_smoke``                    each receiver case and requester rule, directed
 ``tb_cru``          ``cru_rules_seed1``,             random decisions and Nacks against a model of the
                     ``cru_rules_seed4``              six cases, the requester rules and the event order
-``tb_backoff``      ``backoff_bounds_counters``      retry delay within the bounds, stall and
-                                                     futile-stall counts
+``tb_backoff``      ``backoff_bounds_counters``      retry delay of each growth step within its
+                                                     range and uniform over it, steps changed every
+                                                     cycle, stall and futile-stall counts
 ``tb_apb_regs``     ``apb_regs_seed1``,              reset values, access, unmapped errors, counter
                     ``apb_regs_seed9``               saturation and clearing
 ``tb_store_buffer`` ``sb_random``,                   program order, byte forwarding across the wrap,
-                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake
+                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake, ownership
+                                                     requests with the flag and epoch of their store
                     ``sb_forward_bytes``,
                     ``sb_abort_mix``,
                     ``sb_miss_wake``
@@ -117,11 +119,13 @@ Testbench           Tests                            Checks
                     ``l1_pipe_squash_abort``,
                     ``l1_pipe_throughput``
 ``tb_l1_mshr``      ``l1m_random``, ``l1m_full``,    merging, full table, fills, Nack backoff, abort
-                    ``l1m_merge``,                   with retries pending, drain wake, backpressure
-                    ``l1m_nack_backoff``,
-                    ``l1m_abort_retry``,
-                    ``l1m_drain_wake``,
-                    ``l1m_backpressure``
+                    ``l1m_merge``,                   with retries pending, drain wake, backpressure,
+                    ``l1m_nack_backoff``,            growth step of every Nack and a retry never
+                    ``l1m_abort_retry``,             before its delay (at exactly its delay in
+                    ``l1m_drain_wake``,              ``l1m_backoff_growth``), a drain taken by an
+                    ``l1m_backpressure``,            entry of its line that asks for write
+                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``)
+                    ``l1m_drain_merge``
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
@@ -144,6 +148,10 @@ library             ``fifo_random``,                 the shared cells
                     ``ram_views``
 =================== ================================ ==================================================
 
+The L1 pipeline hands over every load miss as GetS, so in the product a drain
+never meets an entry of its line that asks for write permission without
+holding a drain. ``l1m_drain_merge`` gives half of its load misses the GetX
+type to reach the merge rule of such an entry at the unit's ports.
 3.1.1 L2 system testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -215,31 +223,34 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 32 tests of
+offset between the two racing events over several cycles. The 34 tests of
 ``dv/directed/tests.list`` are listed below.
 
-=============================================== ==================================================
-Tests                                           Case
-=============================================== ==================================================
-``dr1_committed_increment``                     DR-1
-``dr2_capacity_abort_forward``                  DR-2, also with REQ and RSP stalls of 30 %
-``dr3_push_vs_fwdgets``                         DR-3
-``dr4_commit_vs_snoop``                         DR-4, also with stalls
-``dr5_rset_victim_abort``                       DR-5
-``dr6_upgrade_grant``, ``dr6_upgrade_data``     DR-6, the data variant also with stalls
-``dr6_upgrade_nack``                            SR-2
-``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``   DR-7, load in the pipeline and L2 fill in flight
-``dr8_outstanding_peak``                        DR-8
-``dr10_conflict_latency``                       DR-10
-``sr1_drain_vs_fwdgetx``                        SR-1, also with stalls
-``sr3_snoop_waits_fill``                        SR-3, also with stalls
-``sr4_nested_begin_abort``                      SR-4
-``sr5_conflict_data_latency``                   SR-5
-``corner_nack_underflow`` and four more         the corner cases of Section 3.4
-``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+================================================ ==================================================
+Tests                                            Case
+================================================ ==================================================
+``dr1_committed_increment``                      DR-1
+``dr2_capacity_abort_forward``                   DR-2, also with REQ and RSP stalls of 30 %
+``dr3_push_vs_fwdgets``                          DR-3
+``dr4_commit_vs_snoop``                          DR-4, also with stalls
+``dr5_rset_victim_abort``                        DR-5
+``dr6_upgrade_grant``, ``dr6_upgrade_data``      DR-6, the data variant also with stalls
+``dr6_upgrade_nack``                             SR-2
+``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``    DR-7, load in the pipeline and L2 fill in flight
+``dr8_outstanding_peak``                         DR-8
+``dr10_conflict_latency``                        DR-10
+``sr1_drain_vs_fwdgetx``                         SR-1, also with stalls
+``sr3_snoop_waits_fill``                         SR-3, also with stalls
+``sr4_nested_begin_abort``                       SR-4
+``sr5_conflict_data_latency``                    SR-5
+``corner_nack_underflow`` and four more          the corner cases of Section 3.4
+``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
-``l2_stale_request_epoch_wrap``                 WR-2
-=============================================== ==================================================
+``l2_stale_request_epoch_wrap``                  WR-2
+``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
+                                                 after its transaction aborted, at three gaps
+                                                 between the store and the ABORT
+================================================ ==================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
 of every Put, so ten later misses of the set fill the eight writeback
@@ -431,11 +442,11 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      13 testbenches with 59 tests
+Unit tests                      13 testbenches with 61 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
-Directed tests                  28 tests, 24 pass under both simulators (seed 1),
-                                and the other 4 are known issues
+Directed tests                  34 tests, 33 pass under both simulators (seed 1),
+                                and ``dr8_outstanding_peak`` is a known issue
 Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
                                 the simulator ``hot_counter_rw`` stopped at the
                                 watchdog after 29 commits. ``throughput``
@@ -447,6 +458,9 @@ Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
 Pipeline model                  both configurations pass (``make model``)
-Mutation runs                   draw and run scripts written, no table yet
+Mutation runs                   table of 30 rows. The rows of the L1 MSHRs, the
+                                core port and the CRU were last run by
+                                ``dv/mutants/run.py`` and are all killed, and the
+                                survivors are listed in the known issues
 Coverage                        not yet run
 =============================== ====================================================
