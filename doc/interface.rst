@@ -940,7 +940,10 @@ Bits    Field           Meaning
 
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
-commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
+commit points only, so inner COMMITs are not counted. The event of an
+``ABORTS_c`` counter is the abort point, and that of ``COMMITS`` the commit
+point, so a read in cycle ``r`` shows the aborts whose abort point is at or
+before cycle ``r-2``. A test can bound an abort point this way. ``NACKS_RECEIVED``
 counts the Nacks relayed for transactional load and drain misses of the active
 transaction, under either policy. Nacks of ownership requests and of ended
 transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point
