@@ -1043,6 +1043,7 @@ module tb_directed;
   endtask
 
   `include "tb_directed_tests.svh"
+  `include "tb_directed_abort.svh"
 
   // ===========================================================================
   // Main

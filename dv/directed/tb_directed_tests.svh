@@ -1060,6 +1060,14 @@
 
   task automatic run_test(string name);
     case (name)
+      "abort_conflict_tx":         abort_case(CauseConflictTx);
+      "abort_fallback_lock":       abort_case(CauseConflictNtx);
+      "abort_l1_capacity":         abort_case(CauseL1Capacity);
+      "abort_l2_capacity":         abort_case(CauseL2Capacity);
+      "abort_nack_underflow":      abort_case(CauseUnderflow);
+      "abort_nack_order":          abort_case(CauseNackOrder);
+      "abort_nesting":             abort_case(CauseNesting);
+      "abort_explicit":            abort_case(CauseExplicit);
       "dr1_committed_increment":   dr1_committed_increment();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
       "dr3_push_vs_fwdgets":       dr3_push_vs_fwdgets();
