@@ -1044,6 +1044,7 @@ module tb_directed;
 
   `include "tb_directed_tests.svh"
   `include "tb_directed_abort.svh"
+  `include "tb_directed_snoop.svh"
 
   // ===========================================================================
   // Main

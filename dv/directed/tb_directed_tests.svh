@@ -1068,6 +1068,7 @@
       "abort_nack_order":          abort_case(CauseNackOrder);
       "abort_nesting":             abort_case(CauseNesting);
       "abort_explicit":            abort_case(CauseExplicit);
+      "snoop_random":              snoop_random();
       "dr1_committed_increment":   dr1_committed_increment();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
       "dr3_push_vs_fwdgets":       dr3_push_vs_fwdgets();
