@@ -135,7 +135,8 @@ it. A failing test is marked as such.
      - Answers without data pass queued data answers at each RSP message
        boundary. Answers for different lines may leave out of forward order.
      - ``dr10_conflict_latency``, ``l2_directed``. The top-level
-       ``snoop_latency`` test measured 4 cycles for a Nack answer.
+       ``snoop_latency`` test measured 4 cycles for a Nack answer, and the
+       random streams ``snoop_random_seed1`` to ``_seed8`` at most 7.
    * - DR-11
      - With banks on address bits [4:3] and two in-order load ports, random
        loads collide in a quarter of the cycles, which limits the rate to
@@ -194,4 +195,5 @@ it. A failing test is marked as such.
        after acceptance behind eight data answers, and ``dr10_conflict_latency``
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
-       Nack.
+       Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` fail in
+       five seeds, with an aborting forward answered after 9 to 12 cycles.

@@ -180,7 +180,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 28 tests of
+offset between the two racing events over several cycles. The 45 tests of
 ``dv/directed/tests.list`` are listed below.
 
 =============================================== ==================================================
@@ -202,6 +202,9 @@ Tests                                           Case
 ``sr5_conflict_data_latency``                   SR-5
 ``corner_nack_underflow`` and four more         the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+``abort_conflict_tx`` and seven more            restart latency of each abort cause, Section 3.5
+``abort_conflict_tx_late_fill``                 the same with the fills 12 cycles after the SNP
+``snoop_random_seed1`` and seven more           random SNP streams, Section 3.6, also SR-5
 =============================================== ==================================================
 
 3.4 Corner cases
@@ -221,6 +224,60 @@ An abort while one L1 MSHR entry waits to retry and another has a   ``corner_abo
 fill arriving
 An L2 capacity eviction of a read-set line during a stall           ``corner_l2_evict_rset``
 =================================================================== ===========================
+
+3.5 Abort latency
+-----------------
+
+Each abort cause has one directed test, listed below. Every test aborts a
+transaction that holds R and W lines, with one transactional and one plain
+load miss waiting at the home and one transactional and one plain L2 hit
+issued in the cycle of the trigger. The Data of the held misses follows the
+trigger at once, so the fills are in flight at the abort point.
+
+======================== =================================================================
+Test                     Trigger
+======================== =================================================================
+``abort_conflict_tx``    FwdGetX from a transactional requester that wins case 1, to an
+                         R and W line
+``abort_fallback_lock``  plain Inv to the S lock line that the transaction read
+``abort_nack_underflow`` Nack of a transactional miss with ``INIT_LEVEL`` at 0
+``abort_nack_order``     Nack at level 20 of a miss sent without a level, after a case 1
+                         Nack gave this core level 32
+``abort_l1_capacity``    L2 hit of a ninth line in an L1 set of eight W lines
+``abort_l2_capacity``    fabric miss of a seventeenth line in an L2 set of sixteen read-set
+                         lines pushed out of the L1
+``abort_nesting``        BEGIN at depth 15
+``abort_explicit``       ABORT with a software code
+======================== =================================================================
+
+The abort point is bounded from the ports. Back-to-back APB reads of
+``ABORTS_c``, one every two cycles, place it within two cycles by the counter
+rule of the Interface Specification. The test fails when the restart is raised
+more than 24 cycles after the later of that bound and the last DAT flit, when
+it is raised before the last fill has drained, and, for the causes with a port
+event, when the abort point lies more than 6 cycles after that event. It also
+checks the restart cause and code, ``LAST_ABORT``, ``ABORTS_c`` and
+``STATUS``, the answers of the loads (``LdAborted`` for the transactional
+fills, ``LdOk`` with the memory value for the plain ones), and that loads and
+forwards after the abort return the committed values of every written line.
+
+3.6 Random snoop streams
+------------------------
+
+``snoop_random`` runs 12 rounds on 16 fresh lines each, held S, E or M. A
+round is plain, a Nack round or an abort round. In the last two a transaction
+sets R and W on random lines and may first gain a level of 32 to 35 by case 1
+and case 4 Nacks. SNP is then offered at one per cycle in random order: Inv to
+the S lines, FwdGetS or FwdGetX to the others, with ``fab_rsp_ready_i`` high.
+In a Nack round every conflict loses to this core without changing its level,
+and in an abort round exactly one conflict wins and no other snoop conflicts,
+so the expected answers do not depend on the order of the decisions. Every
+answer's message, data, state, level and core ID is checked against Section
+6.6 of the Interface Specification, the level against ``STATUS`` and every line
+by loads at the end of the round. Each conflicting forward is timed from SNP
+acceptance to its first RSP flit against the 8-cycle limit. The stream comes
+from the test's own generator, so a seed gives the same stream under both
+simulators.
 
 4. Cover Points
 ===============
@@ -373,8 +430,10 @@ Part                            State
 Unit tests                      12 testbenches with 51 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
-Directed tests                  28 tests, 24 pass under both simulators (seed 1),
-                                and the other 4 are known issues
+Directed tests                  45 tests. Of the 28 race tests 24 pass under both
+                                simulators (seed 1) and 4 are known issues. Of the
+                                17 abort and snoop tests 10 pass under both
+                                simulators and 7 are known issues.
 Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
                                 the simulator ``hot_counter_rw`` stopped at the
                                 watchdog after 29 commits. ``throughput``
