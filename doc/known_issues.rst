@@ -13,6 +13,13 @@ built".
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
 - ``l2s_beat_gaps``: the L2 MSHR checker (property ``data_adjacent``) requires beat 1 of a Data in the cycle after beat 0 is taken, while the Interface Specification (Section 6.4) lets the home leave idle cycles between the beats; with the property off the same run passes every data check, so the MSHR logic takes the gap and the checker is too strict
+- ``abort_conflict_tx``: the restart of an abort by a lost snoop conflict is raised 26 cycles (25 under the simulator) after the later of the abort point and the last DAT flit, against the limit of 24, when the Data of the transaction's held misses arrives within 3 cycles of the SNP. With the Data 12 cycles later (``abort_conflict_tx_late_fill``) it takes 16, and every other cause takes 16 to 23
+- ``abort_fallback_lock``: the same late restart after a plain Inv aborts the transaction that read the lock line, 26 cycles (25 under the simulator) against 24
+- ``snoop_random_seed1``: a conflicting forward that aborts this core and is answered with data leaves its first RSP flit 9 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8. Conflicting forwards answered with a Nack stay within 7 cycles
+- ``snoop_random_seed3``: the same, 12 cycles
+- ``snoop_random_seed4``: the same, 12 cycles
+- ``snoop_random_seed7``: the same, 9 cycles
+- ``snoop_random_seed8``: the same, 11 cycles
 - mutants: 2 of the 30 drawn faults survive their tests (M09 and M10 in the L1 fill victim choice), so the rows of the ``l1_pipe`` unit stay out of CI until each survivor has a test that kills it or is shown equivalent. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: full-size synthesis and timing (make synth): not yet built
