@@ -948,6 +948,12 @@ by the stall cycles of the aborted transaction, including the abort cycle
 itself when the transaction was stalled in it. That cycle is also counted in
 ``STALL_CYCLES``.
 
+The stall of a Nacked miss is not visible at the ports, so its extent is
+bounded from them. It begins in a cycle from the one after the Nack is
+accepted on DAT to 8 cycles after it, and it lasts until a cycle from the
+acceptance of the last DAT flit of the miss's Data or Grant to 32 cycles
+after it, or until the end of the transaction if that comes first.
+
 11. Reset and Initialization
 ============================
 
