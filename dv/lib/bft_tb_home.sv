@@ -6,6 +6,8 @@ module bft_tb_home
   import bft_pkg::*;
   import bft_tb_pkg::*;
   import bft_ref_pkg::requester_wins_all;
+  import bft_ref_pkg::order_grant;
+  import bft_ref_pkg::order_release;
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -115,6 +117,7 @@ module bft_tb_home
 
   function automatic void send_data(message_t request, mesi_e state, line_data_t data);
     fab_flit_t flit;
+    if (state != MesiS) order_grant(request.hdr.addr, request.sender);
     for (int beat = 0; beat < BeatsPerLine; beat++) begin
       flit             = '0;
       flit.hdr.msg     = MsgData;
@@ -163,6 +166,8 @@ module bft_tb_home
     case (request.hdr.msg)
       MsgPutM, MsgPutE: begin
         if (entry.state == DirOwned && entry.owner == sender) begin
+          order_release(line, sender, (request.hdr.msg == MsgPutM) ? request.data
+                                                                   : read_memory(line));
           if (request.hdr.msg == MsgPutM) home_memory[line] = request.data;
           entry.state   = DirI;
           entry.owner   = -1;
@@ -222,6 +227,7 @@ module bft_tb_home
   function automatic dir_entry_t finish_exclusive(dir_entry_t entry);
     line_addr_t line = entry.request.hdr.addr;
     if (entry.grant_only) begin
+      order_grant(line, entry.request.sender);
       send_single(entry.request.sender, MsgGrant, line, entry.request.hdr);
     end else begin
       send_data(entry.request, MesiM, read_memory(line));
@@ -291,6 +297,7 @@ module bft_tb_home
       end
       MsgAckData: begin
         if (entry.state == DirOwned) begin
+          order_release(line, sender, response.data);
           home_memory[line]         = response.data;
           entry.owner_answered_data = 1;
         end else begin

@@ -36,13 +36,180 @@ package bft_ref_pkg;
   longint unsigned copy_lost[NumCores][line_addr_t];
   longint unsigned copy_filled[NumCores][line_addr_t];
 
+  // Coherence order of a line, as the home grants ownership. Period 0 is the
+  // memory at the last reset; each later period runs from a grant of E or M to
+  // the owner's release, whose data is the line at the end of the period.
+  typedef struct {
+    int              owner;
+    longint unsigned granted;
+    longint unsigned released;
+    bit              ended;
+    line_data_t      data;
+  } period_t;
+
+  period_t periods[line_addr_t][$];
+
+  // Indices into write_log of each core's stores to a word
+  int own_stores[word_addr_t][int][$];
+
+  // Lines whose order was lost, checked against any store instead
+  bit order_lost[line_addr_t];
+
+  // Latest position each core has read of each byte, with the answer cycle
+  typedef struct {
+    longint unsigned answered;
+    longint unsigned position;
+  } read_mark_t;
+
+  read_mark_t read_marks[NumCores][word_addr_t][ByteMaskWidth][$];
+
+  // Plain loads checked, and those with a release before their acceptance
+  int unsigned ordered_loads;
+  int unsigned ordered_after_release;
+
   function automatic void reset_memory_order();
     write_log.delete();
+    own_stores.delete();
+    periods.delete();
+    order_lost.delete();
     base_memory = home_memory;
     foreach (copy_lost[core]) begin
       copy_lost[core].delete();
       copy_filled[core].delete();
+      read_marks[core].delete();
     end
+  endfunction
+
+  function automatic void order_grant(line_addr_t line, int owner);
+    period_t period;
+    period.owner    = owner;
+    period.granted  = cycle;
+    period.released = 0;
+    period.ended    = 0;
+    period.data     = '0;
+    periods[line].push_back(period);
+  endfunction
+
+  function automatic void order_release(line_addr_t line, int owner, line_data_t data);
+    int last;
+    if (!periods.exists(line) || periods[line].size() == 0) return;
+    last = periods[line].size() - 1;
+    if (periods[line][last].owner != owner || periods[line][last].ended) return;
+    periods[line][last].ended    = 1;
+    periods[line][last].released = cycle;
+    periods[line][last].data     = data;
+  endfunction
+
+  // Positions in the order: store i of period j at (2j) * Span + i + 1, the
+  // release of period j at (2j + 1) * Span, the memory at the reset at Span
+  localparam longint unsigned Span = 64'h1_0000_0000;
+
+  // Every position of the order at which byte b of addr may hold value
+  function automatic void positions_of(word_addr_t addr, int b, byte value,
+                                       output longint unsigned found[$]);
+    line_addr_t line = word_to_line(addr);
+    int         word = int'(addr[WordIdxWidth-1:0]);
+    found.delete();
+    if (base_word(addr)[b*8+:8] == value) found.push_back(Span);
+    if (!periods.exists(line)) return;
+    foreach (periods[line][j]) begin
+      automatic period_t         period  = periods[line][j];
+      automatic longint unsigned earlier = 0;
+      if (period.ended && period.data[word*WordWidth+b*8+:8] == value) begin
+        found.push_back((2 * (j + 1) + 1) * Span);
+      end
+
+      // Stores of the owner accepted before the release, back to its previous period
+      for (int k = j - 1; k >= 0; k--) begin
+        if (periods[line][k].owner == period.owner) begin
+          earlier = periods[line][k].granted;
+          break;
+        end
+      end
+      if (!own_stores.exists(addr) || !own_stores[addr].exists(period.owner)) continue;
+      foreach (own_stores[addr][period.owner][n]) begin
+        automatic int     index = own_stores[addr][period.owner][n];
+        automatic write_t entry = write_log[addr][index];
+        if (entry.accepted < earlier) continue;
+        if (period.ended && entry.accepted >= period.released) break;
+        if (entry.mask[b] && entry.data[b*8+:8] == value) begin
+          found.push_back(2 * (j + 1) * Span + index + 1);
+        end
+      end
+    end
+  endfunction
+
+  // A plain load against the coherence order of its word. The value must not
+  // have been overwritten by a release before the load was accepted, and must
+  // not lie before a value the same core read by the acceptance.
+  function automatic bit check_ordered_load(int core, word_addr_t addr, longint unsigned accepted,
+                                            word_t data, output string why);
+    line_addr_t      line   = word_to_line(addr);
+    longint unsigned floor  = Span;
+    if (order_lost.exists(line)) return check_plain_load(core, addr, accepted, data, why);
+
+    // Latest release before the acceptance
+    if (periods.exists(line)) begin
+      foreach (periods[line][j]) begin
+        if (periods[line][j].ended && periods[line][j].released < accepted) begin
+          floor = (2 * (j + 1) + 1) * Span;
+        end
+      end
+    end
+
+    ordered_loads++;
+    if (floor > Span) ordered_after_release++;
+    for (int b = 0; b < ByteMaskWidth; b++) begin
+      automatic byte             value     = data[b*8+:8];
+      automatic bit              own_found = 0;
+      automatic byte             own_value;
+      automatic longint unsigned found[$];
+      automatic longint unsigned lowest    = '1;
+      automatic longint unsigned highest   = 0;
+      automatic longint unsigned seen      = 0;
+
+      // The youngest older own store may still be forwarded by the store buffer
+      if (own_stores.exists(addr) && own_stores[addr].exists(core)) begin
+        foreach (own_stores[addr][core][n]) begin
+          automatic write_t entry = write_log[addr][own_stores[addr][core][n]];
+          if (entry.accepted >= accepted) break;
+          if (entry.mask[b]) begin
+            own_found = 1;
+            own_value = entry.data[b*8+:8];
+          end
+        end
+      end
+      if (own_found && own_value == value) continue;
+
+      positions_of(addr, b, value, found);
+      if (found.size() == 0) begin
+        why = $sformatf("byte %0d is %02h, which no store or release of the line holds", b, value);
+        return 0;
+      end
+      foreach (found[i]) begin
+        if (found[i] < lowest) lowest = found[i];
+        if (found[i] > highest) highest = found[i];
+      end
+      if (highest < floor) begin
+        why = $sformatf("byte %0d is %02h, overwritten by the release at position %0h before cycle %0d",
+                        b, value, floor, accepted);
+        return 0;
+      end
+      foreach (read_marks[core][addr][b][i]) begin
+        if (read_marks[core][addr][b][i].answered < accepted
+            && read_marks[core][addr][b][i].position > seen) begin
+          seen = read_marks[core][addr][b][i].position;
+        end
+      end
+      if (highest < seen) begin
+        why = $sformatf("byte %0d is %02h at position %0h or before, after this core read position %0h",
+                        b, value, highest, seen);
+        return 0;
+      end
+      read_marks[core][addr][b].push_back('{cycle, lowest});
+      if (read_marks[core][addr][b].size() > 8) void'(read_marks[core][addr][b].pop_front());
+    end
+    return 1;
   endfunction
 
   // A plain load accepted after its core gave up the line, answered before a
@@ -71,6 +238,7 @@ package bft_ref_pkg;
     entry.mask     = request.mask;
     entry.tx       = request.tx;
     write_log[request.addr].push_back(entry);
+    own_stores[request.addr][core].push_back(write_log[request.addr].size() - 1);
   endfunction
 
   // A plain load returns, byte by byte, the youngest older store of its own core
