@@ -6,6 +6,7 @@ module bft_tb_core
   import bft_pkg::*;
   import bft_tb_pkg::*;
   import bft_ref_pkg::*;
+  import bft_conflict_pkg::*;
 #(
   parameter int unsigned Core         = 0,
   parameter int unsigned ApbAddrWidth = 12
@@ -274,7 +275,7 @@ module bft_tb_core
       if (response.status != LdOk) begin
         fail($sformatf("core %0d: plain load %h answered %s", Core, slot.item.addr,
                        response.status.name()));
-      end else if (!check_plain_load(Core, slot.item.addr, slot.accepted, response.data, why)) begin
+      end else if (!check_ordered_load(Core, slot.item.addr, slot.accepted, response.data, why)) begin
         fail($sformatf("core %0d: load %h = %h: %s", Core, slot.item.addr, response.data, why));
       end else if (stale_copy(Core, slot.item.addr, slot.accepted)) begin
         fail($sformatf("core %0d: load %h accepted at %0d answered %h with no copy since cycle %0d",
@@ -397,6 +398,37 @@ module bft_tb_core
     apb_penable_o <= 1'b0;
     progress++;
   endtask
+
+  // ===========================================================================
+  // Counters predicted by the conflict model
+  // ===========================================================================
+
+  function automatic bit cru_counter(int unsigned addr);
+    return addr inside {RegNacksSent, RegNacksRecv, RegRetries, RegStall, RegFutile};
+  endfunction
+
+  function automatic bound_t cru_bound(int unsigned addr);
+    cru_model cru = cru_of(Core);
+    case (addr)
+      RegNacksSent: return '{cru.nacks_sent, cru.nacks_sent};
+      RegNacksRecv: return cru.nacks_received;
+      RegRetries:   return cru.retries;
+      RegStall:     return cru.stall_cycles;
+      default:      return cru.futile_cycles;
+    endcase
+  endfunction
+
+  function automatic void clear_cru_counter(int unsigned addr);
+    cru_model cru = cru_of(Core);
+    case (addr)
+      RegNacksSent: cru.nacks_sent = 0;
+      RegNacksRecv: cru.nacks_received = '{0, 0};
+      RegRetries:   cru.retries = '{0, 0};
+      RegStall:     cru.stall_cycles = '{0, 0};
+      RegFutile:    cru.futile_cycles = '{0, 0};
+      default: ;
+    endcase
+  endfunction
 
   // ===========================================================================
   // Transactions with retry and fallback lock
@@ -603,6 +635,7 @@ module bft_tb_core
             fail($sformatf("core %0d: APB write %h PSLVERR %0d", Core, op.addr, error));
           end
           registers_model.write(op.addr, op.data[31:0], model);
+          clear_cru_counter(op.addr);
         end
         OpApbRead: begin
           bit          known;
@@ -612,6 +645,12 @@ module bft_tb_core
             if (!error || read_data != '0) begin
               fail($sformatf("core %0d: APB read %h of a hole: PSLVERR %0d data %h", Core,
                              op.addr, error, read_data));
+            end
+          end else if (cru_counter(op.addr)) begin
+            automatic bound_t bound = cru_bound(op.addr);
+            if (error || read_data < bound.low || read_data > bound.high) begin
+              fail($sformatf("core %0d: APB read %h = %0d PSLVERR %0d, the conflict model allows %0d to %0d",
+                             Core, op.addr, read_data, error, bound.low, bound.high));
             end
           end else if (error || (known && read_data != expected)) begin
             fail($sformatf("core %0d: APB read %h = %h PSLVERR %0d, expected %h", Core,

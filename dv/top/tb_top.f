@@ -13,6 +13,7 @@
 -f rtl/lib/bft_lib_chk.f
 dv/lib/bft_tb_pkg.sv
 dv/model/bft_ref_pkg.sv
+dv/model/bft_conflict_pkg.sv
 dv/lib/bft_tb_chan.sv
 dv/lib/bft_tb_net.sv
 dv/lib/bft_tb_home.sv

@@ -7,6 +7,7 @@ module tb_top;
   import bft_pkg::*;
   import bft_tb_pkg::*;
   import bft_ref_pkg::*;
+  import bft_conflict_pkg::*;
 
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ResetCycles  = 8;
@@ -334,6 +335,103 @@ module tb_top;
     end
   end
 
+  // ===========================================================================
+  // Conflict model feed
+  // ===========================================================================
+
+  typedef struct {
+    cmd_op_e     op;
+    int unsigned depth;
+    bit          window;
+  } cmd_seen_t;
+
+  typedef struct {
+    word_addr_t addr;
+    logic       tx;
+  } load_seen_t;
+
+  cmd_seen_t           cmd_seen[NumCores][$];
+  load_seen_t          load_seen[NumCores][NumLoadPorts][MaxInFlight];
+  logic [NumCores-1:0] req_offered;
+  logic [NumCores-1:0] rsp_busy;
+  logic [NumCores-1:0] rsp_answered;
+  logic [NumCores-1:0] restart_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        cru_of(core).reset();
+        cmd_seen[core].delete();
+      end
+      req_offered  = '0;
+      rsp_busy     = '0;
+      rsp_answered = '0;
+      restart_seen = '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        automatic cru_model  model   = cru_of(core);
+        automatic core_model command = core_of(core);
+
+        // Commands and restart
+        if (cmd_rsp_valid[core] && cmd_seen[core].size() != 0) begin
+          automatic cmd_seen_t seen = cmd_seen[core].pop_front();
+          if (!seen.window && seen.op == CmdBegin && seen.depth == 0) begin
+            model.begin_answered(cmd_rsp[core].status == CmdOk);
+          end
+          if (!seen.window && seen.op == CmdCommit && seen.depth == 1) begin
+            model.commit_answered(cmd_rsp[core].status == CmdOk);
+          end
+        end
+        if (cmd_valid[core] && cmd_ready[core]) begin
+          automatic cmd_seen_t seen = '{cmd_req[core].op, command.depth, command.restart_due};
+          cmd_seen[core].push_back(seen);
+          if (!seen.window) begin
+            if (seen.op == CmdBegin && seen.depth == 0) begin
+              model.begin_accepted(regs_of(core).ctrl[0], int'(regs_of(core).init_level));
+            end else if ((seen.op == CmdAbort && seen.depth != 0)
+                         || (seen.op == CmdBegin && seen.depth == DepthMax)) begin
+              model.abort_command_accepted();
+            end else if (seen.op == CmdCommit && seen.depth == 1) begin
+              model.commit_accepted_now();
+            end
+          end
+        end
+        // Fabric, with a request offered in the cycle of an answer taken first
+        if (req_valid[core] && !req_offered[core]) model.request_offered(req_flit[core]);
+        req_offered[core] = req_valid[core] && !req_ready[core];
+        if (req_valid[core] && req_ready[core]) model.request_sent(req_flit[core]);
+        if (dat_valid[core] && dat_ready[core]) model.dat_accepted(dat_flit[core]);
+        if (snp_valid[core] && snp_ready[core]) model.snoop_accepted(snp_flit[core]);
+        if (rsp_valid[core] && !rsp_busy[core] && !rsp_answered[core]
+            && rsp_flit[core].hdr.msg inside {MsgAck, MsgAckData, MsgNack}) begin
+          model.answer_offered(rsp_flit[core]);
+          rsp_answered[core] = 1'b1;
+        end
+        if (rsp_valid[core] && !rsp_ready[core]) model.rsp_held();
+        if (rsp_valid[core] && rsp_ready[core]) begin
+          rsp_busy[core]     = two_flit(rsp_flit[core].hdr.msg) && !rsp_flit[core].hdr.beat;
+          rsp_answered[core] = 1'b0;
+        end
+        if (restart_valid[core] && !restart_seen[core]) model.restart_raised(restart[core].cause, cycle);
+        restart_seen[core] = restart_valid[core] && !restart_ready[core];
+
+        // Loads and stores
+        for (int port = 0; port < NumLoadPorts; port++) begin
+          if (ld_rsp_valid[core][port]) begin
+            automatic load_seen_t seen = load_seen[core][port][ld_rsp[core][port].id];
+            model.load_answered(seen.addr, seen.tx, ld_rsp[core][port].status == LdOk);
+          end
+          if (ld_valid_core[core][port] && ld_ready_core[core][port]) begin
+            load_seen[core][port][ld_req[core][port].id] = '{ld_req[core][port].addr,
+                                                             ld_req[core][port].tx};
+            model.load_accepted(ld_req[core][port].addr, ld_req[core][port].tx);
+          end
+        end
+        if (st_valid[core] && st_ready[core]) model.store_accepted(st_req[core].addr, st_req[core].tx);
+      end
+    end
+  end
+
   // Watchdog: every subsystem must keep answering
   longint unsigned last_progress;
   longint unsigned last_progress_cycle;
@@ -410,6 +508,11 @@ module tb_top;
     push_apb_read(core, RegCommits);
     for (int cause = 1; cause < NumCauses; cause++) push_apb_read(core, RegAborts + 4 * (cause - 1));
     push_apb_read(core, RegDropped);
+    push_apb_read(core, RegNacksSent);
+    push_apb_read(core, RegNacksRecv);
+    push_apb_read(core, RegRetries);
+    push_apb_read(core, RegStall);
+    push_apb_read(core, RegFutile);
     push_apb_read(core, RegStatus);
   endtask
 
@@ -473,14 +576,32 @@ module tb_top;
     wait_idle();
   endtask
 
+  // A short transaction on word 7 of shared lines, which plain traffic leaves
+  // alone so that serializability can be checked: reads, then an increment
+  function automatic void push_random_txn(int core, int unsigned pool_lines);
+    txn_body_t body;
+    step_t     step;
+    int        reads = $urandom_range(3, 1);
+    for (int n = 0; n < reads; n++) begin
+      step = '{StepRead, pool_word($urandom_range(pool_lines - 1, 0), 7), n, '0};
+      body.push_back(step);
+    end
+    step = '{StepWrite, body[$urandom_range(reads - 1, 0)].addr, 0, word_t'(1)};
+    body.push_back(step);
+    push_txn(core, add_txn(body));
+  endfunction
+
   task automatic random_traffic(int unsigned ops_per_core, int unsigned pool_lines);
+    for (int core = 0; core < NumCores; core++) core_of(core).async_aborts = 1;
     for (int core = 0; core < NumCores; core++) begin
       for (int unsigned n = 0; n < ops_per_core; n++) begin
         int unsigned choice = $urandom_range(99, 0);
         word_addr_t  addr;
         if ($urandom_range(3, 0) == 0) addr = private_word(core, $urandom_range(127, 0));
-        else addr = pool_word($urandom_range(pool_lines - 1, 0), $urandom_range(7, 0));
-        if (choice < 55) begin
+        else addr = pool_word($urandom_range(pool_lines - 1, 0), $urandom_range(6, 0));
+        if (choice < 6) begin
+          push_random_txn(core, pool_lines);
+        end else if (choice < 55) begin
           push_load(core, addr, 1'b0, -1);
         end else if (choice < 90) begin
           push_store(core, addr, unique_data(core, n));
@@ -495,8 +616,10 @@ module tb_top;
   endtask
 
   task automatic test_random();
+    word_t final_memory[word_addr_t];
     random_traffic(300, 56);
     wait_idle();
+    void'(check_serializable(final_memory));
     for (int core = 0; core < NumCores; core++) check_counters(core);
     wait_idle();
   endtask
@@ -873,6 +996,25 @@ module tb_top;
     if (nack_answer_max == 0) fail("snoop_latency: no conflicting forward was answered with a Nack");
   endtask
 
+  function automatic void report_conflict_model();
+    int unsigned     decisions = 0;
+    int unsigned     unchecked = 0;
+    int unsigned     timed     = 0;
+    longint unsigned forward   = 0;
+    longint unsigned abort     = 0;
+    for (int core = 0; core < NumCores; core++) begin
+      decisions += cru_of(core).decisions;
+      unchecked += cru_of(core).unchecked;
+      timed     += cru_of(core).forwards_timed;
+      if (cru_of(core).forward_worst > forward) forward = cru_of(core).forward_worst;
+      if (cru_of(core).abort_worst > abort) abort = cru_of(core).abort_worst;
+    end
+    $display("RESULT conflict model: %0d SNP answers checked, %0d left to the ended transaction, %0d conflicting forwards timed (worst %0d cycles, limit %0d), worst abort to restart %0d cycles (limit %0d)",
+             decisions - unchecked, unchecked, timed, forward, ForwardLimit, abort, AbortPortLimit);
+    $display("RESULT coherence order: %0d plain loads checked, %0d of them after a release of their line",
+             ordered_loads, ordered_after_release);
+  endfunction
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -920,6 +1062,12 @@ module tb_top;
       "snoop_latency":  test_snoop_latency();
       default:          fail($sformatf("unknown test %s", test));
     endcase
+
+    // Every test ends with the counters of every subsystem against the models
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) check_counters(core);
+    wait_idle();
+    report_conflict_model();
 
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
