@@ -186,6 +186,7 @@ package bft_conflict_pkg;
     longint unsigned doom_event;
     string           doom_reason;
     abort_cause_e    doom_cause;
+    longint unsigned doom_seen;
     logic [15:0]     causes;
     logic [15:0]     doom_causes;
     longint unsigned conflict_event;
@@ -338,6 +339,7 @@ package bft_conflict_pkg;
       doomed      = 1;
       doom_reason = reason;
       doom_cause  = cause;
+      doom_seen   = cycle;
       doom_event  = event_cycle;
       doom_causes = earlier | (16'(1) << cause) | (16'(1) << CauseL1Capacity)
                     | (16'(1) << CauseL2Capacity);
@@ -726,6 +728,8 @@ package bft_conflict_pkg;
       end
 
       // Ack or AckData: no conflict, a lost conflict, or a transaction already ended
+      // A SNP message accepted before the abort was seen may have been decided first
+      if (abort_allowed && doomed && s.accepted <= doom_seen) doom_causes |= 16'(1) << abort_cause;
       if (abort_allowed) begin
         causes |= 16'(1) << abort_cause;
         conflict_event  = s.accepted;
