@@ -619,7 +619,6 @@ package bft_conflict_pkg;
       entry.accepted        = cycle;
       entry.rsp_held        = 0;
       snoops[flit.hdr.addr] = entry;
-      touched.delete(flit.hdr.addr);
     endfunction
 
     // RSP held by backpressure does not count against the forward limit
@@ -685,6 +684,9 @@ package bft_conflict_pkg;
                           ForwardLimit));
         end
       end
+
+      // Only a Nack leaves the line in the L1 as it was
+      if (flit.hdr.msg != MsgNack) touched.delete(line);
 
       none_allowed  = !(active_sure && member_sure);
       nack_allowed  = 0;
