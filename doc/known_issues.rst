@@ -12,6 +12,8 @@ built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together, because the drain miss of the first store takes one of the 16 L1 miss entries and a load miss is refused. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
+- ``bank_transfer``: an Inv that meets a read-set line while the core's own Upgrade of that line is outstanding is answered Ack without a conflict decision, and the transaction later commits (seed 1, subsystem 3, the fallback lock word), so the fallback lock does not exclude that transaction
+- ``randinit``: the Inv fault of ``bank_transfer`` (subsystem 1, the lock word), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
 - mutants: 8 of the 30 drawn faults survive their tests (M01, M06, M11, M12 and M20 in the L2 pipeline and snoop handler, M09 and M10 in the L1 fill victim choice, M27 in the L1 MSHR drain hand-off), so the rows of those three units stay out of CI until each survivor has a test that kills it or is shown equivalent
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: full-size synthesis and timing (make synth): not yet built
@@ -30,6 +32,6 @@ no failing test yet. Each is a line and a reason.
 - the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
 - the eight writeback lines of the L2 MSHRs are 4,440 bits of flops, above the 4,096-bit limit for flop arrays, because the snoop look-up and the REQ flit read a whole line in the same cycle
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
-- the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
+- the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
 - ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

@@ -37,17 +37,20 @@ Area                  Prediction
 Commands              status and depth of every command response, the restart window, the
                       cause and code of every restart
 Loads                 status of every response, and the value of every non-transactional
-                      load against the memory order of Section 2.2
+                      load against the coherence order of its word (Section 2.2)
 Stores                drops outside a transaction, ``DROPPED_STORES``
 Fabric                every message of the block against Section 6 of the specification, the
                       field values, the beat order, one request per line
 Home node             the directory state and every error listed for the home model
-Conflicts             the receiver decision from the SNP flit and the model's level, the
-                      requester rule applied to each relayed Nack, the resulting level and
-                      stall state, compared with ``STATUS``
+Conflicts             for every SNP message that meets a read-set or write-set line, the
+                      answer (Ack, AckData, or Nack with its level), whether the receiver
+                      aborts and its cause, and its level afterwards. For every relayed
+                      Nack, the requester's new level or its abort and cause (Section 2.3).
+                      Counters of the conflict resolution unit at the end of every test.
 Registers             every register value after reset, every counter at quiescence, and the
                       response of every APB transfer
-Timing                the latency targets and the reset window of the specification
+Timing                the reset window, and in every test the restart after every abort and
+                      the answer to every conflicting forward that hits in the L1
 ===================== ======================================================================
 
 Where the specification states that an order is free, the model accepts
@@ -61,9 +64,96 @@ A serializability checker keeps flat memory. At each commit point it replays
 the committed transaction's stores in commit order, and it checks that every
 transactional load of the transaction returned the value that flat memory held
 at the commit point, taking the transaction's own stores into account.
-Non-transactional loads are checked against the values that were visible
-between their acceptance and their response. A transaction that aborts is
-checked only for not leaking its stores, which no other core may read.
+A transaction that aborts is checked only for not leaking its stores, which
+no other core may read.
+
+Non-transactional loads are checked against the coherence order of their
+word, which the home model records as it grants ownership. Period 0 of a line
+is the memory at the last reset. Each grant of E or M opens a period, and the
+owner's release closes it with the line's data (AckData or PutM, or the
+memory for PutE). Inside a period the order holds the owner's stores in
+program order. Each byte of a load is placed at every position of the order
+that holds its value, and the load fails in these cases:
+
+- no position holds the value,
+- every position lies before the release of a period that closed before the
+  load was accepted,
+- every position lies before a position that the same core read with a load
+  answered before this one was accepted.
+
+A byte equal to the youngest older store of the loading core passes, because
+the store buffer may still forward it. A store is placed in a period of its
+core only when it was accepted before that period's release and after the
+core's previous period began, so a store held in the store buffer across two
+periods of its core would not be placed. The earlier check, which accepts the
+value of any store of another core made at any time, is kept for a line whose
+order is lost. That happens only in a testbench that resets one subsystem
+alone (Interface Specification, Section 11), which ``tb_top`` does not do.
+A load accepted after its core gave up its copy and answered before a new
+copy arrived also fails.
+
+2.3 Conflict model
+------------------
+
+The conflict model (``dv/model/bft_conflict_pkg.sv``) follows each subsystem
+from its ports alone. It keeps the transaction, the policy and initial level
+latched at BEGIN, the level with its valid bit, the stall state, and the
+read-set and write-set lines. Port events do not show when the block applies
+them, so the model keeps every state that the specification allows, as
+listed below.
+
+=================== =========================================================================
+Item                How the model knows it
+=================== =========================================================================
+Start               between the acceptance of the outermost BEGIN and its OK response
+Commit point        exactly 2 cycles before the OK response of the outermost COMMIT
+Abort point         after its port event (Interface Specification, Section 4.5) and by the
+                    restart
+Read set            certain from the ``LdOk`` response of a transactional load, possible
+                    from its acceptance
+Write set           possible from the acceptance of a transactional store, never certain,
+                    because the drain is not seen at the ports
+Level               a set of possible levels. A level seen in a REQ or a Nack on RSP keeps
+                    only that level. For 16 cycles after a relayed Nack a REQ may still
+                    show the earlier level, and a REQ may show the level that the decision
+                    on a SNP message not yet answered gives.
+Stall               from the Nack to the grant of its miss, within the window of Section
+                    10.3 of the specification
+Relayed Nack        applied for certain to a GetS of the active transaction. A Nacked GetX
+                    or Upgrade may be an ownership request, whose Nack changes nothing, so
+                    both results are kept.
+=================== =========================================================================
+
+For each answer to a SNP message the model forms every outcome of Section 8.3
+over the possible activity, membership, levels and stall states, and the
+answer must be one of them. A Nack must carry one of the predicted levels. An
+Ack or AckData where a conflict was certain ends the transaction: its restart
+must then give the conflict cause, or a capacity cause, because capacity
+aborts are not predicted and may come first. A transaction so ended that
+commits fails. A relayed Nack is run through the requester rules of Section
+8.4 for every possible level, and an abort that every level gives is required.
+A decision on a SNP message accepted before the previous transaction ended may
+belong to either transaction and is counted as unchecked. Every test prints
+the number of checked and unchecked answers.
+
+``NACKS_SENT`` is predicted exactly. ``NACKS_RECEIVED``, ``RETRIES``,
+``STALL_CYCLES`` and ``FUTILE_STALL_CYCLES`` are predicted as a range, whose
+low end counts only the certain events and the certain part of each stall
+window, and they are read over APB at the end of every test.
+
+The model also times, in every test, the restart of every abort. It is timed
+from the later of its port event and the last DAT flit against the 30-cycle
+limit of Section 4.5. The port event is the acceptance of the ABORT or BEGIN
+command or of the DAT flit of the aborting Nack, and for a capacity abort,
+whose event is a fill, the last DAT flit. A lost conflict is timed from its
+answer instead, which the block sends after the abort point, against the 24
+cycles that Section 4.5 gives from that point, because the snoop may wait for
+the L1 fill of its line before its decision. The first RSP flit of every
+conflicting forward is timed against the 8-cycle limit of Section 12. A forward is timed when its conflict is evident (a certain
+read-set line of a certainly active transaction, or a Nack answer) and its
+line is in the L1 (used with no fill in its L1 set since, or a write-set line
+outside the read set, which never leaves the L1). Cycles in which RSP is held
+by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
@@ -148,8 +238,8 @@ fixed ``+seed``. They are listed below. The five tests from ``contention`` to
 Test                 Checks
 ==================== =========================================================================
 ``smoke``            non-transactional loads and stores end to end on one core
-``random_seed1``,    random transactional and plain traffic on 16 cores
-``random_seed2``
+``random_seed1``,    random plain traffic on 16 cores, with short transactions on word 7 of the
+``random_seed2``     shared lines, which plain traffic leaves alone, and their serializability
 ``randinit``         the random test from a random initial state of every flop
 ``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
 ``reset_seed2``      allowed after reset
@@ -171,7 +261,9 @@ Test                 Checks
 
 Every top-level test drives random backpressure on REQ and RSP and random
 delays on SNP and DAT. The meeting cases of Section 9 of the specification
-and the corner cases of Section 3.4 are run in ``tb_directed`` instead.
+and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
+reference model and the conflict model run in every top-level test, which
+ends with the counters of every subsystem read over APB against them.
 
 3.3 Directed tests
 ------------------
@@ -372,16 +464,21 @@ Part                            State
 =============================== ====================================================
 Unit tests                      12 testbenches with 51 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
-                                ``tb_top``
+                                ``tb_top``, with the conflict model and the
+                                coherence order of Section 2 in every test
 Directed tests                  28 tests, 24 pass under both simulators (seed 1),
                                 and the other 4 are known issues
-Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
-                                the simulator ``hot_counter_rw`` stopped at the
-                                watchdog after 29 commits. ``throughput``
+Top-level tests                 ``tb_top`` with 18 tests. With the conflict model,
+                                under the simulator (seed 1), 16 pass and
+                                ``bank_transfer`` and ``randinit`` fail on the
+                                design faults listed in the known issues.
+                                ``hot_counter_rw`` passed in 428 s. ``throughput``
                                 measured 1.984 loads per cycle,
                                 ``commit_latency`` 2 cycles, ``abort_latency``
                                 5 cycles from the ABORT and ``snoop_latency`` 4
-                                cycles for a Nack answer.
+                                cycles for a Nack answer. The model timed 30
+                                conflicting forwards in ``randinit``, the
+                                slowest at 8 cycles.
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
