@@ -20,6 +20,8 @@ built".
 - ``snoop_random_seed4``: the same, 12 cycles
 - ``snoop_random_seed7``: the same, 9 cycles
 - ``snoop_random_seed8``: the same, 11 cycles
+- ``bank_transfer``: an Inv that meets a read-set line while the core's own Upgrade of that line is outstanding is answered Ack without a conflict decision, and the transaction later commits (seed 1, subsystem 3, the fallback lock word), so the fallback lock does not exclude that transaction
+- ``randinit``: the Inv fault of ``bank_transfer`` (subsystem 1, the lock word), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
 - mutants: 2 of the 30 drawn faults survive their tests (M09 and M10 in the L1 fill victim choice), so the rows of the ``l1_pipe`` unit stay out of CI until each survivor has a test that kills it or is shown equivalent. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: full-size synthesis and timing (make synth): not yet built
@@ -35,6 +37,6 @@ no failing test yet. Each is a line and a reason.
 - the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but no bound under every mix of traffic has been shown; a forward that also waits for two same-set pipeline operations is estimated near 8 cycles
-- the top-level reference model does not predict individual conflict decisions or the Nack, retry and stall counters under the chain-level policy; these are checked by the conflict resolution unit's own testbench and proofs
-- ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision. The likely cause is the fully forwarded transactional load that set no R bit (design review WR-5), which the same lock word showed in ``bank_transfer``; ``zipf_mix`` was not rerun under Verilator since that fix
+- the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
+- ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
