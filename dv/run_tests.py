@@ -11,17 +11,23 @@ Each test runs under Verilator and under the simulator whose command the make
 include in tools/ supplies through BFT_SIM_RUN.  A run passes only if it exits
 with 0 and prints TEST PASSED.  A failure of a test named in
 doc/known_issues.rst is reported but does not fail the run.
+
+Verilator models are built with line, branch and user coverage, and each run
+leaves <build>/coverage/<test>.dat with a manifest holding the digest of its
+sources, which make coverage checks before it merges the data.
 """
 
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import pathlib
 import re
 import shlex
 import subprocess
 import sys
+import tempfile
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -31,9 +37,49 @@ VERILATOR_BUILD = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-O2", "--output-groups", "32",
-    # The 16-subsystem testbench makes over 100 MB of C++: compile it unoptimized
-    "-CFLAGS", "-O0",
+    # The 16-subsystem testbench makes about 180 MB of C++ with coverage: the
+    # run-time code is optimized and the constructors, which hold most of the
+    # coverage tables, are not
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
 ]
+COVERAGE_BUILD = ["--coverage-line", "--coverage-user"]
+CASES = ROOT / "dv" / "tests" / "cases"
+
+
+def expand_file_list(file_list, seen=None):
+    """Every source a file list names, with the contents of its include folders."""
+    seen = set() if seen is None else seen
+    files = []
+    for line in (ROOT / file_list).read_text().splitlines():
+        word = line.split("//", 1)[0].strip()
+        if not word:
+            continue
+        if word.startswith("-f "):
+            nested = word[3:].strip()
+            if nested not in seen:
+                seen.add(nested)
+                files.append(ROOT / nested)
+                files += expand_file_list(nested, seen)
+        elif word.startswith("+incdir+"):
+            files += sorted(path for path in (ROOT / word[len("+incdir+"):]).glob("*")
+                            if path.is_file())
+        elif not word.startswith(("+", "-")):
+            files.append(ROOT / word)
+    return files
+
+
+def source_digest(test, build_command):
+    """Digest of what a test's coverage data depends on."""
+    digest = hashlib.sha1()
+    digest.update(" ".join(build_command).encode())
+    digest.update(" ".join([test["name"], test["top"], test["random_init"] or ""]
+                           + test["plusargs"]).encode())
+    sources = [ROOT / test["file_list"]] + expand_file_list(test["file_list"])
+    sources += sorted(CASES.glob("*")) if CASES.is_dir() else []
+    for path in sources:
+        digest.update(str(path.relative_to(ROOT)).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
 
 
 def read_tests(pattern):
@@ -74,53 +120,80 @@ def read_known_issues():
 
 
 def run(command, log, timeout, cwd=ROOT):
-    start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
-        output += f"\nwall-clock time-out after {timeout} s\n"
-        code = -1
+    """Runs a command into its log; returns exit code, output, wall and CPU seconds."""
     log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    cpu = 0.0
+    with tempfile.TemporaryFile() as capture:
+        process = subprocess.Popen(command, cwd=cwd, stdout=capture, stderr=subprocess.STDOUT)
+        note = ""
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                process.returncode = code
+                cpu = usage.ru_utime + usage.ru_stime
+                break
+            if time.monotonic() - start > timeout:
+                process.kill()
+                _, _, usage = os.wait4(process.pid, 0)
+                process.returncode = code = -1
+                cpu = usage.ru_utime + usage.ru_stime
+                note = f"\nwall-clock time-out after {timeout} s\n"
+                break
+            time.sleep(0.2)
+        capture.seek(0)
+        output = capture.read().decode(errors="replace") + note
     log.write_text(" ".join(shlex.quote(str(word)) for word in command) + "\n" + output)
-    return code, output, time.monotonic() - start
+    return code, output, time.monotonic() - start, cpu
 
 
-def verilator_build(key, test, build_root, jobs):
+def build_command(coverage):
+    return VERILATOR_BUILD + (COVERAGE_BUILD if coverage else [])
+
+
+def verilator_build(key, test, build_root, jobs, coverage):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
-    command = VERILATOR_BUILD + ["-j", str(jobs), "-Mdir", str(build), "--top-module", test["top"],
-                                "-f", test["file_list"], "-o", "Vtb"]
-    code, _, seconds = run(command, log, 1800)
+    command = build_command(coverage) + ["-j", str(jobs), "-Mdir", str(build),
+                                         "--top-module", test["top"],
+                                         "-f", test["file_list"], "-o", "Vtb"]
+    code, _, seconds, _ = run(command, log, 3600)
     return code == 0, build / "Vtb", log, seconds
 
 
-def run_test(test, simulator, binary, build_root, seed, timeout):
+def run_test(test, simulator, binary, build_root, seed, timeout, coverage):
     log = build_root / "logs" / f"{test['name']}.{simulator}.log"
     if simulator == "verilator":
         command = [str(binary), f"+verilator+seed+{seed}"]
+        if coverage:
+            data = build_root / "coverage" / f"{test['name']}.dat"
+            data.parent.mkdir(parents=True, exist_ok=True)
+            data.unlink(missing_ok=True)
+            command.append(f"+verilator+coverage+file+{data}")
         if test["random_init"]:
             command.append("+verilator+rand+reset+2")
         command += test["plusargs"]
     else:
         template = os.environ.get("BFT_SIM_RUN")
         if not template:
-            return False, log, 0.0, "BFT_SIM_RUN is not set: the simulator cannot run"
+            return False, log, 0.0, 0.0, "BFT_SIM_RUN is not set: the simulator cannot run"
         words = shlex.split(template.format(file_list=test["file_list"], top=test["top"], seed=seed))
         if test["random_init"]:
             template = os.environ.get("BFT_SIM_RANDOM_INIT")
             if not template:
-                return False, log, 0.0, "BFT_SIM_RANDOM_INIT is not set"
+                return False, log, 0.0, 0.0, "BFT_SIM_RANDOM_INIT is not set"
             words += shlex.split(template.format(seed=seed, module=test["random_init"]))
         command = words + test["plusargs"]
-    code, output, seconds = run(command, log, timeout)
+    code, output, seconds, cpu = run(command, log, timeout)
     passed = code == 0 and PASS_MARK in output
     reason = "" if passed else (f"exit {code}" if code != 0 else f"no {PASS_MARK}")
-    return passed, log, seconds, reason
+    if simulator == "verilator" and coverage:
+        manifest = {"digest": source_digest(test, build_command(True)), "seed": seed,
+                    "passed": passed, "seconds": round(seconds, 1), "cpu": round(cpu, 1)}
+        (build_root / "coverage" / f"{test['name']}.json").write_text(json.dumps(manifest) + "\n")
+    return passed, log, seconds, cpu, reason
 
 
 def main():
@@ -131,6 +204,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default="build/test")
+    parser.add_argument("--no-coverage", dest="coverage", action="store_false",
+                        help="build the Verilator models without coverage")
     args = parser.parse_args()
 
     build_root = ROOT / args.build
@@ -156,7 +231,8 @@ def main():
             builds.setdefault(key, test)
         per_build = max(2, args.jobs // 2)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(verilator_build, key, test, build_root, per_build): key
+            futures = {pool.submit(verilator_build, key, test, build_root, per_build,
+                                   args.coverage): key
                        for key, test in builds.items()}
             for future in concurrent.futures.as_completed(futures):
                 ok, binary, log, seconds = future.result()
@@ -177,14 +253,15 @@ def main():
                 print(f"FAIL  {test['name']} [{simulator}] build failed", flush=True)
                 continue
             future = pool.submit(run_test, test, simulator, binaries.get(test.get("key")),
-                                 build_root, args.seed, args.timeout)
+                                 build_root, args.seed, args.timeout, args.coverage)
             futures[future] = (test, simulator)
         for future in concurrent.futures.as_completed(futures):
             test, simulator = futures[future]
-            passed, log, seconds, reason = future.result()
+            passed, log, seconds, cpu, reason = future.result()
             results.append((test, simulator, passed, reason))
             word = "PASS " if passed else "FAIL "
-            detail = f"{seconds:6.1f} s" if passed else f"{reason} ({log.relative_to(ROOT)})"
+            detail = (f"{seconds:6.1f} s, {cpu:6.1f} s CPU" if passed
+                      else f"{reason} ({log.relative_to(ROOT)})")
             print(f"{word} {test['name']} [{simulator}] {detail}", flush=True)
 
     # Summary
