@@ -11,5 +11,6 @@
 -f rtl/tx/bft_backoff_chk.f
 -f rtl/tx/bft_cru_chk.f
 -f rtl/lib/bft_lib_chk.f
+-f dv/cover/bft_cover.f
 +incdir+dv/directed
 dv/directed/tb_directed.sv

@@ -18,3 +18,4 @@ dv/lib/bft_tb_net.sv
 dv/lib/bft_tb_home.sv
 dv/lib/bft_tb_core.sv
 dv/top/tb_top.sv
+-f dv/cover/bft_cover.f

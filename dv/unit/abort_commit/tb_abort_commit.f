@@ -4,4 +4,5 @@
 -f rtl/tx/bft_cru_chk.f
 -f rtl/tx/bft_abort_commit.f
 -f rtl/tx/bft_abort_commit_chk.f
+-f dv/cover/bft_cru_cov.f
 dv/unit/abort_commit/tb_abort_commit.sv

@@ -1,0 +1,66 @@
+// =============================================================================
+// bft_l1_pipe_cov.sv : load queue, drain and probe cover points
+// =============================================================================
+
+module bft_l1_pipe_cov
+  import bft_pkg::*;
+  import bft_cover_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  logic load_queue_full,
+  input  logic push_probed,
+  input  logic drain_held,
+  input  logic load_counted
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (load_queue_full) begin
+        cover_groups::events.sample(EventLoadQueueFull);
+      end
+      if (push_probed) begin
+        cover_groups::race.sample(RaceDr3);
+      end
+      if (drain_held) begin
+        cover_groups::race.sample(RaceSr1);
+      end
+      if (load_counted) begin
+        cover_groups::race.sample(RaceDr7);
+      end
+    end
+  end
+
+endmodule
+
+// Load queue of one port full
+bind bft_l1_ldq bft_l1_pipe_cov u_bft_l1_ldq_cov (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .load_queue_full (valid_q == '1),
+  .push_probed     (1'b0),
+  .drain_held      (1'b0),
+  .load_counted    (1'b0)
+);
+
+// Probe action on a line with a clean-copy push pending, and a drain held at
+// its permission check by a probe
+bind bft_l1_drain bft_l1_pipe_cov u_bft_l1_drain_cov (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .load_queue_full (1'b0),
+  .push_probed     (push_busy_o && act_valid_i && (act_set_i == push_set_q)
+                    && (act_way_i == push_way_q)),
+  .drain_held      (d1_valid_q && d1_hold_i),
+  .load_counted    (1'b0)
+);
+
+// Probe look that counts a load in the pipeline as R set
+bind bft_l1_probe bft_l1_pipe_cov u_bft_l1_probe_cov (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .load_queue_full (1'b0),
+  .push_probed     (1'b0),
+  .drain_held      (1'b0),
+  .load_counted    (l1_snp_look_valid_o && look_pending_read_i)
+);

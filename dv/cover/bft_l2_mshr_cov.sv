@@ -1,0 +1,34 @@
+// =============================================================================
+// bft_l2_mshr_cov.sv : L2 request and writeback entry cover points
+// =============================================================================
+
+module bft_l2_mshr_cov
+  import bft_pkg::*;
+  import bft_cover_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic [L2MshrEntries-1:0] req_free,
+  input  logic [WbEntries-1:0]     wb_free
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (req_free == '0) begin
+        cover_groups::events.sample(EventL2MshrFull);
+        cover_groups::race.sample(RaceDr8);
+      end
+      if (wb_free == '0) begin
+        cover_groups::events.sample(EventWritebackFull);
+      end
+    end
+  end
+
+endmodule
+
+bind bft_l2_mshr bft_l2_mshr_cov u_bft_l2_mshr_cov (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .req_free (req_free),
+  .wb_free  (wb_free)
+);
