@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, coverage and model targets
 # =============================================================================
 
 SHELL := /bin/bash
@@ -16,7 +16,7 @@ PARAMS_full   := -GL1Sets=128 -GL2Sets=1024
 PARAMS_layout := -GL1Sets=32 -GL2Sets=128
 PARAMS_tb     := -GL1Sets=4 -GL2Sets=16
 
-.PHONY: all lint test elab model formal mutants regs tools-check clean
+.PHONY: all lint test elab coverage model formal mutants regs tools-check clean
 
 all: lint test elab
 
@@ -51,6 +51,15 @@ lint: tools-check
 
 test: tools-check
 	python3 dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test
+
+# -----------------------------------------------------------------------------
+# Coverage: merges what make test left, 90 % of RTL lines and branches, every
+# cover bin of dv/cover hit or waived in dv/cover/waivers.txt
+# -----------------------------------------------------------------------------
+
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
+	python3 dv/cover/coverage.py --build $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Synthesis read: no latch, loop, undriven or multiply driven net
