@@ -190,7 +190,7 @@ def run_test(test, simulator, binary, build_root, seed, timeout, coverage):
     passed = code == 0 and PASS_MARK in output
     reason = "" if passed else (f"exit {code}" if code != 0 else f"no {PASS_MARK}")
     if simulator == "verilator" and coverage:
-        manifest = {"digest": source_digest(test, build_command(True)), "seed": seed,
+        manifest = {"digest": test["digest"], "seed": seed,
                     "passed": passed, "seconds": round(seconds, 1), "cpu": round(cpu, 1)}
         (build_root / "coverage" / f"{test['name']}.json").write_text(json.dumps(manifest) + "\n")
     return passed, log, seconds, cpu, reason
@@ -214,6 +214,11 @@ def main():
     if not tests:
         print("no tests found")
         return 1
+
+    # Digests are taken before the build, so an edit during the run leaves stale data
+    if args.coverage:
+        for test in tests:
+            test["digest"] = source_digest(test, build_command(True))
 
     simulators = ["verilator", "simulator"] if args.sim == "both" else [args.sim]
     if "simulator" in simulators and not os.environ.get("BFT_SIM_RUN"):

@@ -40,7 +40,7 @@ bind bft_snoop bft_l2_cov u_bft_snoop_cov (
   .rst_ni         (rst_ni),
   .look_valid     (l1_snp_look_valid_i),
   .look_kind      (req_q[l1_snp_look_i.tag].kind),
-  .look_state     (l1_snp_look_i.hit ? l1_snp_look_i.state : MesiI),
+  .look_state     (l1_snp_look_i.hit ? l1_snp_look_i.state : bft_pkg::MesiI),
   .look_read_set  (l1_snp_look_i.read_set),
   .look_write_set (l1_snp_look_i.write_set),
   .race_hit       ({
@@ -52,7 +52,7 @@ bind bft_snoop bft_l2_cov u_bft_snoop_cov (
     4'b0,
     1'b0,
     // DR-6
-    l2p_snp_look_valid_i && l2m_snp_look_i.mshr_hit && (l2m_snp_look_i.mshr_req == ReqUpgrade)
+    l2p_snp_look_valid_i && l2m_snp_look_i.mshr_hit && (l2m_snp_look_i.mshr_req == bft_pkg::ReqUpgrade)
         && (req_q[l2p_snp_look_i.idx].kind == KindInv),
     // DR-5, DR-4, DR-3
     3'b0,
@@ -73,7 +73,7 @@ bind bft_snoop_rsp bft_l2_cov u_bft_snoop_rsp_cov (
   .rst_ni         (rst_ni),
   .look_valid     (1'b0),
   .look_kind      (2'd0),
-  .look_state     (MesiI),
+  .look_state     (bft_pkg::MesiI),
   .look_read_set  (1'b0),
   .look_write_set (1'b0),
   .race_hit       ({
@@ -95,14 +95,14 @@ bind bft_l2_pipe bft_l2_cov u_bft_l2_pipe_cov (
   .rst_ni         (rst_ni),
   .look_valid     (1'b0),
   .look_kind      (2'd0),
-  .look_state     (MesiI),
+  .look_state     (bft_pkg::MesiI),
   .look_read_set  (1'b0),
   .look_write_set (1'b0),
   .race_hit       ({
     // SR-5 to SR-3
     3'b0,
     // SR-2
-    p2_valid_q && (p2_op_q == bft_l2_pkg::OpFill) && (l2m_l2p_fill_i.kind == L2FillNack)
+    p2_valid_q && (p2_op_q == bft_l2_pkg::OpFill) && (l2m_l2p_fill_i.kind == bft_pkg::L2FillNack)
         && p2_hit_q && p2_entries_q[p2_way_q].kept,
     // SR-1 to DR-6
     5'b0,
