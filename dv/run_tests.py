@@ -225,49 +225,54 @@ def main():
         print("BFT_SIM_RUN is not set: run through make, which takes the simulator command from tools/")
         return 1
     results = []
-    binaries = {}
 
-    # Verilator builds, one per file list and top
+    def report(test, simulator, passed, log, seconds, cpu, reason):
+        results.append((test, simulator, passed, reason))
+        word = "PASS " if passed else "FAIL "
+        detail = (f"{seconds:6.1f} s, {cpu:6.1f} s CPU" if passed
+                  else f"{reason} ({log.relative_to(ROOT)})")
+        print(f"{word} {test['name']} [{simulator}] {detail}", flush=True)
+
+    # One Verilator build per file list and top, the largest first. The runs of
+    # a build start once it is built, beside the simulator runs.
+    builds = {}
     if "verilator" in simulators:
-        builds = {}
         for test in tests:
             key = hashlib.sha1(f"{test['file_list']}:{test['top']}".encode()).hexdigest()[:12]
             test["key"] = key
-            builds.setdefault(key, test)
-        per_build = max(2, args.jobs // 2)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(verilator_build, key, test, build_root, per_build,
-                                   args.coverage): key
-                       for key, test in builds.items()}
-            for future in concurrent.futures.as_completed(futures):
-                ok, binary, log, seconds = future.result()
-                binaries[futures[future]] = binary if ok else None
-                if not ok:
-                    print(f"BUILD FAILED {builds[futures[future]]['file_list']} ({log})", flush=True)
-
-    # Runs
-    jobs = []
-    for test in tests:
-        for simulator in simulators:
-            jobs.append((test, simulator))
+            builds.setdefault(key, []).append(test)
+    size = {key: sum(path.stat().st_size for path in expand_file_list(group[0]["file_list"]))
+            for key, group in builds.items()}
+    per_build = max(2, args.jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test, simulator in jobs:
-            if simulator == "verilator" and binaries.get(test["key"]) is None:
-                results.append((test, simulator, False, "build failed"))
-                print(f"FAIL  {test['name']} [{simulator}] build failed", flush=True)
-                continue
-            future = pool.submit(run_test, test, simulator, binaries.get(test.get("key")),
-                                 build_root, args.seed, args.timeout, args.coverage)
-            futures[future] = (test, simulator)
-        for future in concurrent.futures.as_completed(futures):
-            test, simulator = futures[future]
-            passed, log, seconds, cpu, reason = future.result()
-            results.append((test, simulator, passed, reason))
-            word = "PASS " if passed else "FAIL "
-            detail = (f"{seconds:6.1f} s, {cpu:6.1f} s CPU" if passed
-                      else f"{reason} ({log.relative_to(ROOT)})")
-            print(f"{word} {test['name']} [{simulator}] {detail}", flush=True)
+        pending = {}
+        for key in sorted(builds, key=lambda key: -size[key]):
+            future = pool.submit(verilator_build, key, builds[key][0], build_root, per_build,
+                                 args.coverage)
+            pending[future] = ("build", key)
+        if "simulator" in simulators:
+            for test in tests:
+                future = pool.submit(run_test, test, "simulator", None, build_root, args.seed,
+                                     args.timeout, args.coverage)
+                pending[future] = ("run", (test, "simulator"))
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, what = pending.pop(future)
+                if kind == "run":
+                    report(*what, *future.result())
+                    continue
+                ok, binary, log, _ = future.result()
+                for test in builds[what]:
+                    if not ok:
+                        report(test, "verilator", False, log, 0.0, 0.0, "build failed")
+                        continue
+                    run = pool.submit(run_test, test, "verilator", binary, build_root, args.seed,
+                                      args.timeout, args.coverage)
+                    pending[run] = ("run", (test, "verilator"))
+                if not ok:
+                    print(f"BUILD FAILED {builds[what][0]['file_list']} ({log})", flush=True)
 
     # Summary
     passed = sum(1 for result in results if result[2])

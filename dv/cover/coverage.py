@@ -62,15 +62,14 @@ def read_waivers():
 def read_units():
     """Unit of each RTL file, from the unit file lists."""
     units = {}
-    for file_list in sorted(ROOT.glob("rtl/*/*.f")):
+    for file_list in sorted(ROOT.glob("rtl/*/*.f")) + [ROOT / "rtl" / "bft_top.f"]:
         unit = file_list.stem.removeprefix("bft_")
-        if unit.endswith("_chk") or unit in ("top", "pkg"):
+        if unit.endswith("_chk"):
             continue
         for line in file_list.read_text().splitlines():
             word = line.strip()
             if word.endswith(".sv"):
                 units.setdefault(word, unit)
-    units["rtl/top/bft_top.sv"] = "top"
     return units
 
 
