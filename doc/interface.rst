@@ -682,7 +682,10 @@ does not expect. The list is complete for a correct block.
   0, a beat sent out of order, or a second flit of another message between
   the two beats of one message.
 - A GetS, GetX or Upgrade from a core that already has one for the same line
-  queued or in service.
+  queued or in service. A request in service that waits only for the
+  CompAck of that core does not count, because REQ and RSP are not ordered
+  and the block may send its next request once the CompAck has left. The
+  new request waits in the queue of the line.
 - A GetS, GetX or Upgrade from the current owner of the line.
 - An Ack, AckData or Nack for a line on which the home awaits no answer from
   that core.
@@ -978,13 +981,22 @@ Bits    Field           Meaning
 
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
-commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
+commit points only, so inner COMMITs are not counted. The event of an
+``ABORTS_c`` counter is the abort point, and that of ``COMMITS`` the commit
+point, so a read in cycle ``r`` shows the aborts whose abort point is at or
+before cycle ``r-2``. A test can bound an abort point this way. ``NACKS_RECEIVED``
 counts the Nacks relayed for transactional load and drain misses of the active
 transaction, under either policy. Nacks of ownership requests and of ended
 transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point
 by the stall cycles of the aborted transaction, including the abort cycle
 itself when the transaction was stalled in it. That cycle is also counted in
 ``STALL_CYCLES``.
+
+The stall of a Nacked miss is not visible at the ports, so its extent is
+bounded from them. It begins in a cycle from the one after the Nack is
+accepted on DAT to 8 cycles after it, and it lasts until a cycle from the
+acceptance of the last DAT flit of the miss's Data or Grant to 32 cycles
+after it, or until the end of the transaction if that comes first.
 
 11. Reset and Initialization
 ============================
