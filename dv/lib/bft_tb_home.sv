@@ -6,6 +6,8 @@ module bft_tb_home
   import bft_pkg::*;
   import bft_tb_pkg::*;
   import bft_ref_pkg::requester_wins_all;
+  import bft_ref_pkg::order_grant;
+  import bft_ref_pkg::order_release;
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -61,6 +63,8 @@ module bft_tb_home
   } dir_entry_t;
 
   dir_entry_t directory[line_addr_t];
+  // Cores that gave a line away by AckData and may still send a Put of it
+  logic [NumCores-1:0] late_put[line_addr_t];
   message_t   pending[$];
   message_t   req_partial[NumCores];
   message_t   rsp_partial[NumCores];
@@ -115,6 +119,7 @@ module bft_tb_home
 
   function automatic void send_data(message_t request, mesi_e state, line_data_t data);
     fab_flit_t flit;
+    if (state != MesiS) order_grant(request.hdr.addr, request.sender);
     for (int beat = 0; beat < BeatsPerLine; beat++) begin
       flit             = '0;
       flit.hdr.msg     = MsgData;
@@ -163,11 +168,17 @@ module bft_tb_home
     case (request.hdr.msg)
       MsgPutM, MsgPutE: begin
         if (entry.state == DirOwned && entry.owner == sender) begin
+          order_release(line, sender, (request.hdr.msg == MsgPutM) ? request.data
+                                                                   : read_memory(line));
           if (request.hdr.msg == MsgPutM) home_memory[line] = request.data;
           entry.state   = DirI;
           entry.owner   = -1;
           entry.sharers = '0;
+        end else if (!late_put.exists(line) || !late_put[line][sender]) begin
+          fail($sformatf("home: %s %h from core %0d, which neither owns the line nor gave it away",
+                         request.hdr.msg.name(), line, sender));
         end
+        if (late_put.exists(line)) late_put[line][sender] = 1'b0;
         send_single(sender, MsgPutAck, line, request.hdr);
       end
 
@@ -222,6 +233,7 @@ module bft_tb_home
   function automatic dir_entry_t finish_exclusive(dir_entry_t entry);
     line_addr_t line = entry.request.hdr.addr;
     if (entry.grant_only) begin
+      order_grant(line, entry.request.sender);
       send_single(entry.request.sender, MsgGrant, line, entry.request.hdr);
     end else begin
       send_data(entry.request, MesiM, read_memory(line));
@@ -260,6 +272,7 @@ module bft_tb_home
       entry.busy          = 0;
       entry.wait_comp_ack = 0;
       directory[line]     = entry;
+      if (late_put.exists(line)) late_put[line][sender] = 1'b0;
       return;
     end
 
@@ -291,8 +304,11 @@ module bft_tb_home
       end
       MsgAckData: begin
         if (entry.state == DirOwned) begin
+          order_release(line, sender, response.data);
           home_memory[line]         = response.data;
           entry.owner_answered_data = 1;
+          if (!late_put.exists(line)) late_put[line] = '0;
+          late_put[line][sender] = 1'b1;
         end else begin
           fail($sformatf("home: AckData %h from core %0d answers an Inv", line, sender));
         end
@@ -384,14 +400,17 @@ module bft_tb_home
     end
   endfunction
 
-  // One GetS, GetX or Upgrade per line and core, queued or in service
+  // One GetS, GetX or Upgrade per line and core, queued or in service. One
+  // that waits only for the core's CompAck is done on the core's side, and
+  // its CompAck may still be behind the next request on another channel.
   function automatic bit request_open(int sender, line_addr_t line);
     foreach (pending[i]) begin
       if (pending[i].sender == sender && pending[i].hdr.addr == line
           && pending[i].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
     end
     if (directory.exists(line) && directory[line].busy && directory[line].request.sender == sender
-        && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
+        && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}
+        && !directory[line].wait_comp_ack) return 1;
     return 0;
   endfunction
 
@@ -438,6 +457,7 @@ module bft_tb_home
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       directory.delete();
+      late_put.delete();
       pending.delete();
       for (int core = 0; core < NumCores; core++) begin
         snp_queue[core].delete();

@@ -131,6 +131,7 @@ module bft_top
   abort_cause_e ac_apb_abort_cause;
 
   // Backoff
+  backoff_step_t l1m_bo_step;
   backoff_t     bo_l1m_delay;
   logic         bo_apb_stall_cycle;
   logic         bo_apb_futile_valid;
@@ -211,6 +212,7 @@ module bft_top
   wb_req_t       l2p_l2m_wb;
 
   // Snoop handler and L2 MSHRs
+  logic          snp_l2m_look_valid;
   line_addr_t    snp_l2m_look_line;
   l2m_look_rsp_t l2m_snp_look;
   logic          l2m_snp_compack_valid;
@@ -324,6 +326,7 @@ module bft_top
     .tx_state_i             (tx_state),
     .cru_bo_end_valid_i     (cru_ac_end_valid),
     .cru_bo_end_i           (cru_ac_end),
+    .l1m_bo_step_i          (l1m_bo_step),
     .bo_l1m_delay_o         (bo_l1m_delay),
     .bo_apb_stall_cycle_o   (bo_apb_stall_cycle),
     .bo_apb_futile_valid_o  (bo_apb_futile_valid),
@@ -435,6 +438,7 @@ module bft_top
     .l1_l1m_fill_done_i       (l1_l1m_fill_done),
     .l2m_l1m_nack_valid_i     (l2_l1m_nack_valid),
     .l2m_l1m_nack_i           (l2_l1m_nack),
+    .l1m_bo_step_o            (l1m_bo_step),
     .bo_l1m_delay_i           (bo_l1m_delay),
     .l1m_l1_ans_valid_o       (l1m_l1_ans_valid),
     .l1_l1m_ans_ready_i       (l1_l1m_ans_ready),
@@ -554,6 +558,7 @@ module bft_top
     .l2p_l2m_wb_valid_i        (l2p_l2m_wb_valid),
     .l2m_l2p_wb_ready_o        (l2m_l2p_wb_ready),
     .l2p_l2m_wb_i              (l2p_l2m_wb),
+    .snp_l2m_look_valid_i      (snp_l2m_look_valid),
     .snp_l2m_look_line_i       (snp_l2m_look_line),
     .l2m_snp_look_o            (l2m_snp_look),
     .l2m_snp_compack_valid_o   (l2m_snp_compack_valid),
@@ -592,6 +597,7 @@ module bft_top
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
     .cru_snp_decide_i        (cru_snp_decide),
+    .snp_l2m_look_valid_o    (snp_l2m_look_valid),
     .snp_l2m_look_line_o     (snp_l2m_look_line),
     .l2m_snp_look_i          (l2m_snp_look),
     .l2m_snp_compack_valid_i (l2m_snp_compack_valid),
