@@ -116,6 +116,7 @@ module bft_snoop
   logic [SnpEntries-1:0]  l1_done_q;
   logic [SnpEntries-1:0]  decided_q;
   logic [SnpEntries-1:0]  abort_wait_q;
+  logic [SnpEntries-1:0]  lost_q;
   logic [SnpEntries-1:0]  nack_q;
   logic [SnpEntries-1:0]  conflict_q;
   logic [SnpEntries-1:0]  capacity_q;
@@ -533,11 +534,14 @@ module bft_snoop
                             l2p_snp_beat_valid_i[0] && (l2p_snp_beat_i[0].idx == snp_idx_t'(entry))};
       act_arrive[entry]   = l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry));
       // An L1 copy that is not modified adds no data, so the answer may leave
-      // before the act. The line stays locked against loads and drains until
-      // the act.
+      // before the act. Neither does a copy with W set once the decision has
+      // aborted its transaction, because the abort discards it and the L2
+      // copy is answered. The line stays locked against loads and drains
+      // until the act.
       raise_data[entry]   = proceed[entry] && !answered_q[entry] && is_forward[entry]
                          && holds_data[entry]
-                         && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry])
+                         && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry]
+                             || (lost_q[entry] && l1_write_q[entry]))
                          && (!expect_beats[entry] || (beats_now[entry] == 2'b11));
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
                          && !locked_q[entry] && !update_q[entry] && !answer_q[entry]
@@ -554,6 +558,7 @@ module bft_snoop
       l1_done_q     <= '0;
       decided_q     <= '0;
       abort_wait_q  <= '0;
+      lost_q        <= '0;
       nack_q        <= '0;
       conflict_q    <= '0;
       capacity_q    <= '0;
@@ -581,6 +586,7 @@ module bft_snoop
           l1_done_q[entry]     <= 1'b0;
           decided_q[entry]     <= 1'b0;
           abort_wait_q[entry]  <= 1'b0;
+          lost_q[entry]        <= 1'b0;
           nack_q[entry]        <= 1'b0;
           conflict_q[entry]    <= 1'b0;
           capacity_q[entry]    <= 1'b0;
@@ -637,6 +643,7 @@ module bft_snoop
           conflict_q[entry]   <= 1'b1;
           nack_q[entry]       <= cru_snp_decide_i.nack;
           abort_wait_q[entry] <= cru_snp_decide_i.abort_self;
+          lost_q[entry]       <= cru_snp_decide_i.abort_self;
           if (cru_snp_decide_i.nack) begin
             answer_q[entry]   <= 1'b1;
             answered_q[entry] <= 1'b1;
