@@ -420,10 +420,10 @@ are ready. Lookup passes go ahead of update passes at P0, which cannot starve
 because each entry makes one lookup. The conflict decision is made in the
 cycle the L2 result arrives, and the CRU is called only on a conflict. Ack
 and Nack may leave before the L1 act while the L1 line stays locked, and so
-may the AckData of a forward whose L1 copy was not M at the look, because its
-L2 data is then final. AckData carries M when the line is
-dirty in the L1, M in the L2 or dirty in the writeback buffer, and E
-otherwise.
+may the AckData of a forward whose L1 copy was not M at the look, or had W
+set when the decision aborted the transaction, because its L2 data is then
+final. AckData carries M when the line is dirty in the L1, M in the L2 or
+dirty in the writeback buffer, and E otherwise.
 
 A snoop waits outside the L2 pipeline while its line is in the L1 fill
 queue, was installed by the L1 within the last 2 cycles, or sits in the
