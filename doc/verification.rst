@@ -37,17 +37,20 @@ Area                  Prediction
 Commands              status and depth of every command response, the restart window, the
                       cause and code of every restart
 Loads                 status of every response, and the value of every non-transactional
-                      load against the memory order of Section 2.2
+                      load against the coherence order of its word (Section 2.2)
 Stores                drops outside a transaction, ``DROPPED_STORES``
 Fabric                every message of the block against Section 6 of the specification, the
                       field values, the beat order, one request per line
 Home node             the directory state and every error listed for the home model
-Conflicts             the receiver decision from the SNP flit and the model's level, the
-                      requester rule applied to each relayed Nack, the resulting level and
-                      stall state, compared with ``STATUS``
+Conflicts             for every SNP message that meets a read-set or write-set line, the
+                      answer (Ack, AckData, or Nack with its level), whether the receiver
+                      aborts and its cause, and its level afterwards. For every relayed
+                      Nack, the requester's new level or its abort and cause (Section 2.3).
+                      Counters of the conflict resolution unit at the end of every test.
 Registers             every register value after reset, every counter at quiescence, and the
                       response of every APB transfer
-Timing                the latency targets and the reset window of the specification
+Timing                the reset window, and in every test the restart after every abort and
+                      the answer to every conflicting forward that hits in the L1
 ===================== ======================================================================
 
 Where the specification states that an order is free, the model accepts
@@ -61,9 +64,96 @@ A serializability checker keeps flat memory. At each commit point it replays
 the committed transaction's stores in commit order, and it checks that every
 transactional load of the transaction returned the value that flat memory held
 at the commit point, taking the transaction's own stores into account.
-Non-transactional loads are checked against the values that were visible
-between their acceptance and their response. A transaction that aborts is
-checked only for not leaking its stores, which no other core may read.
+A transaction that aborts is checked only for not leaking its stores, which
+no other core may read.
+
+Non-transactional loads are checked against the coherence order of their
+word, which the home model records as it grants ownership. Period 0 of a line
+is the memory at the last reset. Each grant of E or M opens a period, and the
+owner's release closes it with the line's data (AckData or PutM, or the
+memory for PutE). Inside a period the order holds the owner's stores in
+program order. Each byte of a load is placed at every position of the order
+that holds its value, and the load fails in these cases:
+
+- no position holds the value,
+- every position lies before the release of a period that closed before the
+  load was accepted,
+- every position lies before a position that the same core read with a load
+  answered before this one was accepted.
+
+A byte equal to the youngest older store of the loading core passes, because
+the store buffer may still forward it. A store is placed in a period of its
+core only when it was accepted before that period's release and after the
+core's previous period began, so a store held in the store buffer across two
+periods of its core would not be placed. The earlier check, which accepts the
+value of any store of another core made at any time, is kept for a line whose
+order is lost. That happens only in a testbench that resets one subsystem
+alone (Interface Specification, Section 11), which ``tb_top`` does not do.
+A load accepted after its core gave up its copy and answered before a new
+copy arrived also fails.
+
+2.3 Conflict model
+------------------
+
+The conflict model (``dv/model/bft_conflict_pkg.sv``) follows each subsystem
+from its ports alone. It keeps the transaction, the policy and initial level
+latched at BEGIN, the level with its valid bit, the stall state, and the
+read-set and write-set lines. Port events do not show when the block applies
+them, so the model keeps every state that the specification allows, as
+listed below.
+
+=================== =========================================================================
+Item                How the model knows it
+=================== =========================================================================
+Start               between the acceptance of the outermost BEGIN and its OK response
+Commit point        exactly 2 cycles before the OK response of the outermost COMMIT
+Abort point         after its port event (Interface Specification, Section 4.5) and by the
+                    restart
+Read set            certain from the ``LdOk`` response of a transactional load, possible
+                    from its acceptance
+Write set           possible from the acceptance of a transactional store, never certain,
+                    because the drain is not seen at the ports
+Level               a set of possible levels. A level seen in a REQ or a Nack on RSP keeps
+                    only that level. For 16 cycles after a relayed Nack a REQ may still
+                    show the earlier level, and a REQ may show the level that the decision
+                    on a SNP message not yet answered gives.
+Stall               from the Nack to the grant of its miss, within the window of Section
+                    10.3 of the specification
+Relayed Nack        applied for certain to a GetS of the active transaction. A Nacked GetX
+                    or Upgrade may be an ownership request, whose Nack changes nothing, so
+                    both results are kept.
+=================== =========================================================================
+
+For each answer to a SNP message the model forms every outcome of Section 8.3
+over the possible activity, membership, levels and stall states, and the
+answer must be one of them. A Nack must carry one of the predicted levels. An
+Ack or AckData where a conflict was certain ends the transaction: its restart
+must then give the conflict cause, or a capacity cause, because capacity
+aborts are not predicted and may come first. A transaction so ended that
+commits fails. A relayed Nack is run through the requester rules of Section
+8.4 for every possible level, and an abort that every level gives is required.
+A decision on a SNP message accepted before the previous transaction ended may
+belong to either transaction and is counted as unchecked. Every test prints
+the number of checked and unchecked answers.
+
+``NACKS_SENT`` is predicted exactly. ``NACKS_RECEIVED``, ``RETRIES``,
+``STALL_CYCLES`` and ``FUTILE_STALL_CYCLES`` are predicted as a range, whose
+low end counts only the certain events and the certain part of each stall
+window, and they are read over APB at the end of every test.
+
+The model also times, in every test, the restart of every abort. It is timed
+from the later of its port event and the last DAT flit against the 30-cycle
+limit of Section 4.5. The port event is the acceptance of the ABORT or BEGIN
+command or of the DAT flit of the aborting Nack, and for a capacity abort,
+whose event is a fill, the last DAT flit. A lost conflict is timed from its
+answer instead, which the block sends after the abort point, against the 24
+cycles that Section 4.5 gives from that point, because the snoop may wait for
+the L1 fill of its line before its decision. The first RSP flit of every
+conflicting forward is timed against the 8-cycle limit of Section 12. A forward is timed when its conflict is evident (a certain
+read-set line of a certainly active transaction, or a Nack answer) and its
+line is in the L1 (used with no fill in its L1 set since, or a write-set line
+outside the read set, which never leaves the L1). Cycles in which RSP is held
+by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
@@ -79,7 +169,7 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 51 unit tests.
+test, and every test runs under both simulators. There are 61 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -93,12 +183,14 @@ Testbench           Tests                            Checks
 ``tb_cru_smoke``    ``cru_smoke``                    each receiver case and requester rule, directed
 ``tb_cru``          ``cru_rules_seed1``,             random decisions and Nacks against a model of the
                     ``cru_rules_seed4``              six cases, the requester rules and the event order
-``tb_backoff``      ``backoff_bounds_counters``      retry delay within the bounds, stall and
-                                                     futile-stall counts
+``tb_backoff``      ``backoff_bounds_counters``      retry delay of each growth step within its
+                                                     range and uniform over it, steps changed every
+                                                     cycle, stall and futile-stall counts
 ``tb_apb_regs``     ``apb_regs_seed1``,              reset values, access, unmapped errors, counter
                     ``apb_regs_seed9``               saturation and clearing
 ``tb_store_buffer`` ``sb_random``,                   program order, byte forwarding across the wrap,
-                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake
+                    ``sb_forward_wrap``,             drain resend, abort drops, miss wake, ownership
+                                                     requests with the flag and epoch of their store
                     ``sb_forward_bytes``,
                     ``sb_abort_mix``,
                     ``sb_miss_wake``
@@ -117,11 +209,13 @@ Testbench           Tests                            Checks
                     ``l1_pipe_squash_abort``,
                     ``l1_pipe_throughput``
 ``tb_l1_mshr``      ``l1m_random``, ``l1m_full``,    merging, full table, fills, Nack backoff, abort
-                    ``l1m_merge``,                   with retries pending, drain wake, backpressure
-                    ``l1m_nack_backoff``,
-                    ``l1m_abort_retry``,
-                    ``l1m_drain_wake``,
-                    ``l1m_backpressure``
+                    ``l1m_merge``,                   with retries pending, drain wake, backpressure,
+                    ``l1m_nack_backoff``,            growth step of every Nack and a retry never
+                    ``l1m_abort_retry``,             before its delay (at exactly its delay in
+                    ``l1m_drain_wake``,              ``l1m_backoff_growth``), a drain taken by an
+                    ``l1m_backpressure``,            entry of its line that asks for write
+                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``)
+                    ``l1m_drain_merge``
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
@@ -130,12 +224,51 @@ Testbench           Tests                            Checks
                     ``l2m_contended``,               stale Puts, DAT stalls, random initial state
                     ``l2m_nack_heavy``,
                     ``l2m_random_init``
+``tb_l2_sys``       ``l2s_random``,                  the whole L2 side against the home node model:
+                    ``l2s_random_tx``,               data of every fill, answer and writeback, one
+                    ``l2s_reset``,                   request per line, CompAck after the update
+                    ``l2s_pressure``,                stage, Nack hand-off, missed or spurious
+                    ``l2s_beat_gaps``,               conflict decisions, stale hints, full request
+                    ``l2s_directed``                 and writeback entries, victim order, the L2
+                                                     races of the Design Review, Section 3
 library             ``fifo_random``,                 the shared cells
                     ``arb_random``,
                     ``lfsr_period``,
                     ``rst_sync_timing``,
                     ``ram_views``
 =================== ================================ ==================================================
+
+The L1 pipeline hands over every load miss as GetS, so in the product a drain
+never meets an entry of its line that asks for write permission without
+holding a drain. ``l1m_drain_merge`` gives half of its load misses the GetX
+type to reach the merge rule of such an entry at the unit's ports.
+3.1.1 L2 system testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_l2_sys`` connects the L2 pipeline, the L2 MSHRs and the snoop handler
+as in ``bft_top`` to the network and home node models of ``dv/lib``. The
+block is core 0 of the home, and cores 1 to 15 are agents that send GetS and
+GetX, write lines they own, evict them with PutM or PutE, and answer snoops
+with Ack, AckData or Nack. The L1 side is modelled from the channel structs:
+L1 MSHR misses, ownership requests, victims, clean-copy pushes and probe
+answers, with transactions, commits, aborts and a conflict decision model.
+The testbench keeps the latest value of every line, and every fill to the L1,
+every answer with data and every writeback must carry it. REQ, RSP and DAT
+of the block are held at random, DAT only at message boundaries except in
+``l2s_beat_gaps``. ``l2s_reset`` resets the block, the home and the agents
+in mid-traffic from a random MSHR state. After every reset an L1 request
+offered from the release must be taken between 16 and 30 cycles later.
+
+The directed test ``l2s_directed`` resets before each step and checks exact
+counts. With DAT held, 16 misses and 24 ownership requests leave exactly 32
+requests open. With REQ held after 16 owned lines of one set, nine fills leave
+exactly 8 writebacks, and forwards and an Inv meet them. An Upgrade ends with
+Grant, with Data after an Inv, and with a Nack after an Inv. A tracked line
+and a plain line are snooped in consecutive cycles. With the L1 fill held,
+spaced L2 hits fill the four-entry fill queue and the four-entry request
+buffer and no more. A fill into a full set of clean lines must not take a
+line used since the recent-use bits were last cleared, and a line given back
+by the L1 while another line's fill waits must not be probed at eviction.
 
 3.2 Top-level tests
 -------------------
@@ -148,8 +281,8 @@ fixed ``+seed``. They are listed below. The five tests from ``contention`` to
 Test                 Checks
 ==================== =========================================================================
 ``smoke``            non-transactional loads and stores end to end on one core
-``random_seed1``,    random transactional and plain traffic on 16 cores
-``random_seed2``
+``random_seed1``,    random plain traffic on 16 cores, with short transactions on word 7 of the
+``random_seed2``     shared lines, which plain traffic leaves alone, and their serializability
 ``randinit``         the random test from a random initial state of every flop
 ``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
 ``reset_seed2``      allowed after reset
@@ -171,7 +304,9 @@ Test                 Checks
 
 Every top-level test drives random backpressure on REQ and RSP and random
 delays on SNP and DAT. The meeting cases of Section 9 of the specification
-and the corner cases of Section 3.4 are run in ``tb_directed`` instead.
+and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
+reference model and the conflict model run in every top-level test, which
+ends with the counters of every subsystem read over APB against them.
 
 3.3 Directed tests
 ------------------
@@ -180,31 +315,37 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 32 tests of
+offset between the two racing events over several cycles. The 51 tests of
 ``dv/directed/tests.list`` are listed below.
 
-=============================================== ==================================================
-Tests                                           Case
-=============================================== ==================================================
-``dr1_committed_increment``                     DR-1
-``dr2_capacity_abort_forward``                  DR-2, also with REQ and RSP stalls of 30 %
-``dr3_push_vs_fwdgets``                         DR-3
-``dr4_commit_vs_snoop``                         DR-4, also with stalls
-``dr5_rset_victim_abort``                       DR-5
-``dr6_upgrade_grant``, ``dr6_upgrade_data``     DR-6, the data variant also with stalls
-``dr6_upgrade_nack``                            SR-2
-``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``   DR-7, load in the pipeline and L2 fill in flight
-``dr8_outstanding_peak``                        DR-8
-``dr10_conflict_latency``                       DR-10
-``sr1_drain_vs_fwdgetx``                        SR-1, also with stalls
-``sr3_snoop_waits_fill``                        SR-3, also with stalls
-``sr4_nested_begin_abort``                      SR-4
-``sr5_conflict_data_latency``                   SR-5
-``corner_nack_underflow`` and four more         the corner cases of Section 3.4
-``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
+================================================ ==================================================
+Tests                                            Case
+================================================ ==================================================
+``dr1_committed_increment``                      DR-1
+``dr2_capacity_abort_forward``                   DR-2, also with REQ and RSP stalls of 30 %
+``dr3_push_vs_fwdgets``                          DR-3
+``dr4_commit_vs_snoop``                          DR-4, also with stalls
+``dr5_rset_victim_abort``                        DR-5
+``dr6_upgrade_grant``, ``dr6_upgrade_data``      DR-6, the data variant also with stalls
+``dr6_upgrade_nack``                             SR-2
+``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``    DR-7, load in the pipeline and L2 fill in flight
+``dr8_outstanding_peak``                         DR-8
+``dr10_conflict_latency``                        DR-10
+``sr1_drain_vs_fwdgetx``                         SR-1, also with stalls
+``sr3_snoop_waits_fill``                         SR-3, also with stalls
+``sr4_nested_begin_abort``                       SR-4
+``sr5_conflict_data_latency``                    SR-5
+``corner_nack_underflow`` and four more          the corner cases of Section 3.4
+``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
-``l2_stale_request_epoch_wrap``                 WR-2
-=============================================== ==================================================
+``l2_stale_request_epoch_wrap``                  WR-2
+``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
+                                                 after its transaction aborted, at three gaps
+                                                 between the store and the ABORT
+``abort_conflict_tx`` and seven more             restart latency of each abort cause, Section 3.5
+``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
+``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
+================================================ ==================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
 of every Put, so ten later misses of the set fill the eight writeback
@@ -234,6 +375,60 @@ An abort while one L1 MSHR entry waits to retry and another has a   ``corner_abo
 fill arriving
 An L2 capacity eviction of a read-set line during a stall           ``corner_l2_evict_rset``
 =================================================================== ===========================
+
+3.5 Abort latency
+-----------------
+
+Each abort cause has one directed test, listed below. Every test aborts a
+transaction that holds R and W lines, with one transactional and one plain
+load miss waiting at the home and one transactional and one plain L2 hit
+issued in the cycle of the trigger. The Data of the held misses follows the
+trigger at once, so the fills are in flight at the abort point.
+
+======================== =================================================================
+Test                     Trigger
+======================== =================================================================
+``abort_conflict_tx``    FwdGetX from a transactional requester that wins case 1, to an
+                         R and W line
+``abort_fallback_lock``  plain Inv to the S lock line that the transaction read
+``abort_nack_underflow`` Nack of a transactional miss with ``INIT_LEVEL`` at 0
+``abort_nack_order``     Nack at level 20 of a miss sent without a level, after a case 1
+                         Nack gave this core level 32
+``abort_l1_capacity``    L2 hit of a ninth line in an L1 set of eight W lines
+``abort_l2_capacity``    fabric miss of a seventeenth line in an L2 set of sixteen read-set
+                         lines pushed out of the L1
+``abort_nesting``        BEGIN at depth 15
+``abort_explicit``       ABORT with a software code
+======================== =================================================================
+
+The abort point is bounded from the ports. Back-to-back APB reads of
+``ABORTS_c``, one every two cycles, place it within two cycles by the counter
+rule of the Interface Specification. The test fails when the restart is raised
+more than 24 cycles after the later of that bound and the last DAT flit, when
+it is raised before the last fill has drained, and, for the causes with a port
+event, when the abort point lies more than 6 cycles after that event. It also
+checks the restart cause and code, ``LAST_ABORT``, ``ABORTS_c`` and
+``STATUS``, the answers of the loads (``LdAborted`` for the transactional
+fills, ``LdOk`` with the memory value for the plain ones), and that loads and
+forwards after the abort return the committed values of every written line.
+
+3.6 Random snoop streams
+------------------------
+
+``snoop_random`` runs 12 rounds on 16 fresh lines each, held S, E or M. A
+round is plain, a Nack round or an abort round. In the last two a transaction
+sets R and W on random lines and may first gain a level of 32 to 35 by case 1
+and case 4 Nacks. SNP is then offered at one per cycle in random order: Inv to
+the S lines, FwdGetS or FwdGetX to the others, with ``fab_rsp_ready_i`` high.
+In a Nack round every conflict loses to this core without changing its level,
+and in an abort round exactly one conflict wins and no other snoop conflicts,
+so the expected answers do not depend on the order of the decisions. Every
+answer's message, data, state, level and core ID is checked against Section
+6.6 of the Interface Specification, the level against ``STATUS`` and every line
+by loads at the end of the round. Each conflicting forward is timed from SNP
+acceptance to its first RSP flit against the 8-cycle limit. The stream comes
+from the test's own generator, so a seed gives the same stream under both
+simulators.
 
 4. Cover Points
 ===============
@@ -396,22 +591,30 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      12 testbenches with 51 tests
+Unit tests                      13 testbenches with 61 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
-                                ``tb_top``
-Directed tests                  28 tests, 24 pass under both simulators (seed 1),
-                                and the other 4 are known issues
-Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
-                                the simulator ``hot_counter_rw`` stopped at the
-                                watchdog after 29 commits. ``throughput``
+                                ``tb_top``, with the conflict model and the
+                                coherence order of Section 2 in every test
+Directed tests                  51 tests, listed with their state in the known
+                                issues where they fail
+Top-level tests                 ``tb_top`` with 18 tests. With the conflict model,
+                                under the simulator (seed 1), 16 pass and
+                                ``bank_transfer`` and ``randinit`` fail on the
+                                design faults listed in the known issues.
+                                ``hot_counter_rw`` passed in 428 s. ``throughput``
                                 measured 1.984 loads per cycle,
                                 ``commit_latency`` 2 cycles, ``abort_latency``
                                 5 cycles from the ABORT and ``snoop_latency`` 4
-                                cycles for a Nack answer.
+                                cycles for a Nack answer. The model timed 30
+                                conflicting forwards in ``randinit``, the
+                                slowest at 8 cycles.
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
 Pipeline model                  both configurations pass (``make model``)
-Mutation runs                   draw and run scripts written, no table yet
+Mutation runs                   table of 30 rows. The rows of the L1 MSHRs, the
+                                core port and the CRU were last run by
+                                ``dv/mutants/run.py`` and are all killed, and the
+                                survivors are listed in the known issues
 Coverage                        not yet run
 =============================== ====================================================
