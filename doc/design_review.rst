@@ -198,7 +198,9 @@ it. A failing test is marked as such.
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
        Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` fail in
-       five seeds, with an aborting forward answered after 9 to 12 cycles.
+       two seeds, with an aborting forward answered after 12 and 9 cycles.
+       A forward of a W line whose decision aborts no longer waits for the
+       L1 act, which fixed the other three seeds.
    * - WR-1
      - Eight Puts wait for their PutAcks, and a ninth owned victim is read
        into the L2 writeback register, where it waits for a free writeback
@@ -302,6 +304,5 @@ At most one request per line                            every ``l2s`` test, and 
 8 writebacks outstanding                                ``l2s_directed``
 Tracked and plain lines snooped back to back (DR-9)     ``l2s_directed``
 Reset in mid-traffic                                    ``l2s_reset``, ``l2s_directed``
-Data beats with idle cycles between them                ``l2s_beat_gaps`` (fails, see the
-                                                        known issues)
+Data beats with idle cycles between them                ``l2s_beat_gaps``
 ======================================================= ======================================

@@ -12,14 +12,10 @@ built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
-- ``l2s_beat_gaps``: the L2 MSHR checker (property ``data_adjacent``) requires beat 1 of a Data in the cycle after beat 0 is taken, while the Interface Specification (Section 6.4) lets the home leave idle cycles between the beats; with the property off the same run passes every data check, so the MSHR logic takes the gap and the checker is too strict
 - ``abort_conflict_tx``: the restart of an abort by a lost snoop conflict is raised 26 cycles (25 under the simulator) after the later of the abort point and the last DAT flit, against the limit of 24, when the Data of the transaction's held misses arrives within 3 cycles of the SNP. With the Data 12 cycles later (``abort_conflict_tx_late_fill``) it takes 16, and every other cause takes 16 to 23
 - ``abort_fallback_lock``: the same late restart after a plain Inv aborts the transaction that read the lock line, 26 cycles (25 under the simulator) against 24
-- ``snoop_random_seed1``: a conflicting forward that aborts this core and is answered with data leaves its first RSP flit 9 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8. Conflicting forwards answered with a Nack stay within 7 cycles
-- ``snoop_random_seed3``: the same, 12 cycles
-- ``snoop_random_seed4``: the same, 12 cycles
-- ``snoop_random_seed7``: the same, 9 cycles
-- ``snoop_random_seed8``: the same, 11 cycles
+- ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. Conflicting forwards answered with a Nack stay within 7 cycles
+- ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``bank_transfer``: an Inv that meets a read-set line while the core's own Upgrade of that line is outstanding is answered Ack without a conflict decision, and the transaction later commits (seed 1, subsystem 3, the fallback lock word), so the fallback lock does not exclude that transaction
 - ``randinit``: the Inv fault of ``bank_transfer`` (subsystem 1, the lock word), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
 - mutants: 2 of the 30 drawn faults survive their tests (M09 and M10 in the L1 fill victim choice), so the rows of the ``l1_pipe`` unit stay out of CI until each survivor has a test that kills it or is shown equivalent. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``
@@ -36,7 +32,6 @@ no failing test yet. Each is a line and a reason.
 
 - the RAM macro models hold their read data until the next read, and the tiled wrappers rely on it; the platform's own models drive unknown values when not reading, so the wrappers may need a hold register (no gate-level run yet)
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
-- the 8-cycle limit for a conflicting forward answered with data was measured at 6 cycles behind 8 data answers (``sr5_conflict_data_latency``), but it is not met under every mix of traffic: in a stream of one SNP per cycle, a conflicting forward whose decision aborts the transaction and whose line is M in the L1 without W waits for its L1 act behind the acts of earlier snoops, and an urgent answer still waits for a data answer already on RSP, so the random SNP streams of the directed testbench answered such forwards after 9 and 12 cycles (seeds 4 and 7, run on this branch with that testbench); W lines of an aborted transaction no longer wait for the act
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
 - ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

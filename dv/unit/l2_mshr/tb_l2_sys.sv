@@ -1684,7 +1684,7 @@ module tb_l2_sys;
 
     // Ownership prefetch
     if ((own_queue.size() == 0) && !own_busy && chance(own_pct)) begin
-      own_queue.push_back('{line: random_addr(), tx: tx_live});
+      own_queue.push_back('{line: random_addr(), tx: tx_live, epoch: tx_epoch});
     end
 
     // Stores, pushes and transactional loads on resident lines
@@ -1851,7 +1851,7 @@ module tb_l2_sys;
     end
     for (int line = 0; line < 24; line++) begin
       @(negedge clk);
-      own_queue.push_back('{line: line_at(line % L2Sets, 60 + line), tx: 1'b0});
+      own_queue.push_back('{line: line_at(line % L2Sets, 60 + line), tx: 1'b0, epoch: tx_epoch});
     end
     wait_cycles(400);
     expect_that(open_count() == L2MshrEntries,
