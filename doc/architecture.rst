@@ -164,7 +164,8 @@ store buffer stops forwarding the entry from the cycle after done.
 
 A fill arrives from the L2 as two beats. At the first beat the pipeline
 chooses a way: an invalid way first, never a line with W set, a line with R
-clear before one with R set, then pseudo-LRU. If all eight ways have W set the
+clear before one with R set, then pseudo-LRU, in which each install makes its
+way the most recently used of its set. If all eight ways have W set the
 transaction takes an L1 capacity abort, and the fill waits for the abort to
 clear the W lines. A valid victim is handed to the L2 with its state, R of the
 current transaction, the transaction's epoch and the data when M. It stays in

@@ -62,7 +62,9 @@ it. A failing test is marked as such.
        a probe cancels a pending push, and the store checks permission again
        after the push.
      - ``dr3_push_vs_fwdgets`` (a FwdGetS 0 to 5 cycles after a
-       transactional store to an M line), ``l1_pipe_push`` and
+       transactional store to an M line), ``l1sb_push`` (a downgrade
+       probe 0 to 7 cycles after the store, with the store buffer and
+       every drain checked against the line's permission), ``l1_pipe_push`` and
        ``l2_directed`` pass.
    * - DR-4
      - COMMIT is accepted in cycle t and the bits clear in t+1. A
@@ -104,7 +106,10 @@ it. A failing test is marked as such.
        bit read to the action, loads already in the pipeline count as R, and
        a snoop waits for an L1 fill of its line in flight.
      - ``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv`` (the L2-hit fill
-       half), ``l1_pipe_probe_load``, ``l1_pipe_probe_fill`` and
+       half), ``l1sb_probe_load`` (the look from 2 cycles before to 3
+       cycles after the load's acceptance, the same cycle included),
+       ``l1sb_probe_fill`` (a look at either fill beat),
+       ``l1_pipe_probe_load``, ``l1_pipe_probe_fill`` and
        ``l2_directed`` pass. The L2 checker asserts that no snoop lookup
        overtakes an L1 fill of its line.
    * - DR-8
@@ -146,7 +151,10 @@ it. A failing test is marked as such.
      - Each load port has a four-entry queue and a scheduler issues two
        bank-disjoint loads per cycle from both queues. The target is measured
        on random words of resident lines.
-     - ``l1_pipe_throughput`` (1.979 loads per cycle) and the top-level
+     - ``l1_pipe_throughput`` (1.979 loads per cycle), ``l1sb_throughput``
+       (1.984 loads per cycle on random words, with the store buffer) and
+       ``l1sb_banks`` (a bank conflict delays one of two loads, a shared row
+       delays neither), and the top-level
        ``throughput`` test (1.984 loads per cycle)
    * - SR-1
      - A probe takes a line between a store drain's permission check and its

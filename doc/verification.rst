@@ -79,7 +79,7 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 61 unit tests.
+test, and every test runs under both simulators. There are 81 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -118,6 +118,24 @@ Testbench           Tests                            Checks
                     ``l1_pipe_gang``,
                     ``l1_pipe_squash_abort``,
                     ``l1_pipe_throughput``
+``tb_l1_sb``        ``l1sb_basic``, ``l1sb_banks``,  the L1 pipeline with the real store buffer
+                    ``l1sb_forward``, ``l1sb_push``, beside it, against models of the L1 MSHRs
+                    ``l1sb_probe_load``,             and the L2 and a model of the L1 contents:
+                    ``l1sb_probe_fill``,             hit latency, merging, bank conflicts,
+                    ``l1sb_probe_drain``,            byte-exact forwarding from the youngest older
+                    ``l1sb_victim``,                 store, victim choice and the pseudo-LRU order
+                    ``l1sb_capacity``,               of installs, capacity abort, set bits, gang
+                    ``l1sb_gang``,                   clear and invalidate, push and its second
+                    ``l1sb_commit_load``,            permission check, probes against loads, drains
+                    ``l1sb_reset_first``,            and fills, every look against the model,
+                    ``l1sb_throughput``,             backpressure, reset in traffic and accesses
+                    ``l1sb_random``,                 held from before the end of initialization
+                    ``l1sb_random_stall``,
+                    ``l1sb_random_dense``,
+                    ``l1sb_probe_random``,
+                    ``l1sb_probe_random_tx``,
+                    ``l1sb_probe_victim``,
+                    ``l1sb_reset``
 ``tb_l1_mshr``      ``l1m_random``, ``l1m_full``,    merging, full table, fills, Nack backoff, abort
                     ``l1m_merge``,                   with retries pending, drain wake, backpressure,
                     ``l1m_nack_backoff``,            growth step of every Nack and a retry never
@@ -408,7 +426,7 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      13 testbenches with 61 tests
+Unit tests                      14 testbenches with 81 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
 Directed tests                  34 tests, 33 pass under both simulators (seed 1),

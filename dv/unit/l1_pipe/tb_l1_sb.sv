@@ -620,16 +620,22 @@ module tb_l1_sb;
                 end
                 joins    = tx_active && model_write_set(line);
                 old_word = written_word(entry.addr);
+                // A gang pulse at this edge clears the W bit the write set, or drops the line
                 if ((entry.tx && (entry.epoch == tx_epoch) && tx_active) || joins) begin
                   spec[entry.addr] = merge_bytes(old_word, entry.data, entry.mask);
                   tx_word[entry.addr] = 1;
-                  if (way >= 0) l1_model[set_of(line)][way].write_set = 1'b1;
+                  if ((way >= 0) && !gang_commit_pulse) begin
+                    l1_model[set_of(line)][way].write_set = 1'b1;
+                  end
                 end else if (entry.tx) begin
                   fail($sformatf("store of an ended transaction to %h written", entry.addr));
                 end else begin
                   written[entry.addr] = merge_bytes(old_word, entry.data, entry.mask);
                 end
                 if (way >= 0) l1_model[set_of(line)][way].state = MesiM;
+                if ((way >= 0) && gang_abort_pulse && l1_model[set_of(line)][way].write_set) begin
+                  l1_model[set_of(line)][way] = empty_way();
+                end
                 model_touch(line);
               end
               drains_done++;
@@ -1099,7 +1105,9 @@ module tb_l1_sb;
           if (set_of(victim.line) != set_of(watch.line)) fail("victim of another set");
         end
         way = model_find(victim.line);
-        if (way < 0) begin
+        if ((way < 0) && (act_line == victim.line) && (act_fire_cycle == longint'(cycle))) begin
+          // An act in the same edge has already taken the line out of the model
+        end else if (way < 0) begin
           fail($sformatf("victim %h not resident", victim.line));
         end else begin
           if (l1_model[set_of(victim.line)][way].write_set) fail("victim with W set");
@@ -1144,7 +1152,8 @@ module tb_l1_sb;
           l1_model[set][fill_done.way].valid     = 1'b1;
           l1_model[set][fill_done.way].line      = watch.line;
           l1_model[set][fill_done.way].state     = watch.state;
-          l1_model[set][fill_done.way].read_set  = tx_read[fill_done.idx] || keep_read;
+          l1_model[set][fill_done.way].read_set  = (tx_read[fill_done.idx] || keep_read)
+                                                   && !gang_commit_pulse && !gang_abort_pulse;
           line_installed[watch.line] = longint'(cycle);
           last_fill_way = fill_done.way;
           model_touch(watch.line);
@@ -1471,7 +1480,8 @@ module tb_l1_sb;
                                ld_rsp[port].data, history[load.addr][first].value));
               end
               // A transactional load answered LdOk is in the read set
-              if (load.tx && tx_active && (load.epoch == tx_epoch)) begin
+              if (load.tx && tx_active && (load.epoch == tx_epoch) && !gang_commit_pulse
+                  && !gang_abort_pulse) begin
                 int way;
                 way = model_find(word_to_line(load.addr));
                 if (way >= 0) begin
