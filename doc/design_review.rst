@@ -142,7 +142,8 @@ it. A failing test is marked as such.
      - Answers without data pass queued data answers at each RSP message
        boundary. Answers for different lines may leave out of forward order.
      - ``dr10_conflict_latency``, ``l2_directed``. The top-level
-       ``snoop_latency`` test measured 4 cycles for a Nack answer.
+       ``snoop_latency`` test measured 4 cycles for a Nack answer, and the
+       random streams ``snoop_random_seed1`` to ``_seed8`` at most 7.
    * - DR-11
      - With banks on address bits [4:3] and two in-order load ports, random
        loads collide in a quarter of the cycles, which limits the rate to
@@ -204,7 +205,8 @@ it. A failing test is marked as such.
        after acceptance behind eight data answers, and ``dr10_conflict_latency``
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
-       Nack.
+       Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` fail in
+       five seeds, with an aborting forward answered after 9 to 12 cycles.
    * - WR-1
      - Eight Puts wait for their PutAcks, and a ninth owned victim is read
        into the L2 writeback register, where it waits for a free writeback
@@ -275,3 +277,47 @@ it. A failing test is marked as such.
      - The L1 MSHRs refuse a drain in the cycle of the entry's install, and
        the L1 pipeline replays it.
      - ``l1m_drain_merge``
+   * - WR-7
+     - A transactional load reaches stage L1 of a load pipeline in the cycle
+       of the commit pulse and hits. It is answered ``LdOk`` after the commit
+       point, where the Interface Specification requires ``LdAborted``.
+     - medium
+     - The commit pulse counts as the end of the transaction at stage L1, as
+       the abort pulse does.
+     - no test on this branch yet (the L1 pipeline tests pass with the fix)
+
+3. L2 Races
+===========
+
+The races that the Interface Specification gives for the L2 side are run
+against the home node model in ``tb_l2_sys``, together with the L2 pipeline,
+the L2 MSHRs and the snoop handler. They are listed below with the tests that
+cover them. Each random test prints how often it met each race.
+
+======================================================= ======================================
+Race                                                    Covered by
+======================================================= ======================================
+Forward meets a pending writeback, answered from its    ``l2s_directed`` (REQ held, three
+data                                                    forwards), every random ``l2s`` test
+Inv meets a pending writeback, answered Ack             ``l2s_directed``
+Stale Put acknowledged after a forward took the line    ``l2s_directed``, every random ``l2s``
+                                                        test
+Inv meets an Upgrade, then Data (DR-6)                  ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
+Inv meets an Upgrade, then Nack (SR-2)                  ``l2s_directed``
+Upgrade of a shared line granted                        ``l2s_directed``, every random ``l2s``
+                                                        test
+Inv for a line no longer held                           every random ``l2s`` test
+Nack handed to the L1 MSHR and the CRU                  ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
+Nack of an ownership request dropped                    ``l2s_random_tx``, ``l2s_reset``,
+                                                        ``l2s_pressure``
+CompAck only after the fill passed the update stage     every ``l2s`` test
+At most one request per line                            every ``l2s`` test, and the home model
+32 requests outstanding (DR-8)                          ``l2s_directed``
+8 writebacks outstanding                                ``l2s_directed``
+Tracked and plain lines snooped back to back (DR-9)     ``l2s_directed``
+Reset in mid-traffic                                    ``l2s_reset``, ``l2s_directed``
+Data beats with idle cycles between them                ``l2s_beat_gaps`` (fails, see the
+                                                        known issues)
+======================================================= ======================================

@@ -1045,6 +1045,8 @@ module tb_directed;
   `include "tb_directed_l2.svh"
   `include "tb_directed_tests.svh"
   `include "tb_directed_l1.svh"
+  `include "tb_directed_abort.svh"
+  `include "tb_directed_snoop.svh"
 
   // ===========================================================================
   // Main

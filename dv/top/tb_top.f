@@ -13,8 +13,10 @@
 -f rtl/lib/bft_lib_chk.f
 dv/lib/bft_tb_pkg.sv
 dv/model/bft_ref_pkg.sv
+dv/model/bft_conflict_pkg.sv
 dv/lib/bft_tb_chan.sv
 dv/lib/bft_tb_net.sv
 dv/lib/bft_tb_home.sv
 dv/lib/bft_tb_core.sv
 dv/top/tb_top.sv
+-f dv/cover/bft_cover.f
