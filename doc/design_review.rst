@@ -94,7 +94,7 @@ it. A failing test is marked as such.
        kept in a transient state that serves no load. Grant makes it M and
        Data replaces it.
      - ``dr6_upgrade_grant``, ``dr6_upgrade_data`` and its backpressure
-       variant, ``l2_directed``
+       variant, ``l2_directed``, ``l2s_directed``
    * - DR-7
      - A transactional load sets R in the same cycle that an Inv reads R
        clear and invalidates the line, so the read leaves the read set. An
@@ -118,6 +118,7 @@ it. A failing test is marked as such.
        outstanding (16 GetS, 16 GetX). ``dr8_outstanding_peak``, which starts
        the loads and stores together, fails with 31, because the first
        store's drain miss takes one of the 16 L1 miss entries.
+       ``l2s_directed`` fills the 32 entries at the L2 side.
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the
@@ -165,7 +166,7 @@ it. A failing test is marked as such.
      - high
      - A Nack in the transient state invalidates the kept copy before the
        request entry frees, and every retry goes as GetX.
-     - ``dr6_upgrade_nack``
+     - ``dr6_upgrade_nack``, ``l2s_directed``
    * - SR-3
      - A snoop waits in the L2 pipeline for an L1 fill of its line. The fill
        needs an L1 eviction, which needs the L2 pipeline, so both wait
