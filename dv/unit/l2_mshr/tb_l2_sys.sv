@@ -1563,9 +1563,6 @@ module tb_l2_sys;
     end
   end
 
-  // The Nack of the home reaches the CRU only in the next cycles, so the
-  // record is kept from the DAT intake on
-
   // ===========================================================================
   // Helpers of the per-cycle model
   // ===========================================================================
