@@ -247,8 +247,8 @@ Upgrade of a shared line granted                        ``l2s_directed``, every 
 Inv for a line no longer held                           every random ``l2s`` test
 Nack handed to the L1 MSHR and the CRU                  ``l2s_directed``, ``l2s_random_tx``,
                                                         ``l2s_reset``, ``l2s_pressure``
-Nack of an ownership request dropped                    ``l2s_random_tx``, ``l2s_reset``,
-                                                        ``l2s_pressure``
+Nack of an ownership request dropped                    ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
 CompAck only after the fill passed the update stage     every ``l2s`` test
 At most one request per line                            every ``l2s`` test, and the home model
 32 requests outstanding (DR-8)                          ``l2s_directed``

@@ -165,7 +165,8 @@ The directed test ``l2s_directed`` resets before each step and checks exact
 counts. With DAT held, 16 misses and 24 ownership requests leave exactly 32
 requests open. With REQ held after 16 owned lines of one set, nine fills leave
 exactly 8 writebacks, and forwards and an Inv meet them. An Upgrade ends with
-Grant, with Data after an Inv, and with a Nack after an Inv. A tracked line
+Grant, with Data after an Inv, and with a Nack after an Inv. A Nacked
+ownership request of a transaction reaches neither the L1 nor the CRU. A tracked line
 and a plain line are snooped in consecutive cycles. With the L1 fill held,
 spaced L2 hits fill the four-entry fill queue and the four-entry request
 buffer and no more. A fill into a full set of clean lines must not take a

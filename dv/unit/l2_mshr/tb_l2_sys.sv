@@ -1951,6 +1951,28 @@ module tb_l2_sys;
     end
   endtask
 
+  // Nacked ownership request of a transaction: dropped, nothing handed on
+  task automatic test_own_nack();
+    line_addr_t  line;
+    int unsigned own_nacks;
+    int unsigned cru_nacks;
+    $display("Nack of an ownership request");
+    line = line_at(8, 70);
+    agent_get(3, MsgGetX, line);
+    wait_agent(3);
+    tx_begin();
+    own_nacks = race_own_nack;
+    cru_nacks = stat_nacks_cru;
+    agent_nack_line[key_of(3, line)] = 1;
+    @(negedge clk);
+    own_queue.push_back('{line: line, tx: 1'b1});
+    wait_quiet(2000);
+    expect_that(race_own_nack == own_nacks + 1, "ownership request not Nacked once");
+    expect_that(stat_nacks_cru == cru_nacks, "Nack of an ownership request handed to the CRU");
+    tx_commit();
+    wait_quiet(1000);
+  endtask
+
   // A tracked line and a plain line snooped in consecutive cycles
   task automatic test_tracked_pair();
     line_addr_t tracked_line;
@@ -2106,6 +2128,7 @@ module tb_l2_sys;
   function automatic bit quiet();
     return (l1m_outstanding == 0) && (l1_req_queue.size() == 0) && (own_queue.size() == 0)
         && (snoop_out.size() == 0) && (open_req.size() == 0) && (open_put.size() == 0)
+        && (alloc_open.size() == 0)
         && !victim_busy && !push_busy && !own_busy && !l1m_l2_req_valid && !fab_rsp_valid
         && !fab_req_valid && agent_idle() && u_home.idle() && !l2m_snp_compack_valid
         && !l2m_l2p_fill_valid;
@@ -2214,6 +2237,8 @@ module tb_l2_sys;
       fresh();
       test_upgrades();
       fresh();
+      test_own_nack();
+      fresh();
       test_tracked_pair();
       fresh();
       test_fill_queue();
@@ -2225,7 +2250,7 @@ module tb_l2_sys;
       expect_that(race_stale_put != 0, "no stale Put acknowledged");
       expect_that(race_inv_wb != 0, "no Inv met a writeback");
       expect_that(race_upgrade_inv != 0, "no Inv met an Upgrade");
-      expect_that(race_own_nack + race_l1_nack != 0, "no Nack handed off");
+      expect_that(race_l1_nack != 0, "no Nack of an L1 request handed off");
       expect_that(peak_open == L2MshrEntries, "requests never reached every entry");
       expect_that(peak_wb == WbEntries, "writebacks never reached every entry");
     end
