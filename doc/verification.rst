@@ -238,7 +238,8 @@ Tests                                           Case
 ``sr5_conflict_data_latency``                   SR-5
 ``corner_nack_underflow`` and four more         the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
-``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
+``l2_snoop_meets_pute``,                         WR-1, the PutM variant also with stalls
+``l2_snoop_meets_putm``
 ``l2_stale_request_epoch_wrap``                 WR-2
 =============================================== ==================================================
 
