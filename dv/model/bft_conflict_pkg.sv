@@ -17,6 +17,10 @@ package bft_conflict_pkg;
   localparam int unsigned StallEndMax    = 32;
   localparam int unsigned LevelSettle    = 16;
   localparam int unsigned ForwardLimit   = 8;
+
+  // A forward is timed only when the last fill of its line arrived this many
+  // cycles before it, because a snoop waits for the L1 install of a fill
+  localparam int unsigned FillSettle     = 16;
   localparam int unsigned AbortPortLimit = 30;
   localparam int unsigned AbortPointLimit = 24;
 
@@ -205,6 +209,7 @@ package bft_conflict_pkg;
     longint unsigned write_maybe[line_addr_t];
     longint unsigned touched[line_addr_t];
     longint unsigned set_fill[int];
+    longint unsigned line_fill[line_addr_t];
 
     // Fabric
     request_t        requests[line_addr_t];
@@ -244,6 +249,7 @@ package bft_conflict_pkg;
       write_maybe.delete();
       touched.delete();
       set_fill.delete();
+      line_fill.delete();
       requests.delete();
       snoops.delete();
       nacked_line.delete();
@@ -672,6 +678,7 @@ package bft_conflict_pkg;
       // Forward latency for a conflict on a line resident in the L1: a line used
       // with no fill in its set since, or a write-set line, which never leaves
       if (s.msg != MsgInv && ((active_sure && member_sure) || flit.hdr.msg == MsgNack)
+          && !(line_fill.exists(line) && line_fill[line] + FillSettle > s.accepted)
           && ((touched.exists(line) && !set_filled_since(line, touched[line]))
               || (flit.hdr.msg == MsgNack && write_maybe.exists(line)
                   && !read_maybe.exists(line)))) begin
@@ -763,7 +770,8 @@ package bft_conflict_pkg;
             end
           end
           set_fill[int'(line[1:0])] = cycle;
-          touched[line] = cycle;
+          line_fill[line] = cycle;
+          touched[line]   = cycle;
           requests.delete(line);
         end
       end else if (flit.hdr.msg == MsgNack) begin
