@@ -152,8 +152,10 @@ the L1 fill of its line before its decision. The first RSP flit of every
 conflicting forward is timed against the 8-cycle limit of Section 12. A forward is timed when its conflict is evident (a certain
 read-set line of a certainly active transaction, or a Nack answer) and its
 line is in the L1 (used with no fill in its L1 set since, or a write-set line
-outside the read set, which never leaves the L1). Cycles in which RSP is held
-by backpressure are not counted.
+outside the read set, which never leaves the L1). The last fill of the line
+must have arrived at least 16 cycles before the forward, because a snoop
+waits for the L1 install of a fill and is then outside the condition of the
+target. Cycles in which RSP is held by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
