@@ -2,11 +2,13 @@
 # =============================================================================
 # sweep_seeds.py : top-level tests over many testbench seeds
 # =============================================================================
-"""Runs named tests of dv/top/tests.list with +seed=1..N on one or both simulators.
+"""Runs named tests of dv/top/tests.list over seeds 1..N on one or both simulators.
 
-Not part of make test. Each run is listed as PASS or FAIL with its log, and the
-failing (test, seed, simulator) triples are printed at the end, so that each can be
-kept as a fixed-seed line of dv/top/tests.list.
+Not part of make test. A seed is given both as +seed, which sets the stimulus of the
+random tests, and as the simulator's seed, which sets the delays of the network and
+the core models. Each run is listed as PASS or FAIL with its log, and the failing
+(test, seed, simulator) triples are printed at the end. A failure that also shows
+with the simulator's seed at 1 can be kept as a fixed-seed line of dv/top/tests.list.
 """
 
 import argparse
@@ -62,7 +64,7 @@ def main():
 
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_tests.run_test, test, simulator, binary, build_root, 1,
+        futures = {pool.submit(run_tests.run_test, test, simulator, binary, build_root, seed,
                                args.timeout): (name, seed, simulator)
                    for name, seed, test, simulator in runs}
         for future in concurrent.futures.as_completed(futures):
