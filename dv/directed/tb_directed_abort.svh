@@ -9,8 +9,8 @@
   localparam int unsigned AbortLimit = 24;
   localparam int unsigned EventLimit = 6;
 
-  int abort_point_low;
-  int abort_point_high;
+  int counted_low;
+  int counted_high;
   bit abort_poll_stop;
   bit abort_poll_done;
   int dat_nack_cycle;
@@ -26,22 +26,22 @@
   // Reads run back to back, one every two cycles. A read in cycle r shows
   // the aborts up to cycle r-2, so the last read without the abort and the
   // first read with it bound the abort point within two cycles.
-  task automatic poll_aborts(abort_cause_e cause, logic [31:0] count_before);
+  task automatic poll_counter(logic [11:0] offset, logic [31:0] count_before);
     int last_without = -1;
-    abort_point_low  = -1;
-    abort_point_high = -1;
+    counted_low  = -1;
+    counted_high = -1;
     abort_poll_done  = 1'b0;
     while (!abort_poll_stop) begin
       apb_psel    <= 1'b1;
       apb_penable <= 1'b0;
       apb_pwrite  <= 1'b0;
-      apb_paddr   <= aborts_offset(cause);
+      apb_paddr   <= offset;
       tick();
       apb_penable <= 1'b1;
       do tick(); while (!apb_pready);
       if (apb_prdata != count_before) begin
-        abort_point_high = cycle - 2;
-        abort_point_low  = last_without < 0 ? -1 : last_without - 1;
+        counted_high = cycle - 2;
+        counted_low  = last_without < 0 ? -1 : last_without - 1;
         break;
       end
       last_without = cycle;
@@ -50,6 +50,40 @@
     apb_penable <= 1'b0;
     tick();
     abort_poll_done = 1'b1;
+  endtask
+
+  int cmd_rsp_last;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_rsp_valid) cmd_rsp_last = cycle;
+  end
+
+  // The COMMIT response comes exactly 2 cycles after the commit point, so a
+  // commit checks that the counters bound an event as the tests assume.
+  task automatic counter_probe_check();
+    logic [31:0] count_before;
+    int          point;
+    apb_read(12'h100, count_before);
+    command_expect(CmdBegin, CmdOk, 1, "probe begin");
+    abort_poll_stop = 1'b0;
+    fork
+      poll_counter(12'h100, count_before);
+    join_none
+    tick(6);
+    command_expect(CmdCommit, CmdOk, 0, "probe commit");
+    point = cmd_rsp_last - 2;
+    begin
+      int waited = 0;
+      while (!abort_poll_done && waited++ < 20) tick();
+    end
+    abort_poll_stop = 1'b1;
+    while (!abort_poll_done) tick();
+    note($sformatf("commit point %0d from the COMMIT response, %0d to %0d from COMMITS", point, counted_low,
+                   counted_high));
+    if (point < counted_low || point > counted_high) begin
+      fail($sformatf("COMMITS places the commit point in cycles %0d to %0d, the response in cycle %0d",
+                     counted_low, counted_high, point));
+    end
   endtask
 
   // ===========================================================================
@@ -100,8 +134,10 @@
     logic [31:0] value;
     string       what = cause.name();
     int          fill_delay;
+    bit          fill_timed;
 
-    if (!$value$plusargs("fill_delay=%d", fill_delay)) fill_delay = 0;
+    fill_timed = $value$plusargs("fill_delay=%d", fill_delay);
+    if (!fill_timed) fill_delay = 0;
     for (int k = 0; k < 8; k++) wset[k] = line_at(630 + k, 2 + 4 * (k % 4));
     for (int k = 0; k < 16; k++) tracked[k] = line_at(650 + k, 10);
     event_cycle = -1;
@@ -111,6 +147,7 @@
     // Committed state before the transaction
     // -------------------------------------------------------------------------
 
+    counter_probe_check();
     if (cause == CauseUnderflow) apb_write(12'h004, 32'h0);
     store(word_at(committed, 0), committed_word, 1'b0);
     committed_line = with_word(memory_of(committed), 0, committed_word);
@@ -188,7 +225,7 @@
     apb_read(aborts_offset(cause), count_before);
     abort_poll_stop = 1'b0;
     fork
-      poll_aborts(cause, count_before);
+      poll_counter(aborts_offset(cause), count_before);
     join_none
     tick(6);
 
@@ -248,7 +285,7 @@
         join
       end
       begin
-        if (port_event) begin
+        if (port_event || fill_timed) begin
           if (cause inside {CauseUnderflow, CauseNackOrder}) while (dat_nack_cycle < 0) tick();
           tick(fill_delay);
           send_data(fab_ntx, MesiE, memory_of(fab_ntx));
@@ -259,10 +296,11 @@
 
     // Capacity aborts have no port event, so the fills are sent once the
     // counter has shown the abort, which keeps them outstanding at its point.
-    if (!port_event) begin
+    // With fill_delay they follow the trigger instead.
+    if (!port_event && !fill_timed) begin
       int waited = 0;
-      while (abort_point_high < 0 && waited++ < ReqTimeout) tick();
-      if (abort_point_high < 0) hang($sformatf("%s: ABORTS_%0d never counted the abort", what, int'(cause)));
+      while (counted_high < 0 && waited++ < ReqTimeout) tick();
+      if (counted_high < 0) hang($sformatf("%s: ABORTS_%0d never counted the abort", what, int'(cause)));
       send_data(fab_ntx, MesiE, memory_of(fab_ntx));
       send_data(fab_tx, MesiE, memory_of(fab_tx));
     end
@@ -284,7 +322,7 @@
     restart_cycle = restart_cycle_q.pop_front();
     begin
       int waited = 0;
-      while (abort_point_high < 0 && waited++ < 100) tick();
+      while (counted_high < 0 && waited++ < 100) tick();
     end
     abort_poll_stop = 1'b1;
     while (!abort_poll_done) tick();
@@ -293,12 +331,12 @@
       fail($sformatf("%s: restart cause %s code 0x%0h, expected code 0x%0h", what, payload.cause.name(),
                      payload.code, code));
     end
-    if (abort_point_high < 0) begin
+    if (counted_high < 0) begin
       fail($sformatf("%s: ABORTS_%0d never counted the abort", what, int'(cause)));
     end else begin
-      start = abort_point_high > last_dat ? abort_point_high : last_dat;
+      start = counted_high > last_dat ? counted_high : last_dat;
       $display("%s: abort point in cycles %0d to %0d, event %0d, last DAT %0d, restart valid %0d: %0d cycles after the later of the abort point and the last DAT flit (limit %0d)",
-               what, abort_point_low, abort_point_high, event_cycle, last_dat, restart_cycle,
+               what, counted_low, counted_high, event_cycle, last_dat, restart_cycle,
                restart_cycle - start, AbortLimit);
       if (restart_cycle - start > int'(AbortLimit)) begin
         fail($sformatf("%s: restart %0d cycles after the later of the abort point and the last DAT flit",
@@ -310,9 +348,9 @@
       int bound = event_cycle + int'(AbortLimit + EventLimit);
       if (last_dat + int'(AbortLimit) > bound) bound = last_dat + int'(AbortLimit);
       if (restart_cycle > bound) fail($sformatf("%s: restart in cycle %0d, after cycle %0d", what, restart_cycle, bound));
-      if (abort_point_low > event_cycle + int'(EventLimit)) begin
+      if (counted_low > event_cycle + int'(EventLimit)) begin
         fail($sformatf("%s: abort point after cycle %0d, more than %0d cycles after its event", what,
-                       abort_point_low, EventLimit));
+                       counted_low, EventLimit));
       end
     end
 
@@ -326,10 +364,10 @@
     if (status != LdOk || data != word_of(memory_of(fab_ntx), 1)) fail($sformatf("%s: plain load of a fill: %s 0x%0h", what, status.name(), data));
     wait_load(0, ids_l2[0], data, status);
     if (status == LdOk && data != word_of(memory_of(l2_tx), 2)) fail($sformatf("%s: L2 hit load data 0x%0h", what, data));
-    if (status == LdOk && abort_point_high >= 0 && ld_cycle[0][ids_l2[0]] > abort_point_high) begin
+    if (status == LdOk && counted_high >= 0 && ld_cycle[0][ids_l2[0]] > counted_high) begin
       fail($sformatf("%s: transactional L2 hit answered LdOk in cycle %0d, after the abort point", what, ld_cycle[0][ids_l2[0]]));
     end
-    if (status == LdAborted && ld_cycle[0][ids_l2[0]] < abort_point_low) begin
+    if (status == LdAborted && ld_cycle[0][ids_l2[0]] < counted_low) begin
       fail($sformatf("%s: transactional L2 hit answered LdAborted before the abort point", what));
     end
     note($sformatf("%s: transactional L2 hit answered %s in cycle %0d", what, status.name(), ld_cycle[0][ids_l2[0]]));
