@@ -14,6 +14,8 @@ built".
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
 - ``abort_conflict_tx``: the restart of an abort by a lost snoop conflict is raised 26 cycles (25 under the simulator) after the later of the abort point and the last DAT flit, against the limit of 24, when the Data of the transaction's held misses arrives within 3 cycles of the SNP. With the Data 12 cycles later (``abort_conflict_tx_late_fill``) it takes 16, and every other cause takes 16 to 23
 - ``abort_fallback_lock``: the same late restart after a plain Inv aborts the transaction that read the lock line, 26 cycles (25 under the simulator) against 24
+- ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
+- ``abort_l2_capacity_fill_in_flight``: under Verilator a transactional load whose L2 hit fill runs across an L2 capacity abort is answered ``LdOk`` one cycle after the abort point, where ``LdAborted`` is required. The simulator's timing answers it ``LdAborted`` and passes
 - ``snoop_random_seed1``: a conflicting forward that aborts this core and is answered with data leaves its first RSP flit 9 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed3``: the same, 12 cycles
 - ``snoop_random_seed4``: the same, 12 cycles

@@ -180,7 +180,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 45 tests of
+offset between the two racing events over several cycles. The 48 tests of
 ``dv/directed/tests.list`` are listed below.
 
 =============================================== ==================================================
@@ -204,6 +204,8 @@ Tests                                           Case
 ``reset_mid_traffic``, ``reset_first_access``   reset in traffic, first access after the sweep
 ``abort_conflict_tx`` and seven more            restart latency of each abort cause, Section 3.5
 ``abort_conflict_tx_late_fill``                 the same with the fills 12 cycles after the SNP
+``abort_l1_capacity_fill_in_flight``            the capacity tests with the fills a few cycles
+``abort_l2_capacity_fill_in_flight``            after the trigger
 ``snoop_random_seed1`` and seven more           random SNP streams, Section 3.6, also SR-5
 =============================================== ==================================================
 
@@ -252,7 +254,10 @@ Test                     Trigger
 
 The abort point is bounded from the ports. Back-to-back APB reads of
 ``ABORTS_c``, one every two cycles, place it within two cycles by the counter
-rule of the Interface Specification. The test fails when the restart is raised
+rule of the Interface Specification. Each test first checks the method on a
+commit, whose commit point is given exactly by its COMMIT response. For the
+capacity causes the Data is sent once the counter shows the abort, and the
+``_fill_in_flight`` variants send it a few cycles after the trigger instead. The test fails when the restart is raised
 more than 24 cycles after the later of that bound and the last DAT flit, when
 it is raised before the last fill has drained, and, for the causes with a port
 event, when the abort point lies more than 6 cycles after that event. It also
@@ -430,10 +435,12 @@ Part                            State
 Unit tests                      12 testbenches with 51 tests
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``
-Directed tests                  45 tests. Of the 28 race tests 24 pass under both
-                                simulators (seed 1) and 4 are known issues. Of the
-                                17 abort and snoop tests 10 pass under both
-                                simulators and 7 are known issues.
+Directed tests                  48 tests. In the latest run of the whole list
+                                under both simulators (seed 1) 38 passed and 8
+                                failed, all known issues. The two
+                                ``_fill_in_flight`` tests were added after it. Both
+                                fail as known issues, the L2 one under Verilator
+                                only.
 Top-level tests                 ``tb_top`` with 18 tests. In the latest run under
                                 the simulator ``hot_counter_rw`` stopped at the
                                 watchdog after 29 commits. ``throughput``
