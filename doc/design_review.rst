@@ -13,6 +13,8 @@ Only faults that could be shown with a failing case were kept. The
 architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
 which were fixed in the contracts and in the Interface Specification.
+Faults and missing behaviour found later, by reading the RTL or by the tests,
+are kept as WR rows once a test had failed on them before the fix.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -197,3 +199,109 @@ it. A failing test is marked as such.
        top-level ``snoop_latency`` test measures only conflicts answered with a
        Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` fail in
        five seeds, with an aborting forward answered after 9 to 12 cycles.
+   * - WR-1
+     - Eight Puts wait for their PutAcks, and a ninth owned victim is read
+       into the L2 writeback register, where it waits for a free writeback
+       entry. A FwdGetX for that line waits outside the pipeline until a
+       PutAck arrives, so its answer and, once the snoop entries fill, SNP
+       itself wait on the home.
+     - high
+     - The pipeline reads an owned victim into the writeback register only
+       while a writeback entry is free, so the fill waits instead. A snoop
+       that meets a writeback entry is answered from it without waiting for
+       the PutAck, and the Interface Specification states the race.
+     - ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` and its
+       backpressure variant
+   * - WR-2
+     - The ownership request of a transactional store is still open when
+       the transaction aborts, and 255 more transactions begin and abort.
+       The 8-bit epoch then has the request's value again, the request counts
+       as pending work of the new transaction, and its COMMIT waits for the
+       old request's Data.
+     - high
+     - Each L2 MSHR request entry has a current flag that is cleared at the
+       first epoch change, and the pending flag, the Nack report and the
+       Nack pending mark use it instead of comparing epochs.
+     - ``l2_stale_request_epoch_wrap``
+   * - WR-3
+     - A line is contended by several cores and the same L1 miss entry is
+       Nacked again and again. Every retry delay is drawn from the whole
+       range between the bounds, so repeated Nacks do not spread the retries
+       further apart than the first one.
+     - medium
+     - The delay range grows with the Nacks of the entry, from an eighth of
+       the span at the first Nack to the whole span from the fourth on
+       (Interface Specification, Section 10.3). Each entry counts its own
+       Nacks and the backoff unit keeps one uniform offset per step.
+     - ``backoff_bounds_counters`` (range and spread of every step),
+       ``l1m_backoff_growth`` (step of every Nack, retry at exactly its
+       delay), the step and delay checks of every ``tb_l1_mshr`` test
+   * - WR-4
+     - A transactional store sends an ownership request, and the transaction
+       aborts before the request passes the L2 update stage. The L2 stamps
+       the request with the epoch current at that stage, which the next
+       BEGIN keeps, so the held request counts as pending work of the next
+       transaction, and its COMMIT waits until the home answers the old
+       request.
+     - high
+     - The ownership request carries the epoch of its store, and the L2
+       stamps its entry with it.
+     - ``l1_own_after_abort`` (fails before the fix with every COMMIT held)
+   * - WR-5
+     - A transactional load whose eight bytes all come from the store buffer
+       is answered at once and sets no R bit, and an absent line is not
+       fetched. A later Inv of the line meets no conflict, so a transaction
+       that read a fallback lock as free from its own buffered release goes
+       on to commit while another core holds the lock.
+     - high
+     - Only a non-transactional load is answered from the store buffer
+       alone. A transactional one hits or misses as usual, with the
+       forwarded bytes merged into its answer.
+     - top-level ``bank_transfer``, ``l1_pipe_random_tx``
+   * - WR-6
+     - A drain meets an entry of its line that asks for write permission
+       and holds no drain, in the cycle in which the entry's line is
+       installed. The drain is taken, but the entry releases its loads in
+       that cycle without a wake, so the store buffer waits for the drain
+       forever. The L1 pipeline hands over loads as GetS only, so only the
+       unit's own stimulus reaches this merge.
+     - high
+     - The L1 MSHRs refuse a drain in the cycle of the entry's install, and
+       the L1 pipeline replays it.
+     - ``l1m_drain_merge``
+
+3. L2 Races
+===========
+
+The races that the Interface Specification gives for the L2 side are run
+against the home node model in ``tb_l2_sys``, together with the L2 pipeline,
+the L2 MSHRs and the snoop handler. They are listed below with the tests that
+cover them. Each random test prints how often it met each race.
+
+======================================================= ======================================
+Race                                                    Covered by
+======================================================= ======================================
+Forward meets a pending writeback, answered from its    ``l2s_directed`` (REQ held, three
+data                                                    forwards), every random ``l2s`` test
+Inv meets a pending writeback, answered Ack             ``l2s_directed``
+Stale Put acknowledged after a forward took the line    ``l2s_directed``, every random ``l2s``
+                                                        test
+Inv meets an Upgrade, then Data (DR-6)                  ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
+Inv meets an Upgrade, then Nack (SR-2)                  ``l2s_directed``
+Upgrade of a shared line granted                        ``l2s_directed``, every random ``l2s``
+                                                        test
+Inv for a line no longer held                           every random ``l2s`` test
+Nack handed to the L1 MSHR and the CRU                  ``l2s_directed``, ``l2s_random_tx``,
+                                                        ``l2s_reset``, ``l2s_pressure``
+Nack of an ownership request dropped                    ``l2s_random_tx``, ``l2s_reset``,
+                                                        ``l2s_pressure``
+CompAck only after the fill passed the update stage     every ``l2s`` test
+At most one request per line                            every ``l2s`` test, and the home model
+32 requests outstanding (DR-8)                          ``l2s_directed``
+8 writebacks outstanding                                ``l2s_directed``
+Tracked and plain lines snooped back to back (DR-9)     ``l2s_directed``
+Reset in mid-traffic                                    ``l2s_reset``, ``l2s_directed``
+Data beats with idle cycles between them                ``l2s_beat_gaps`` (fails, see the
+                                                        known issues)
+======================================================= ======================================
