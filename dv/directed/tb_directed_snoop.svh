@@ -6,10 +6,10 @@
   // Line model
   // ===========================================================================
 
-  // A burst holds every decision that can change the level or end the
-  // transaction to at most one event whose outcome no other snoop of the
-  // burst depends on, so the expected answers do not depend on the order in
-  // which the block applies the decisions.
+  // Every conflict of a Nack burst loses to this core and leaves its level at
+  // L_init or above, and an abort burst holds one conflict and no other
+  // snoop that conflicts, so the expected answers do not depend on the order
+  // in which the block applies the decisions.
   typedef enum int {
     BurstPlain,
     BurstNack,
