@@ -24,6 +24,8 @@ built".
 - ``l1sb_probe_victim``: a probe look locks a line, the line is chosen and taken as a fill's victim, and the probe act then invalidates or downgrades the new line that the fill installs in the same way (seen under Verilator; the simulator's random stream does not reach it)
 - ``reset_seed1``: the read-set fault of ``bank_transfer`` met by a FwdGetX (subsystem 12, after the reset)
 - ``reset_seed2``: the read-set fault of ``bank_transfer`` (subsystem 7), and a FwdGetS answered Ack by a subsystem that the home records as owner after a Grant to the Upgrade of an aborted transaction (subsystem 7)
+- ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
+- ``abort_l2_capacity_fill_in_flight``: under Verilator a transactional load whose L2 hit fill runs across an L2 capacity abort is answered ``LdOk`` one cycle after the abort point, where ``LdAborted`` is required. The simulator's timing answers it ``LdAborted`` and passes
 - mutants: every drawn fault is killed by its test. M09 and M10 in the L1 fill victim choice are killed by ``l1sb_victim``, and every row of the L1 pipeline and the store buffer by ``dv/mutants/run.py --units l1_pipe,store_buffer`` (8 of 8). Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``. The ``l1_pipe`` unit is not yet among the units that CI runs
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
