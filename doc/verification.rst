@@ -222,12 +222,89 @@ fill arriving
 An L2 capacity eviction of a read-set line during a stall           ``corner_l2_evict_rset``
 =================================================================== ===========================
 
-4. Cover Points
-===============
+4. Coverage
+===========
 
-The cover points are listed below. Each is a concurrent cover property in a
-checker module or a counter in the reference model, and every one must be hit
-by the regression.
+4.1 Line and branch coverage
+----------------------------
+
+Every Verilator model that ``make test`` builds carries line and branch
+coverage and the cover groups of Section 4.2, and each Verilator run leaves
+its coverage data with the digest of its sources. ``make coverage`` merges
+the data of every unit, directed and top-level test and fails if a test left
+none or if its sources changed since it ran, so no test is run twice. It
+counts the lines and branches of ``rtl/`` except the bound checkers
+(``*_chk.sv``) and the macro models (``rtl/lib/macros``). A branch is each arm
+of an ``if``, each case item and each side of a conditional operator. Every
+other exclusion is a line of ``dv/cover/waivers.txt`` with its reason. The
+target fails below 90 % of the lines or below 90 % of the branches, and
+reports both per unit.
+
+``make coverage`` has not yet been run over the whole suite. Its per-unit
+figures go in the table below once it has.
+
+4.2 Cover groups
+----------------
+
+The cover points are SystemVerilog cover groups with plain crosses in
+``dv/cover``. A cover module is bound to each unit by the testbenches, and
+every module samples one shared instance of each group, because the coverage
+file keeps the counts of only one instance per group. The groups are
+collected under Verilator's user coverage, and ``make coverage`` reads the
+hit count of every bin from the merged coverage file. Every bin must be hit
+by the regression or be waived with its reason. The groups are listed below.
+
+==================== ======================================================== ==========
+Group                Bins                                                     Plan point
+==================== ======================================================== ==========
+``resolution_cg``    receiver case 1, 2, 3, 3b, 4, 5 and 6 crossed with the   CP-4, CP-5
+                     policy and with the receiver stalled or running, and
+                     crossed with the outcome (Nack or abort)
+``requester_cg``     each requester rule row, the two underflow rows apart    CP-6
+``abort_cg``         abort causes 1 to 8                                      CP-3
+``snoop_cg``         FwdGetS, FwdGetX and Inv crossed with the L1 state, and  CP-9
+                     crossed with the R and W bits of the line
+``event_cg``         level saturated at 63, the five corner cases of Section  CP-2 (BEGIN
+                     3.4, depth 15, nesting overflow, all 16 L1 MSHRs, all    at depth 15),
+                     32 L2 MSHRs, all 8 writeback entries, a full store       CP-5, CP-16
+                     buffer and a full load queue
+``race_cg``          the races DR-1 to DR-8, DR-10 and SR-1 to SR-5 of the    CP-8, CP-9
+                     design review
+==================== ======================================================== ==========
+
+The events of ``event_cg`` and ``race_cg`` are taken as below. A case is
+taken from the levels of the receiver and the requester in the cycle of the
+decision, under either policy.
+
+======================= ===================================================================
+Bin                     Taken when
+======================= ===================================================================
+``level_saturated``     a case 4 Nack by a running receiver at level 63
+``stale_level``         a Nack applied to a requester whose level differs from the level
+                        its request carried
+``equal_stalled``       a case 5 decision by a stalled receiver
+``abort_retry_fill``    an abort while an L1 MSHR entry waits for its retry and a fill beat
+                        is taken
+``evict_read_stalled``  an L2 capacity abort while the transaction is stalled
+``dr1``                 a conflict decision aborts a transaction whose L1 copy is M without
+                        W set
+``dr2``                 a snoop finds the L2's L1-present hint set and the L1 copy gone
+``dr3``                 a probe acts on a line whose clean-copy push is pending
+``dr4``                 a conflict decision in the cycle a commit is ready
+``dr5``                 an L1 victim with R set reaches the L2 after its transaction ended
+``dr6``                 an Inv meets an outstanding Upgrade of its line
+``dr7``                 a probe look counts a load in the L1 pipeline as R set
+``dr8``                 all 32 L2 MSHRs busy
+``dr10``                a Nack answer leaves ahead of a queued data answer
+``sr1``                 a drain is held at its permission check by a probe or a fill
+``sr2``                 a Nack reaches an Upgrade whose line was kept after an Inv
+``sr3``                 a snoop waits outside the L2 pipeline for an L1 fill of its line
+``sr4``                 a BEGIN accepted inside the restart window
+``sr5``                 a conflicting data answer leaves ahead of a queued plain data answer
+======================= ===================================================================
+
+The plan's cover points are listed below. Points without a group are not yet
+collected and are listed in ``doc/known_issues.rst``.
 
 ====== =====================================================================================
 ID     Event
@@ -387,5 +464,6 @@ Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
 Pipeline model                  both configurations pass (``make model``)
 Mutation runs                   draw and run scripts written, no table yet
-Coverage                        not yet run
+Coverage                        cover groups and ``make coverage`` built, not
+                                yet run over the whole suite
 =============================== ====================================================
