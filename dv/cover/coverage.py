@@ -35,7 +35,7 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 # =============================================================================
 
 def read_waivers():
-    """Waivers: 'file:line line|branch reason' or 'cover bin reason'."""
+    """Waivers: 'file:line[-last] line|branch reason' or 'cover bin reason'."""
     waivers = []
     path = HERE / "waivers.txt"
     if not path.is_file():
@@ -51,10 +51,12 @@ def read_waivers():
             waivers.append({"kind": "cover", "name": words[1], "reason": words[2],
                             "where": number, "used": False})
             continue
-        match = re.fullmatch(r"(rtl/\S+):(\d+)", words[0])
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", words[0])
         if not match or words[1] not in ("line", "branch"):
             sys.exit(f"waivers.txt:{number}: cannot read '{text}'")
-        waivers.append({"kind": words[1], "file": match.group(1), "line": int(match.group(2)),
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        waivers.append({"kind": words[1], "file": match.group(1), "lines": range(first, last + 1),
                         "reason": words[2], "where": number, "used": False})
     return waivers
 
@@ -157,7 +159,7 @@ def summarize(points, units, waivers):
                 bins.pop(waiver["name"])
             continue
         table = line_hits if waiver["kind"] == "line" else branch_hits
-        for key in [key for key in table if key[0] == waiver["file"] and key[1] == waiver["line"]]:
+        for key in [key for key in table if key[0] == waiver["file"] and key[1] in waiver["lines"]]:
             waiver["used"] = True
             table.pop(key)
 
