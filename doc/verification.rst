@@ -240,8 +240,36 @@ other exclusion is a line of ``dv/cover/waivers.txt`` with its reason. The
 target fails below 90 % of the lines or below 90 % of the branches, and
 reports both per unit.
 
-``make coverage`` has not yet been run over the whole suite. Its per-unit
-figures go in the table below once it has.
+``make coverage`` has not yet been run over the whole suite, because the
+16-subsystem model was not built with coverage in the time given. The figures
+below are those of its script (``dv/cover/coverage.py``) over the Verilator
+runs of the 82 unit and directed tests of ``make test`` (seed 1), without the
+18 top-level tests. ``dr8_outstanding_peak`` failed as listed in the known
+issues and left no data. Every cover bin that is not waived was hit.
+
+============== =============== ========== =============== ==========
+Unit           Lines           Line %     Branches        Branch %
+============== =============== ========== =============== ==========
+abort_commit   101 of 101      100.0      48 of 48        100.0
+apb_regs       75 of 76        98.7       35 of 36        97.2
+backoff        37 of 37        100.0      21 of 21        100.0
+core_port      90 of 90        100.0      48 of 48        100.0
+cru            114 of 114      100.0      47 of 47        100.0
+l1_mshr        267 of 267      100.0      107 of 107      100.0
+l1_pipe        576 of 578      99.7       242 of 244      99.2
+l2_mshr        232 of 232      100.0      100 of 100      100.0
+l2_pipe        471 of 476      98.9       178 of 183      97.3
+lib            58 of 58        100.0      47 of 47        100.0
+snoop          318 of 318      100.0      116 of 116      100.0
+store_buffer   146 of 146      100.0      59 of 59        100.0
+top            12 of 12        100.0      0 of 0          none
+Total          2,497 of 2,505  99.7       1,048 of 1,056  99.2
+============== =============== ========== =============== ==========
+
+The points still missed are an L1 fill that finds its line locked by a probe
+and a fill of a leaving line, the choice of a tracked L2 victim and its
+capacity abort, one snoop update branch of the L2 pipeline, and counter
+saturation in the register block.
 
 4.2 Cover groups
 ----------------
@@ -464,6 +492,8 @@ Formal proofs                   six proved, one bounded
 Message model                   both configurations pass (``make model``)
 Pipeline model                  both configurations pass (``make model``)
 Mutation runs                   draw and run scripts written, no table yet
-Coverage                        cover groups and ``make coverage`` built, not
-                                yet run over the whole suite
+Coverage                        99.7 % of lines and 99.2 % of branches over
+                                the unit and directed tests, every cover bin
+                                hit or waived; not yet run with the top-level
+                                tests (Section 4.1)
 =============================== ====================================================
