@@ -423,14 +423,19 @@ dropped.
 5.5 Accesses outside a transaction
 ----------------------------------
 
-Every unit of work (load, store, miss, fill, victim) carries the epoch under
-which it was accepted. The epoch advances by one at every commit point and
-every abort point. Only work whose epoch is the current one, while a
-transaction is active, may set an R, W or tracked bit. A transactional load
-outside a transaction is answered ``LdAborted`` with zero data and a
-transactional store outside a transaction is dropped and counted.
-Non-transactional loads and stores are served
-normally at every time, also inside a transaction, and they never set R or W.
+Every unit of work (load, store, miss, ownership request, fill, victim)
+carries the epoch under which it was accepted, and an ownership request
+carries the epoch of its store. The epoch advances by one at every commit
+point and every abort point. A request of an ended transaction is therefore
+never taken for one of the next transaction, although it may leave REQ while
+no transaction is active and its transactional flag stays set. Only work whose
+epoch is the current one, while a transaction is active, may set an R, W or
+tracked bit. The 8-bit epoch returns to a value after 256 advances, and work
+still waiting from an earlier use of that value never counts as current. A
+transactional load outside a transaction is answered ``LdAborted`` with zero
+data and a transactional store outside a transaction is dropped and counted.
+Non-transactional loads and stores are served normally at every time, also
+inside a transaction, and they never set R or W.
 
 6. Fabric Interface
 ===================
@@ -550,7 +555,8 @@ The block obeys the following rules on the fabric.
   order than their SNP messages arrived. CompAck may be sent between answers
   in any order.
 - A load or drain miss whose request is Nacked is retried after a backoff
-  delay, and the retry carries the level held when it is offered. The retry
+  delay (Section 10.3), and the retry carries the level held when it is
+  offered. The retry
   leaves on REQ no earlier than ``BACKOFF_MIN`` cycles after the Nack is
   accepted on DAT. With REQ ready and no other traffic, it leaves no later
   than ``BACKOFF_MAX + 32`` cycles after the Nack. A Nacked ownership request
@@ -572,6 +578,7 @@ Inv, Upgrade of the line pending   Ack                    kept without permissio
 FwdGetS, line held E or M          AckData, current line  S in both caches
 FwdGetX, line held E or M          AckData, current line  invalid in both caches
 Forward, line in writeback buffer  AckData, buffered line writeback continues
+Inv, line in writeback buffer      Ack                    writeback continues
 Abort, line had W set              as above, data from    as above
                                    the L2 copy
 Abort, any other line              as above, L1 data if M as above
@@ -580,6 +587,16 @@ Abort, any other line              as above, L1 data if M as above
 The current line is the L1 copy when the L1 holds it in M, otherwise the L2
 copy. The L2 copy of a line with W set is the value before the transaction,
 because such a line is pushed to the L2 before its first transactional write.
+
+A forward or an Inv may meet a line whose PutM or PutE waits for its PutAck,
+whether the Put has left on REQ or not. The block answers it from the
+writeback buffer and never waits for the PutAck. A forward is answered
+AckData with the buffered line, in state M for a PutM and E for a PutE, and
+an Inv is answered Ack. The Put is not withdrawn. The home serves the snoop's
+transaction before it reaches the Put, so the Put then comes from a core that
+is no longer the owner. The home answers it PutAck and drops its data
+(Section 7.2). A core that answered a FwdGetS this way stays listed as a
+sharer of a line it no longer holds, and a later Inv to it is answered Ack.
 
 7. Home Node Model
 ==================
@@ -665,7 +682,10 @@ does not expect. The list is complete for a correct block.
   0, a beat sent out of order, or a second flit of another message between
   the two beats of one message.
 - A GetS, GetX or Upgrade from a core that already has one for the same line
-  queued or in service.
+  queued or in service. A request in service that waits only for the
+  CompAck of that core does not count, because REQ and RSP are not ordered
+  and the block may send its next request once the CompAck has left. The
+  new request waits in the queue of the line.
 - A GetS, GetX or Upgrade from the current owner of the line.
 - An Ack, AckData or Nack for a line on which the home awaits no answer from
   that core.
@@ -674,6 +694,8 @@ does not expect. The list is complete for a correct block.
   message of a non-transactional request, or a Nack from a core whose
   transaction runs under the requester-wins policy.
 - A CompAck for a line that is not waiting for a CompAck from that core.
+- A PutM or PutE from a core that is not the owner of the line and has not
+  answered a forward of the line with AckData since it last obtained it.
 
 8. Conflict Resolution
 ======================
@@ -921,10 +943,29 @@ Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
 ----------------
 
 ``BACKOFF_MAX`` below ``BACKOFF_MIN`` is taken as ``BACKOFF_MIN``, while a
-read returns the value written. Each retry delay is drawn from a pseudo-random
-sequence within these bounds and sampled when the Nack arrives. ``CTRL`` and
-``INIT_LEVEL`` are latched at BEGIN. A write to a backoff bound applies to
-every delay sampled from the cycle after the write.
+read returns the value written. ``CTRL`` and ``INIT_LEVEL`` are latched at
+BEGIN. A write to a backoff bound applies to every delay sampled from the
+cycle after the write.
+
+Each retry delay is sampled when the Nack arrives and is drawn uniformly from
+a pseudo-random sequence over a range that grows with the Nacks of the same
+miss. The Nacks of a miss are counted from the allocation of its L1 miss entry
+until the entry frees, also across an abort for an entry that keeps
+non-transactional work. With S the span ``BACKOFF_MAX`` minus ``BACKOFF_MIN``
+(zero when ``BACKOFF_MAX`` is not above ``BACKOFF_MIN``), the ranges are
+listed below. Division rounds down.
+
+================= ============================================
+Nack of the miss  Delay range in cycles
+================= ============================================
+first             ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S/8
+second            ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S/4
+third             ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S/2
+fourth and later  ``BACKOFF_MIN`` to ``BACKOFF_MIN`` + S
+================= ============================================
+
+With the reset values the four ranges are 4 to 11, 4 to 19, 4 to 34 and 4 to
+64 cycles.
 
 The fields of ``STATUS`` are listed below.
 
@@ -940,13 +981,22 @@ Bits    Field           Meaning
 
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
-commit points only, so inner COMMITs are not counted. ``NACKS_RECEIVED``
+commit points only, so inner COMMITs are not counted. The event of an
+``ABORTS_c`` counter is the abort point, and that of ``COMMITS`` the commit
+point, so a read in cycle ``r`` shows the aborts whose abort point is at or
+before cycle ``r-2``. A test can bound an abort point this way. ``NACKS_RECEIVED``
 counts the Nacks relayed for transactional load and drain misses of the active
 transaction, under either policy. Nacks of ownership requests and of ended
 transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point
 by the stall cycles of the aborted transaction, including the abort cycle
 itself when the transaction was stalled in it. That cycle is also counted in
 ``STALL_CYCLES``.
+
+The stall of a Nacked miss is not visible at the ports, so its extent is
+bounded from them. It begins in a cycle from the one after the Nack is
+accepted on DAT to 8 cycles after it, and it lasts until a cycle from the
+acceptance of the last DAT flit of the miss's Data or Grant to 32 cycles
+after it, or until the end of the transaction if that comes first.
 
 11. Reset and Initialization
 ============================

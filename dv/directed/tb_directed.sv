@@ -1042,7 +1042,11 @@ module tb_directed;
     if (rsp_q.size() != 0) fail($sformatf("%s: extra RSP %s", what, msg_text(rsp_q[0])));
   endtask
 
+  `include "tb_directed_l2.svh"
   `include "tb_directed_tests.svh"
+  `include "tb_directed_l1.svh"
+  `include "tb_directed_abort.svh"
+  `include "tb_directed_snoop.svh"
 
   // ===========================================================================
   // Main

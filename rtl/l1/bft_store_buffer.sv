@@ -207,13 +207,15 @@ module bft_store_buffer
   always_comb begin
     own_next = '0;
     if (own_from_store) begin
-      own_next.line = word_to_line(core_sb_st_i.addr);
-      own_next.tx   = core_sb_st_i.tx;
+      own_next.line  = word_to_line(core_sb_st_i.addr);
+      own_next.tx    = core_sb_st_i.tx;
+      own_next.epoch = tx_state_i.epoch;
     end else begin
       for (int unsigned entry = 0; entry < SbEntries; entry++) begin
         if (own_first[entry]) begin
-          own_next.line = word_to_line(addr_q[entry]);
-          own_next.tx   = tx_q[entry];
+          own_next.line  = word_to_line(addr_q[entry]);
+          own_next.tx    = tx_q[entry];
+          own_next.epoch = epoch_q[entry];
         end
       end
     end
@@ -462,13 +464,17 @@ module bft_store_buffer
       end
     end
 
+    // Loaded every cycle: the L1 stage reads it only in the cycle after the
+    // issue, and the issue valid stays off the enable
     always_ff @(posedge clk_i) begin
-      if (l1_sb_fwd_valid_i[port]) begin
-        fwd_q[port] <= result;
-      end
+      fwd_q[port] <= result;
     end
 
     assign sb_l1_fwd_o[port] = fwd_q[port];
   end
+
+  // Unused since the result loads every cycle
+  logic unused_fwd_valid;
+  assign unused_fwd_valid = ^l1_sb_fwd_valid_i;
 
 endmodule
