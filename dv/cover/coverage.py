@@ -34,30 +34,51 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 # Inputs
 # =============================================================================
 
+def find_line(path, texts, number):
+    """Line holding the last of texts, each searched from the line of the one before."""
+    lines = (ROOT / path).read_text().splitlines()
+    line = 0
+    for position, text in enumerate(texts):
+        found = [index + 1 for index, source in enumerate(lines) if text in source and index + 1 > line]
+        if not found or (position == 0 and len(found) > 1):
+            sys.exit(f"waivers.txt:{number}: '{text}' is not found once in {path}")
+        line = found[0]
+    return line
+
+
 def read_waivers():
-    """Waivers: 'file:line[-last] line|branch reason' or 'cover bin reason'."""
+    """Waivers: 'file "text" [> "text" ...] [.. "text"] reason' or 'cover bin reason'.
+
+    An RTL waiver names its lines by their text, so it follows them when other
+    lines move.  The first text must occur once in the file, each text after
+    '>' is the first line holding it below the one before, and a text after
+    '..' ends a range.  Every line and branch point that starts in the lines is
+    waived.
+    """
     waivers = []
     path = HERE / "waivers.txt"
     if not path.is_file():
         sys.exit("dv/cover/waivers.txt is missing")
+    quoted = r'"[^"]+"'
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
         words = text.split(None, 2)
-        if len(words) < 3:
-            sys.exit(f"waivers.txt:{number}: expected a point, a kind and a reason")
-        if words[0] == "cover":
+        if words[0] == "cover" and len(words) == 3:
             waivers.append({"kind": "cover", "name": words[1], "reason": words[2],
                             "where": number, "used": False})
             continue
-        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", words[0])
-        if not match or words[1] not in ("line", "branch"):
+        match = re.fullmatch(rf"(rtl/\S+)\s+({quoted}(?:\s*>\s*{quoted})*)"
+                             rf"(?:\s*\.\.\s*({quoted}))?\s+(\S.*)", text)
+        if not match:
             sys.exit(f"waivers.txt:{number}: cannot read '{text}'")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        waivers.append({"kind": words[1], "file": match.group(1), "lines": range(first, last + 1),
-                        "reason": words[2], "where": number, "used": False})
+        file, chain, last_text, reason = match.groups()
+        texts = re.findall(r'"([^"]+)"', chain)
+        first = find_line(file, texts, number)
+        last = find_line(file, texts + [last_text.strip('"')], number) if last_text else first
+        waivers.append({"kind": "rtl", "file": file, "lines": range(first, last + 1),
+                        "reason": reason, "where": number, "used": False})
     return waivers
 
 
@@ -146,22 +167,23 @@ def summarize(points, units, waivers):
         path = fields.get("f", "")
         if kind not in ("line", "branch") or not counted(path):
             continue
+
+        # A waived point counts for neither its lines nor its branch
+        waived = [waiver for waiver in waivers if waiver["kind"] == "rtl"
+                  and waiver["file"] == path and int(fields["l"]) in waiver["lines"]]
+        for waiver in waived:
+            waiver["used"] = True
+        if waived:
+            continue
         for line in source_lines(fields):
             line_hits[(path, line)] += count
         if kind == "branch" or fields.get("o") in BRANCH_KINDS:
             branch_hits[(path, int(fields["l"]), fields["n"], fields.get("o"))] += count
 
-    # Waivers
     for waiver in waivers:
-        if waiver["kind"] == "cover":
-            if waiver["name"] in bins:
-                waiver["used"] = True
-                bins.pop(waiver["name"])
-            continue
-        table = line_hits if waiver["kind"] == "line" else branch_hits
-        for key in [key for key in table if key[0] == waiver["file"] and key[1] in waiver["lines"]]:
+        if waiver["kind"] == "cover" and waiver["name"] in bins:
             waiver["used"] = True
-            table.pop(key)
+            bins.pop(waiver["name"])
 
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed = []
