@@ -456,12 +456,117 @@ acceptance to its first RSP flit against the 8-cycle limit. The stream comes
 from the test's own generator, so a seed gives the same stream under both
 simulators.
 
-4. Cover Points
-===============
+4. Coverage
+===========
 
-The cover points are listed below. Each is a concurrent cover property in a
-checker module or a counter in the reference model, and every one must be hit
-by the regression.
+4.1 Line and branch coverage
+----------------------------
+
+Every Verilator model that ``make test`` builds carries line and branch
+coverage and the cover groups of Section 4.2, and each Verilator run leaves
+its coverage data with the digest of its sources. ``make coverage`` merges
+the data of every unit, directed and top-level test and fails if a test left
+none or if its sources changed since it ran, so no test is run twice. It
+counts the lines and branches of ``rtl/`` except the bound checkers
+(``*_chk.sv``) and the macro models (``rtl/lib/macros``). A branch is each arm
+of an ``if``, each case item and each side of a conditional operator. Every
+other exclusion is a line of ``dv/cover/waivers.txt`` with its reason. The
+target fails below 90 % of the lines or below 90 % of the branches, and
+reports both per unit.
+
+``make coverage`` has not yet been run over the whole suite, because the
+16-subsystem model was not built with coverage in the time given. The figures
+below are those of its script (``dv/cover/coverage.py``) over the Verilator
+runs of the 82 unit and directed tests of ``make test`` (seed 1), without the
+18 top-level tests. ``dr8_outstanding_peak`` failed as listed in the known
+issues and left no data. Every cover bin that is not waived was hit.
+
+============== =============== ========== =============== ==========
+Unit           Lines           Line %     Branches        Branch %
+============== =============== ========== =============== ==========
+abort_commit   101 of 101      100.0      48 of 48        100.0
+apb_regs       75 of 76        98.7       35 of 36        97.2
+backoff        37 of 37        100.0      21 of 21        100.0
+core_port      90 of 90        100.0      48 of 48        100.0
+cru            114 of 114      100.0      47 of 47        100.0
+l1_mshr        267 of 267      100.0      107 of 107      100.0
+l1_pipe        576 of 578      99.7       242 of 244      99.2
+l2_mshr        232 of 232      100.0      100 of 100      100.0
+l2_pipe        471 of 476      98.9       178 of 183      97.3
+lib            58 of 58        100.0      47 of 47        100.0
+snoop          318 of 318      100.0      116 of 116      100.0
+store_buffer   146 of 146      100.0      59 of 59        100.0
+top            12 of 12        100.0      0 of 0          none
+Total          2,497 of 2,505  99.7       1,048 of 1,056  99.2
+============== =============== ========== =============== ==========
+
+The points still missed are an L1 fill that finds its line locked by a probe
+and a fill of a leaving line, the choice of a tracked L2 victim and its
+capacity abort, one snoop update branch of the L2 pipeline, and counter
+saturation in the register block.
+
+4.2 Cover groups
+----------------
+
+The cover points are SystemVerilog cover groups with plain crosses in
+``dv/cover``. A cover module is bound to each unit by the testbenches, and
+every module samples one shared instance of each group, because the coverage
+file keeps the counts of only one instance per group. The groups are
+collected under Verilator's user coverage, and ``make coverage`` reads the
+hit count of every bin from the merged coverage file. Every bin must be hit
+by the regression or be waived with its reason. The groups are listed below.
+
+==================== ======================================================== ==========
+Group                Bins                                                     Plan point
+==================== ======================================================== ==========
+``resolution_cg``    receiver case 1, 2, 3, 3b, 4, 5 and 6 crossed with the   CP-4, CP-5
+                     policy and with the receiver stalled or running, and
+                     crossed with the outcome (Nack or abort)
+``requester_cg``     each requester rule row, the two underflow rows apart    CP-6
+``abort_cg``         abort causes 1 to 8                                      CP-3
+``snoop_cg``         FwdGetS, FwdGetX and Inv crossed with the L1 state, and  CP-9
+                     crossed with the R and W bits of the line
+``event_cg``         level saturated at 63, the five corner cases of Section  CP-2 (BEGIN
+                     3.4, depth 15, nesting overflow, all 16 L1 MSHRs, all    at depth 15),
+                     32 L2 MSHRs, all 8 writeback entries, a full store       CP-5, CP-16
+                     buffer and a full load queue
+``race_cg``          the races DR-1 to DR-8, DR-10 and SR-1 to SR-5 of the    CP-8, CP-9
+                     design review
+==================== ======================================================== ==========
+
+The events of ``event_cg`` and ``race_cg`` are taken as below. A case is
+taken from the levels of the receiver and the requester in the cycle of the
+decision, under either policy.
+
+======================= ===================================================================
+Bin                     Taken when
+======================= ===================================================================
+``level_saturated``     a case 4 Nack by a running receiver at level 63
+``stale_level``         a Nack applied to a requester whose level differs from the level
+                        its request carried
+``equal_stalled``       a case 5 decision by a stalled receiver
+``abort_retry_fill``    an abort while an L1 MSHR entry waits for its retry and a fill beat
+                        is taken
+``evict_read_stalled``  an L2 capacity abort while the transaction is stalled
+``dr1``                 a conflict decision aborts a transaction whose L1 copy is M without
+                        W set
+``dr2``                 a snoop finds the L2's L1-present hint set and the L1 copy gone
+``dr3``                 a probe acts on a line whose clean-copy push is pending
+``dr4``                 a conflict decision in the cycle a commit is ready
+``dr5``                 an L1 victim with R set reaches the L2 after its transaction ended
+``dr6``                 an Inv meets an outstanding Upgrade of its line
+``dr7``                 a probe look counts a load in the L1 pipeline as R set
+``dr8``                 all 32 L2 MSHRs busy
+``dr10``                a Nack answer leaves ahead of a queued data answer
+``sr1``                 a drain is held at its permission check by a probe or a fill
+``sr2``                 a Nack reaches an Upgrade whose line was kept after an Inv
+``sr3``                 a snoop waits outside the L2 pipeline for an L1 fill of its line
+``sr4``                 a BEGIN accepted inside the restart window
+``sr5``                 a conflicting data answer leaves ahead of a queued plain data answer
+======================= ===================================================================
+
+The plan's cover points are listed below. Points without a group are not yet
+collected and are listed in ``doc/known_issues.rst``.
 
 ====== =====================================================================================
 ID     Event
@@ -642,5 +747,8 @@ Mutation runs                   table of 30 rows. The rows of the L1 MSHRs, the
                                 core port and the CRU were last run by
                                 ``dv/mutants/run.py`` and are all killed, and the
                                 survivors are listed in the known issues
-Coverage                        not yet run
+Coverage                        99.7 % of lines and 99.2 % of branches over
+                                the unit and directed tests, every cover bin
+                                hit or waived; not yet run with the top-level
+                                tests (Section 4.1)
 =============================== ====================================================
