@@ -108,8 +108,8 @@ formal:
 # Mutants: deliberate one-line faults of dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
 
-# Units whose drawn rows were all killed; the others join once their survivors are killed
-MUTANT_UNITS ?= core_port,cru,l1_mshr,l2_mshr,store_buffer
+# Every unit of the table: each drawn row is killed by its test
+MUTANT_UNITS ?= core_port,cru,l1_mshr,l1_pipe,l2,l2_mshr,store_buffer
 
 mutants: tools-check
 	python3 dv/mutants/run.py --jobs $(JOBS) --units "$(MUTANT_UNITS)"
