@@ -216,6 +216,7 @@ package bft_conflict_pkg;
     snoop_t          snoops[line_addr_t];
     bit              nacked_line[line_addr_t];
     bit              nacked_sure[line_addr_t];
+    bit              nacked_load[line_addr_t];
     stall_t          stalls[$];
     longint unsigned last_dat;
 
@@ -254,6 +255,7 @@ package bft_conflict_pkg;
       snoops.delete();
       nacked_line.delete();
       nacked_sure.delete();
+      nacked_load.delete();
       stalls.delete();
       last_dat        = 0;
       clear_counts();
@@ -602,11 +604,16 @@ package bft_conflict_pkg;
       request_t entry;
       line_addr_t line = flit.hdr.addr;
       if (!(flit.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade})) return;
+      // An ownership request may leave for a line whose load miss waits to retry,
+      // so only a GetS after a Nacked GetS is a certain retry
       if (nacked_line.exists(line)) begin
         retries.high++;
-        if (nacked_sure[line] && sure_active(cycle, cycle)) retries.low++;
-        nacked_line.delete(line);
-        nacked_sure.delete(line);
+        if ((flit.hdr.msg == MsgGetS) == nacked_load[line]) begin
+          if (nacked_sure[line] && sure_active(cycle, cycle)) retries.low++;
+          nacked_line.delete(line);
+          nacked_sure.delete(line);
+          nacked_load.delete(line);
+        end
       end
       entry.msg       = flit.hdr.msg;
       entry.tx        = flit.hdr.tx;
@@ -798,6 +805,7 @@ package bft_conflict_pkg;
       request = requests[line];
       requests.delete(line);
       nacked_line[line] = 1;
+      nacked_load[line] = request.msg == MsgGetS;
 
       // Only a transactional load or drain miss of the active transaction is applied
       applies_maybe = request.tx && open && request.tx_serial == tx_serial;
