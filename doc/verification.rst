@@ -267,6 +267,23 @@ and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
 reference model and the conflict model run in every top-level test, which
 ends with the counters of every subsystem read over APB against them.
 
+Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, which
+gives each seed both as ``+seed``, the stimulus of the random tests, and as
+the simulator's seed, which sets the delays of the network and the core
+models. The runner sets the simulator's seed to 1 for every test, so a line
+of ``dv/top/tests.list`` fixes ``+seed`` only, which changes the stimulus of
+the random tests and not of the workloads.
+
+One sweep was run, under the simulator only, on seeds 2 and 3 of
+``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
+time). ``zipf_mix`` passed on both. ``random_seed1`` failed on both with the
+read-set fault of the known issues, and seed 3 is kept as ``random_seed3``.
+``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound
+(known issues). The 20 seeds of every random and workload test under both
+simulators were not run, because a random test with transactions takes about
+4 minutes under the simulator and the Verilator build about 25 minutes on the
+shared machine.
+
 3.3 Directed tests
 ------------------
 
@@ -470,11 +487,18 @@ Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 coherence order of Section 2 in every test
 Directed tests                  28 tests, 24 pass under both simulators (seed 1),
                                 and the other 4 are known issues
-Top-level tests                 ``tb_top`` with 18 tests. With the conflict model,
-                                under the simulator (seed 1), 16 pass and
-                                ``bank_transfer`` and ``randinit`` fail on the
-                                design faults listed in the known issues.
-                                ``hot_counter_rw`` passed in 428 s. ``throughput``
+Top-level tests                 ``tb_top`` with 18 tests. With the conflict model
+                                and the coherence order, under the simulator
+                                (seed 1), 14 pass, and ``bank_transfer``,
+                                ``randinit``, ``reset_seed1`` and ``reset_seed2``
+                                fail on the design faults listed in the known
+                                issues. ``hot_counter_rw`` passed in 428 s.
+                                Under Verilator the eight short tests from
+                                ``smoke`` to ``throughput`` pass, and
+                                ``bank_transfer`` fails on a conflicting forward
+                                answered after 14 cycles. The other top-level
+                                tests were not run under Verilator with the
+                                model. ``throughput``
                                 measured 1.984 loads per cycle,
                                 ``commit_latency`` 2 cycles, ``abort_latency``
                                 5 cycles from the ABORT and ``snoop_latency`` 4
