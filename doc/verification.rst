@@ -240,8 +240,8 @@ fixed ``+seed``. They are listed below. The five tests from ``contention`` to
 Test                 Checks
 ==================== =========================================================================
 ``smoke``            non-transactional loads and stores end to end on one core
-``random_seed1``,    random plain traffic on 16 cores, with short transactions on word 7 of the
-``random_seed2``     shared lines, which plain traffic leaves alone, and their serializability
+``random_seed1`` to  random plain traffic on 16 cores, with short transactions on word 7 of the
+``random_seed3``     shared lines, which plain traffic leaves alone, and their serializability
 ``randinit``         the random test from a random initial state of every flop
 ``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
 ``reset_seed2``      allowed after reset
@@ -487,9 +487,11 @@ Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 coherence order of Section 2 in every test
 Directed tests                  28 tests, 24 pass under both simulators (seed 1),
                                 and the other 4 are known issues
-Top-level tests                 ``tb_top`` with 18 tests. With the conflict model
+Top-level tests                 ``tb_top`` with 19 tests. With the conflict model
                                 and the coherence order, under the simulator
-                                (seed 1), 14 pass, and ``bank_transfer``,
+                                (seed 1, some on earlier revisions of the model
+                                of the same day), 14 of the first 18 pass, and
+                                ``bank_transfer``,
                                 ``randinit``, ``reset_seed1`` and ``reset_seed2``
                                 fail on the design faults listed in the known
                                 issues. ``hot_counter_rw`` passed in 428 s.
