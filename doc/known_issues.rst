@@ -22,6 +22,7 @@ built".
 - ``l1sb_commit_load``: a transactional hit still queued at the commit point is answered LdOk after the commit, where the Interface Specification requires LdAborted (Section 5.2). Loads around an abort are answered correctly
 - ``l1sb_random_dense``: a plain store written into a W line in the commit cycle joins the write set after the commit has cleared it, so W stays set with no transaction active and the L1 checker's ``no_set_bits_outside_tx`` fails; a later abort would invalidate a committed line
 - ``l1sb_probe_victim``: a probe look locks a line, the line is chosen and taken as a fill's victim, and the probe act then invalidates or downgrades the new line that the fill installs in the same way (seen under Verilator; the simulator's random stream does not reach it)
+- ``random_seed3``: the same two faults as ``randinit``, which runs the same traffic (subsystems 1 and 11)
 - ``reset_seed1``: the read-set fault of ``bank_transfer`` met by a FwdGetX (subsystem 12, after the reset)
 - ``reset_seed2``: the read-set fault of ``bank_transfer`` (subsystem 7), and a FwdGetS answered Ack by a subsystem that the home records as owner after a Grant to the Upgrade of an aborted transaction (subsystem 7)
 - ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
@@ -42,6 +43,7 @@ no failing test yet. Each is a line and a reason.
 - a probe act applies to the way recorded at its look, so when a fill takes the looked line as its victim in the look cycle and installs another line in that way before the act, the act invalidates or downgrades the new line (seen by the L1 pipeline testbench of another branch, not fixed: clearing the lock's hit when the victim leaves also needs the L2 to order that victim against the snoop)
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
+- ``RETRIES`` reads below the conflict model's low bound in ``bank_transfer`` run with the simulator's seed 2 (subsystem 8 reads 0, at least 1 expected) and seed 3 (subsystem 6 reads 5, at least 6 expected). The runner sets the simulator's seed to 1, so no line of ``dv/top/tests.list`` repeats it, and whether the model's bound or the counter is wrong was not diagnosed
 - ``zipf_mix`` failed once under Verilator on an earlier revision (core 6 read the fallback lock word as 0x10, the value core 15 wrote when it took the lock, where the reference model expected 0 after the release); it passes under both simulators on this revision, and the cause was not diagnosed
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
