@@ -1965,7 +1965,7 @@ module tb_l2_sys;
     cru_nacks = stat_nacks_cru;
     agent_nack_line[key_of(3, line)] = 1;
     @(negedge clk);
-    own_queue.push_back('{line: line, tx: 1'b1});
+    own_queue.push_back('{line: line, tx: 1'b1, epoch: tx_epoch});
     wait_quiet(2000);
     expect_that(race_own_nack == own_nacks + 1, "ownership request not Nacked once");
     expect_that(stat_nacks_cru == cru_nacks, "Nack of an ownership request handed to the CRU");
