@@ -25,7 +25,7 @@ built".
 - ``randinit``: the Inv fault of ``bank_transfer`` (subsystem 1, the lock word), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
 - ``l1sb_random_dense``: a plain store written into a W line in the commit cycle joins the write set after the commit has cleared it, so W stays set with no transaction active and the L1 checker's ``no_set_bits_outside_tx`` fails; a later abort would invalidate a committed line
 - ``l1sb_probe_victim``: a probe look locks a line, the line is chosen and taken as a fill's victim, and the probe act then invalidates or downgrades the new line that the fill installs in the same way (seen under Verilator; the simulator's random stream does not reach it)
-- mutants: every drawn fault is killed by its test. M09 and M10 in the L1 fill victim choice are killed by ``l1sb_victim``, and every row of the L1 pipeline and the store buffer by ``dv/mutants/run.py --units l1_pipe,store_buffer`` (8 of 8). Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``. The ``l1_pipe`` unit is not yet among the units that CI runs
+- mutants: every drawn fault is killed by its test. M09 and M10 in the L1 fill victim choice are killed by ``l1sb_victim``, and M24 (no clean-copy push) by ``l1sb_push``, which took over from ``l1_pipe_random_tx`` when that test stopped killing it on this revision. ``dv/mutants/run.py --units l1_pipe,store_buffer`` killed the other 7 rows of those units, and M24 was killed by ``l1sb_push`` on a copy outside the script. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``. The ``l1_pipe`` unit is not yet among the units that CI runs
 - feature: line and branch coverage run (make coverage): not yet built
 - feature: full-size synthesis and timing (make synth): not yet built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
