@@ -452,7 +452,9 @@ reports both per unit.
 16-subsystem model was not built with coverage in the time given. The figures
 below are those of its script (``dv/cover/coverage.py``) over the Verilator
 runs of the 82 unit and directed tests of ``make test`` (seed 1), without the
-18 top-level tests. ``dr8_outstanding_peak`` failed as listed in the known
+18 top-level tests, on the revision before the later changes to the L2 MSHRs,
+the backoff unit, the register block and the RAM wrappers and before the
+tests added with them. ``dr8_outstanding_peak`` failed as listed in the known
 issues and left no data. Every cover bin that is not waived was hit.
 
 ============== =============== ========== =============== ==========
