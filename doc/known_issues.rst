@@ -26,7 +26,7 @@ built".
 - ``randinit``: the Inv fault of ``bank_transfer`` (subsystem 1, the lock word), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
 - mutants: 2 of the 30 drawn faults survive their tests (M09 and M10 in the L1 fill victim choice), so the rows of the ``l1_pipe`` unit stay out of CI until each survivor has a test that kills it or is shown equivalent. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``
 - feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
-- coverage: ``make coverage`` has not yet been run over the whole suite, because the 16-subsystem Verilator model with coverage and C++ optimization was not built on the shared machine in the time given to it. Over the unit and directed tests alone its script measured 99.7 % of lines and 99.2 % of branches with every cover bin hit or waived, so the top-level tests can only add to it, but the target itself has not passed yet
+- coverage: ``make coverage`` has not yet been run over the whole suite, because the 16-subsystem Verilator model with coverage and C++ optimization was not built on the shared machine in the time given to it. Over the unit and directed tests alone, on an earlier revision, its script measured 99.7 % of lines and 99.2 % of branches with every cover bin hit or waived, so the top-level tests can only add to it, but the target itself has not passed yet
 - feature: full-size synthesis and timing (make synth): not yet built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
