@@ -65,7 +65,7 @@ def run_row(row, build, timeout):
         shutil.copytree(ROOT / folder, copy / folder)
     if not apply(row, copy):
         return "line gone", ""
-    command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--sim", "verilator",
+    command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--sim", "verilator", "--no-coverage",
                "--filter", f"^{row['test']}$", "--jobs", "2", "--build", "build/test",
                "--timeout", str(timeout)]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
