@@ -37,6 +37,12 @@ module bft_l1_fill
   input  way_mask_t                      ways_locked_i,
   input  way_mask_t                      ways_busy_i,
 
+  // Probe action on the victim before its offer
+  input  logic                           act_valid_i,
+  input  logic [SetWidth-1:0]            act_set_i,
+  input  l1_way_t                        act_way_i,
+  input  probe_action_e                  act_action_i,
+
   // Victim line read
   output logic                           line_rd_req_o,
   output l1_way_t                        line_rd_way_o,
@@ -118,6 +124,8 @@ module bft_l1_fill
   logic                all_write_set;
   l1_way_t             victim_way;
   logic                write_fire;
+  logic                victim_act;
+  logic                victim_dropped;
 
   assign fill_set_o  = line_q[SetWidth-1:0];
   assign fill_line_o = line_q;
@@ -168,6 +176,12 @@ module bft_l1_fill
 
   assign write_fire = (state_q == FillWrite) && !bank_wr_stall_i && (!half_q || beat1_have_q);
 
+  // A probe act on the victim before the offer changes its payload, and an
+  // invalidated victim is not offered at all. Once offered it keeps its payload.
+  assign victim_act     = act_valid_i && (act_set_i == fill_set_o) && (act_way_i == way_q)
+                          && ((state_q == FillVictim) || (state_q == FillVictimRead));
+  assign victim_dropped = (victim_q.state == MesiI);
+
   always_comb begin
     state_d = state_q;
     unique case (state_q)
@@ -201,7 +215,7 @@ module bft_l1_fill
         end
       end
       FillVictimSend: begin
-        if (l2_l1_victim_ready_i) begin
+        if (l2_l1_victim_ready_i || victim_dropped) begin
           state_d = FillWrite;
         end
       end
@@ -270,6 +284,12 @@ module bft_l1_fill
       victim_q.epoch    <= tx_epoch_i;
       victim_q.data     <= '0;
     end
+    if (victim_act && (act_action_i == ProbeInv)) begin
+      victim_q.state <= MesiI;
+    end else if (victim_act && (act_action_i == ProbeDowngrade)
+                 && (set_state_i[way_q].state != MesiI)) begin
+      victim_q.state <= MesiS;
+    end
     if ((state_q == FillVictimRead) && line_rd_done_i) begin
       victim_q.data <= line_rd_data_i;
     end
@@ -283,12 +303,12 @@ module bft_l1_fill
   assign line_rd_req_o = victim_read_pending_q;
   assign line_rd_way_o = way_q;
 
-  assign l1_l2_victim_valid_o = (state_q == FillVictimSend);
+  assign l1_l2_victim_valid_o = (state_q == FillVictimSend) && !victim_dropped;
   assign l1_l2_victim_o       = victim_q;
 
   assign leave_valid_o = (state_q == FillChoose) && (state_d == FillVictim);
   assign leave_way_o   = victim_way;
-  assign gone_valid_o  = (state_q == FillVictimSend) && l2_l1_victim_ready_i;
+  assign gone_valid_o  = (state_q == FillVictimSend) && (l2_l1_victim_ready_i || victim_dropped);
 
   assign bank_wr_valid_o = write_fire;
   assign bank_wr_half_o  = half_q;

@@ -43,6 +43,11 @@ module bft_l1_probe
   output logic [SetWidth-1:0]             act_set_o,
   input  set_state_t                      act_state_i,
 
+  // Victim taken by the L2
+  input  logic                            gone_valid_i,
+  input  logic [SetWidth-1:0]             gone_set_i,
+  input  l1_way_t                         gone_way_i,
+
   // Locks seen by loads, drains and the fill
   output logic [NumLocks-1:0]             lock_valid_o,
   output line_addr_t [NumLocks-1:0]       lock_line_o,
@@ -113,10 +118,13 @@ module bft_l1_probe
   assign look_set_o  = look_line_q[SetWidth-1:0];
   assign look_line_o = look_line_q;
 
+  // A victim taken by the L2 in the answer cycle is already absent
   always_comb begin
     for (int unsigned way = 0; way < L1Ways; way++) begin
       hit_ways[way] = (look_state_i[way].state != MesiI)
-                      && (tag_rd_data_i[way] == look_line_q[LineAddrWidth-1:SetWidth]);
+                      && (tag_rd_data_i[way] == look_line_q[LineAddrWidth-1:SetWidth])
+                      && !(gone_valid_i && (gone_set_i == look_set_o)
+                           && (gone_way_i == l1_way_t'(way)));
     end
     hit       = |hit_ways;
     hit_way   = way_first(hit_ways);
@@ -138,17 +146,23 @@ module bft_l1_probe
   logic           act_rsp_valid_q;
   probe_act_rsp_t act_rsp_q;
   mesi_e          act_mesi;
+  logic           act_hit;
   logic           act_dirty;
 
+  // The act holds to the looked line. Once the L2 takes that line as a victim
+  // the act finds it absent, so it never reaches a line that a fill installs
+  // in the same way.
   assign act_set_o = head.line[SetWidth-1:0];
   assign act_mesi  = act_state_i[head.way].state;
-  assign act_dirty = head.hit && (act_mesi == MesiM) && snp_l1_act_i.read_data;
+  assign act_hit   = head.hit && !(gone_valid_i && (gone_set_i == act_set_o)
+                                   && (gone_way_i == head.way));
+  assign act_dirty = act_hit && (act_mesi == MesiM) && snp_l1_act_i.read_data;
 
   assign l1_snp_act_ready_o = init_done_i && valid_q[head_q] && head.resolved
                               && !rsp_pending_q && line_rd_idle_i;
   assign act_fire           = snp_l1_act_valid_i && l1_snp_act_ready_o;
 
-  assign act_apply_o   = act_fire && head.hit;
+  assign act_apply_o   = act_fire && act_hit;
   assign act_way_o     = head.way;
   assign act_action_o  = snp_l1_act_i.action;
   assign line_rd_req_o = act_fire && act_dirty;
@@ -202,6 +216,12 @@ module bft_l1_probe
       look_ptr_q              <= tail_q;
       look_tag_q              <= snp_l1_look_i.tag;
       look_line_q             <= snp_l1_look_i.line;
+    end
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (gone_valid_i && lock_q[lock].resolved && (lock_q[lock].way == gone_way_i)
+          && (lock_q[lock].line[SetWidth-1:0] == gone_set_i)) begin
+        lock_q[lock].hit <= 1'b0;
+      end
     end
     if (look_valid_q) begin
       lock_q[look_ptr_q].resolved <= 1'b1;

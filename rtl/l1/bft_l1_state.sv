@@ -92,8 +92,8 @@ module bft_l1_state
   // State, read set, write set, leaving
   // ===========================================================================
 
-  // The sources never meet on one way, except a probe invalidate of a leaving line and the
-  // departure of that victim, which both give I. The later statement wins.
+  // The sources never meet on one way. A probe act in the cycle its victim
+  // leaves finds the line absent and is not applied.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < L1Sets; set++) begin

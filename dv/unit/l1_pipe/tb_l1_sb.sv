@@ -986,6 +986,7 @@ module tb_l1_sb;
   bit          victim_offered;
   mesi_e       offer_state;
   line_data_t  offer_data;
+  bit          offer_invalidated;
 
   // Victim choice: invalid first, never W, R clear before R set
   task automatic check_victim_choice(int unsigned way);
@@ -1099,7 +1100,10 @@ module tb_l1_sb;
           if (set_of(victim.line) != set_of(watch.line)) fail("victim of another set");
         end
         way = model_find(victim.line);
-        if (way < 0) begin
+        if (offer_invalidated) begin
+          offer_invalidated = 0;
+          if (way >= 0) fail($sformatf("victim %h still resident after its act", victim.line));
+        end else if (way < 0) begin
           fail($sformatf("victim %h not resident", victim.line));
         end else begin
           if (l1_model[set_of(victim.line)][way].write_set) fail("victim with W set");
@@ -1338,12 +1342,20 @@ module tb_l1_sb;
     act_fire_cycle = longint'(cycle);
     act_valid <= 1'b0;
 
-    // The act applies at this edge
+    // The act applies at this edge, and finds the line absent if the L2
+    // takes it as a victim at the same edge
     begin
       int way;
       way = model_find(line);
       act_line       = line;
       act_prev_state = (way < 0) ? MesiI : l1_model[set_of(line)][way].state;
+      if (victim_valid && victim_ready && (victim.line == line)) way = -1;
+      // An offered victim keeps its payload, and the L2 drops it once the act
+      // has taken the line
+      if (victim_valid && !victim_ready && (victim.line == line) && (way >= 0)
+          && (action == ProbeInv)) begin
+        offer_invalidated = 1;
+      end
       if (way >= 0) begin
         if (action == ProbeInv) begin
           l1_model[set_of(line)][way] = empty_way();
