@@ -16,6 +16,7 @@ module bft_l1_drain
   input  logic                            tx_active_i,
   input  epoch_t                          tx_epoch_i,
   input  logic                            abort_clear_i,
+  input  logic                            commit_clear_i,
 
   // Store buffer drain
   input  logic                            sb_l1_drain_valid_i,
@@ -278,7 +279,8 @@ module bft_l1_drain
       d2_q.set        <= d1_line[SetWidth-1:0];
       d2_q.way        <= hit_way;
       d2_q.decision   <= decision;
-      d2_q.tx_write   <= tx_write;
+      // A commit at D1 ends the write set before the write at D2
+      d2_q.tx_write   <= tx_write && !commit_clear_i;
       d2_q.squashed   <= squash;
       d2_q.abort_seen <= abort_clear_i;
     end

@@ -677,6 +677,7 @@ module bft_l1_pipe
     .tx_active_i             (tx_state_i.active),
     .tx_epoch_i              (tx_state_i.epoch),
     .abort_clear_i           (ac_gang_i.abort_clear),
+    .commit_clear_i          (ac_gang_i.commit_clear),
     .sb_l1_drain_valid_i     (sb_l1_drain_valid_i),
     .l1_sb_drain_ready_o     (l1_sb_drain_ready_o),
     .sb_l1_drain_i           (sb_l1_drain_i),
