@@ -738,7 +738,8 @@ module bft_l1_mshr
   logic fills_pending;
 
   // The commit and abort status leaves out the gang pulse, which the engine derives
-  // from it in the same cycle.
+  // from it in the same cycle. A fill counts as ended in the cycle of its
+  // install answer.
   always_comb begin
     wake             = 1'b0;
     tx_pending       = 1'b0;
@@ -752,7 +753,8 @@ module bft_l1_mshr
                      (has_drain_q[entry] && drain_tx_q[entry] &&
                       current(drain_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)));
       fills_pending |= ((state_q[entry] == EntrySent) || (state_q[entry] == EntryFill)) &&
-                       sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch);
+                       sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch) &&
+                       !done_now[entry];
       l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] &&
                                 current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);
     end
