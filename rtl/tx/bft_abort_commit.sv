@@ -269,7 +269,7 @@ module bft_abort_commit
       end
       RestartDrain: begin
         if (!l1m_ac_fills_pending_i) begin
-          restart_state_d = cp_ac_restart_done_i ? RestartIdle : RestartOffer;
+          restart_state_d = RestartOffer;
         end
       end
       RestartOffer: begin
@@ -302,9 +302,7 @@ module bft_abort_commit
     end
   end
 
-  // The offer is raised in the cycle the last fill ends, ahead of its state
-  assign ac_cp_restart_valid_o = (restart_state_q == RestartOffer)
-                                 || ((restart_state_q == RestartDrain) && !l1m_ac_fills_pending_i);
+  assign ac_cp_restart_valid_o = restart_state_q == RestartOffer;
 
   // ===========================================================================
   // Counter pulses
