@@ -277,6 +277,37 @@ it. A failing test is marked as such.
      - The commit pulse counts as the end of the transaction at stage L1, as
        the abort pulse does.
      - no test on this branch yet (the L1 pipeline tests pass with the fix)
+   * - WR-8
+     - A probe look locks a line in the cycle in which a fill chooses that
+       line as its victim. The L2 takes the victim, the fill installs another
+       line in the same way, and the probe act then invalidates or downgrades
+       the new line, which loses its data when it is M.
+     - high
+     - A victim taken by the L2 clears the hit of every lock of its way, so
+       a later act finds the line absent, and an act in the cycle of the
+       hand-off is not applied. An act on the victim before its offer changes
+       the victim's state, and an invalidated victim is not offered.
+     - ``l1sb_probe_random``, ``l1sb_probe_random_tx``
+   * - WR-9
+     - A plain store drains into a W line of the running transaction and is
+       at stage D1 in the cycle of the commit pulse. Its write at D2 sets W
+       after the commit, so a later abort would invalidate a committed line.
+     - high
+     - A commit pulse at D1 clears the W mark of the write at D2.
+     - ``l1sb_random_dense``
+   * - WR-10
+     - A snoop aborts a transaction whose two held load misses get their
+       Data within 3 cycles of the SNP, with two L2 hits in flight. The four
+       L1 installs run one after the other, and the restart is raised 25
+       cycles after the last DAT flit (26 under Verilator), against the
+       limit of 24.
+     - medium
+     - An L1 miss entry counts as ended in the cycle of its install answer,
+       so the restart is raised a cycle earlier. The same case now takes 24
+       cycles under the simulator. Raising the restart in the cycle of the
+       last install as well gives 23, but makes ``zipf_mix`` fail (see the
+       known issues), so it was taken back.
+     - ``abort_conflict_tx``, ``abort_fallback_lock``
 
 3. L2 Races
 ===========
