@@ -14,6 +14,8 @@ built".
 - ``zipf_mix``: fails under the simulator at seed 1 if the abort and commit engine raises the restart in the cycle of the last install of an aborted transaction, a cycle earlier than it does now, and passes as the design stands. The failure is the one seen before on other revisions: core 6 reads the fallback lock word as 0x10 (cycle 9268) where the reference model expects 0, and earlier (cycle 984) core 7 answers an Inv with a Nack at level 33 in a transaction that began at level 32, where the conflict model allows only 32. The cause was not diagnosed, so an ordering or data fault is still open behind the timing
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy takes 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), because its long abort-and-retry stretches take many cycles and the Verilator build is compiled without C++ optimization, so a slower machine fails it by time-out
 - ``l2s_beat_gaps``: the L2 MSHR checker (property ``data_adjacent``) requires beat 1 of a Data in the cycle after beat 0 is taken, while the Interface Specification (Section 6.4) lets the home leave idle cycles between the beats; with the property off the same run passes every data check, so the MSHR logic takes the gap and the checker is too strict
+- ``abort_conflict_tx@verilator``: the restart of an abort by a lost snoop conflict, with the Data of the held misses within 3 cycles of the SNP, is raised 24 cycles after the last DAT flit under the simulator, the limit. Under Verilator it was a cycle later than under the simulator before the L1 MSHR change, so it is expected at 25 against 24 (not run on this revision)
+- ``abort_fallback_lock@verilator``: the same case after a plain Inv, 24 cycles under the simulator and not run under Verilator on this revision
 - ``snoop_random_seed1``: a conflicting forward that aborts this core and is answered with data leaves its first RSP flit 9 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed3``: the same, 12 cycles
 - ``snoop_random_seed4``: the same, 12 cycles
