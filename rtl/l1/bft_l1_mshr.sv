@@ -379,19 +379,11 @@ module bft_l1_mshr
 
   entry_vec_t release_now;
 
-  // The retry delay is taken a cycle before the Nack reaches the entry, which
-  // keeps the bound arithmetic of the backoff unit off the entry state. The
-  // Nack has passed the L2 MSHR hand-off register by then.
-  backoff_t delay_q;
-  logic     short_delay;
-  logic     short_delay_q;
+  // The retry delay depends on the growth step of the Nacked entry, so it is
+  // taken in the cycle of the Nack
+  logic short_delay;
 
   assign short_delay = (bo_l1m_delay_i == '0);
-
-  always_ff @(posedge clk_i) begin
-    delay_q       <= bo_l1m_delay_i;
-    short_delay_q <= short_delay;
-  end
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     logic sent_now;
@@ -423,7 +415,7 @@ module bft_l1_mshr
           EntrySent: begin
             if (nack_now[entry]) begin
               if (live_tx[entry]) begin
-                state_q[entry] <= short_delay_q ? EntryPend : EntryBackoff;
+                state_q[entry] <= short_delay ? EntryPend : EntryBackoff;
               end else if (live_ntx[entry]) begin
                 state_q[entry] <= EntryPend;
               end else begin
@@ -461,7 +453,7 @@ module bft_l1_mshr
     // Backoff count
     always_ff @(posedge clk_i) begin
       if (nack_now[entry]) begin
-        count_q[entry] <= delay_q;
+        count_q[entry] <= bo_l1m_delay_i;
       end else if (state_q[entry] == EntryBackoff) begin
         count_q[entry] <= count_q[entry] - 1'b1;
       end

@@ -125,13 +125,6 @@ module bft_l1_mshr_chk
   // Cycles in which the request register could take a new request
   assign path_free = !l1m_l2_req_valid_o || l2_l1m_req_ready_i;
 
-  // The entry takes the delay given in the cycle before its Nack
-  backoff_t delay_before_q;
-
-  always_ff @(posedge clk_i) begin
-    delay_before_q <= bo_l1m_delay_i;
-  end
-
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     logic fire;
     logic nack;
@@ -156,7 +149,7 @@ module bft_l1_mshr_chk
         end
         if (nack) begin
           waiting_q[entry] <= 1'b1;
-          bound_q[entry]   <= delay_before_q;
+          bound_q[entry]   <= bo_l1m_delay_i;
           waited_q[entry]  <= '0;
         end else if (fire || !busy[entry]) begin
           waiting_q[entry] <= 1'b0;
