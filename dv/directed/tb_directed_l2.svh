@@ -227,3 +227,59 @@
     load_expect(word_at(held, 0), 1'b0, 64'h1111, "held store");
     check_quiet("stale request epoch wrap");
   endtask
+
+  // ===========================================================================
+  // Grant to the Upgrade of an aborted transaction
+  // ===========================================================================
+
+  // The line is in the read set and its transactional store waits for an
+  // Upgrade. A plain Inv aborts the transaction and is answered Ack, so the
+  // line is kept without permission. A second Inv round, for a writer that
+  // other sharers Nack, finds the line kept. The home still lists the block
+  // as a sharer and serves the Upgrade with a Grant, after which the block
+  // owns the line holding its kept data.
+  task automatic l2_grant_after_abort();
+    line_addr_t line  = line_at(520, 5);
+    line_data_t kept  = pattern(line, 0);
+    word_t      value = 64'h7171_0000_0000_0007;
+    message_t   m;
+    message_t   answer;
+    int         latency;
+
+    gets_state[line] = MesiS;
+    fetch_line(line, "shared copy");
+    scripted[line] = 1'b1;
+
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    load_expect(word_at(line, 1), 1'b1, word_of(kept, 1), "read set");
+    store(word_at(line, 0), 64'h5A5A, 1'b1);
+    expect_req(line, m);
+    if (m.msg != MsgUpgrade || !m.tx) fail($sformatf("transactional store sent %s", msg_text(m)));
+
+    snoop_and_answer(MsgInv, line, HigherId, '0, 1'b0, answer, latency);
+    if (answer.msg != MsgAck) fail($sformatf("conflicting Inv answered %s", answer.msg.name()));
+    tick(20);
+    snoop_and_answer(MsgInv, line, LowerId, '0, 1'b0, answer, latency);
+    if (answer.msg != MsgAck) fail($sformatf("second Inv answered %s", answer.msg.name()));
+    tick(20);
+
+    // The restart may wait for the Grant, which is a fill of the ended epoch
+    send_grant(line);
+    wait_compack(line);
+    expect_restart(CauseConflictNtx, "plain Inv");
+    dir_owner[line] = 1'b1;
+    scripted[line]  = 1'b0;
+
+    // Owner: a plain load and store need no request
+    load_expect(word_at(line, 1), 1'b0, word_of(kept, 1), "kept data after Grant");
+    store(word_at(line, 0), value, 1'b0);
+    drain_wait();
+    if (script_req_q.size() != 0) fail($sformatf("owner sent %s", msg_text(script_req_q[0])));
+
+    snoop_and_answer(MsgFwdGetS, line, LowerId, '0, 1'b0, answer, latency);
+    if (answer.msg != MsgAckData || answer.data != with_word(kept, 0, value)) begin
+      fail($sformatf("FwdGetS to the owner: %s word 0 0x%0h word 1 0x%0h", answer.msg.name(),
+                     word_of(answer.data, 0), word_of(answer.data, 1)));
+    end
+    check_quiet("Grant after abort");
+  endtask

@@ -1096,6 +1096,7 @@
       "l2_snoop_meets_putm":       l2_snoop_meets_writeback(1'b1);
       "l2_snoop_meets_pute":       l2_snoop_meets_writeback(1'b0);
       "l2_stale_request_epoch_wrap": l2_stale_request_epoch_wrap();
+      "l2_grant_after_abort":        l2_grant_after_abort();
       "l1_own_after_abort":        l1_own_after_abort();
       default: fail($sformatf("unknown test %s", name));
     endcase
