@@ -288,6 +288,18 @@ it. A failing test is marked as such.
      - The commit pulse counts as the end of the transaction at stage L1, as
        the abort pulse does.
      - no test on this branch yet (the L1 pipeline tests pass with the fix)
+   * - WR-8
+     - A line held S is kept without permission after an Inv meets its
+       Upgrade, and a second Inv round, for a writer that other sharers
+       Nack, meets the kept line. The snoop handler keeps only a line found
+       in S, so the second round frees the kept way. The Grant that the
+       home then sends finds no line, CompAck still leaves, and the block
+       asks the home for a line that it records as owned and answers a
+       FwdGetS with Ack.
+     - high
+     - An Inv with the Upgrade of its line pending keeps a line found in S
+       or already kept.
+     - ``l2_grant_after_abort``, top-level ``reset_seed2``
 
 3. L2 Races
 ===========

@@ -287,7 +287,10 @@ module bft_snoop
         end
         KindInv: begin
           snp_l2p_pass_o.state = MesiI;
-          snp_l2p_pass_o.kept  = upgrade_q[update_idx] && (l2_q[update_idx].state == MesiS);
+          // A hit in state I is a line kept by an earlier Inv round, and it
+          // stays kept while the Upgrade waits
+          snp_l2p_pass_o.kept  = upgrade_q[update_idx]
+                              && (l2_q[update_idx].state inside {MesiS, MesiI});
         end
         default: begin
           snp_l2p_pass_o.state = MesiI;
