@@ -15,7 +15,7 @@ built".
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy took 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), with the C++ of the model compiled unoptimized. The run-time code is now compiled at -O1, but the test has not been run again on this revision, so it stays listed until a run shows it well inside the limit
 - ``abort_conflict_tx``: the restart of an abort by a lost snoop conflict is raised 26 cycles (25 under the simulator) after the later of the abort point and the last DAT flit, against the limit of 24, when the Data of the transaction's held misses arrives within 3 cycles of the SNP. With the Data 12 cycles later (``abort_conflict_tx_late_fill``) it takes 16, and every other cause takes 16 to 23
 - ``abort_fallback_lock``: the same late restart after a plain Inv aborts the transaction that read the lock line, 26 cycles (25 under the simulator) against 24
-- ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. Conflicting forwards answered with a Nack stay within 7 cycles
+- ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``bank_transfer``: a transactional load of the fallback lock word, answered while the core's own plain store of that word was still in the store buffer, leaves the line out of the read set, so a later Inv is answered Ack without a conflict decision and the transaction commits (seed 1, subsystem 3), and the fallback lock does not exclude that transaction. In the same run a conflicting FwdGetX of a write-set line granted 16 cycles earlier is answered Nack 11 cycles after its acceptance (subsystem 0, cycle 898), against the 8 cycles of Section 12, unless the Grant's L1 update takes longer than the model's 16-cycle settling rule assumes
 - ``randinit``: the read-set fault of ``bank_transfer`` (subsystem 1), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
@@ -23,7 +23,7 @@ built".
 - ``l1sb_probe_victim``: a probe look locks a line, the line is chosen and taken as a fill's victim, and the probe act then invalidates or downgrades the new line that the fill installs in the same way (seen under Verilator; the simulator's random stream does not reach it)
 - ``random_seed3``: the same two faults as ``randinit``, which runs the same traffic (subsystems 1 and 11)
 - ``reset_seed1``: the read-set fault of ``bank_transfer`` met by a FwdGetX (subsystem 12, after the reset)
-- ``reset_seed2``: the read-set fault of ``bank_transfer`` (subsystem 7)
+- ``reset_seed2``: the read-set fault of ``bank_transfer`` (subsystem 7). The test passes under the simulator on this revision, but it has not been run under Verilator since, so it stays listed
 - ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
 - ``abort_l2_capacity_fill_in_flight``: under Verilator a transactional load whose L2 hit fill runs across an L2 capacity abort is answered ``LdOk`` one cycle after the abort point, where ``LdAborted`` is required. The simulator's timing answers it ``LdAborted`` and passes
 - run time: the C++ of the 16-subsystem Verilator model with coverage (about 180 MB) took 28 minutes to compile at -O1 with two jobs on a machine shared with other builds (built by hand with the flags of ``make test``), and the Verilator run times of the top-level tests at -O1 were not measured, so the time of ``.ci/run`` on a 2-core machine is not known
