@@ -380,6 +380,7 @@ Tests                                            Case
 ``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
                                                  after its transaction aborted, at three gaps
                                                  between the store and the ABORT
+``l2_grant_after_abort``                         WR-8
 ``abort_conflict_tx`` and seven more             restart latency of each abort cause, Section 3.5
 ``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
 ``abort_l1_capacity_fill_in_flight``             the capacity tests with the fills a few cycles
