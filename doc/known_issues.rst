@@ -23,6 +23,7 @@ built".
 - ``l1sb_probe_victim``: a probe look locks a line, the line is chosen and taken as a fill's victim, and the probe act then invalidates or downgrades the new line that the fill installs in the same way (seen under Verilator; the simulator's random stream does not reach it)
 - ``random_seed3``: the same two faults as ``randinit``, which runs the same traffic (subsystems 1 and 11)
 - ``reset_seed1``: the read-set fault of ``bank_transfer`` met by a FwdGetX (subsystem 12, after the reset)
+- ``l2_grant_after_abort@verilator``: passes under the simulator, but the Verilator model of the directed testbench was not built on this revision in the time given to it, so the test has not yet run under Verilator
 - ``reset_seed2``: the read-set fault of ``bank_transfer`` (subsystem 7). The test passes under the simulator on this revision, but it has not been run under Verilator since, so it stays listed
 - ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
 - ``abort_l2_capacity_fill_in_flight``: under Verilator a transactional load whose L2 hit fill runs across an L2 capacity abort is answered ``LdOk`` one cycle after the abort point, where ``LdAborted`` is required. The simulator's timing answers it ``LdAborted`` and passes
