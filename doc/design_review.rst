@@ -319,6 +319,18 @@ it. A failing test is marked as such.
        last install as well gives 23, but makes ``zipf_mix`` fail (see the
        known issues), so it was taken back.
      - ``abort_conflict_tx``, ``abort_fallback_lock``
+   * - WR-11
+     - A line held S is kept without permission after an Inv meets its
+       Upgrade, and a second Inv round, for a writer that other sharers
+       Nack, meets the kept line. The snoop handler keeps only a line found
+       in S, so the second round frees the kept way. The Grant that the
+       home then sends finds no line, CompAck still leaves, and the block
+       asks the home for a line that it records as owned and answers a
+       FwdGetS with Ack.
+     - high
+     - An Inv with the Upgrade of its line pending keeps a line found in S
+       or already kept.
+     - ``l2_grant_after_abort``, top-level ``reset_seed2``
 
 3. L2 Races
 ===========
