@@ -173,7 +173,9 @@ the L1, marked as leaving and visible to probes, until the L2 takes it. The
 beats are then written, and tags and state with the last beat.
 
 The L1 takes the beats of one line at a time, beat 0 then beat 1, with no
-other line between them. Beat b holds words 4b to 4b+3 of the line, and word
+other line between them. Beat 0 of the next line is taken in the cycle the
+install is reported, so back-to-back fills without a victim are installed
+every five cycles. Beat b holds words 4b to 4b+3 of the line, and word
 w sits at bits ``[64*(w mod 4)+63:64*(w mod 4)]`` of the beat. Every fill is
 installed, so the installed flag of the fill answer is always set. The L1
 capacity signal stays high until an abort or a commit clears the W bits. A

@@ -106,6 +106,7 @@ module bft_l1_fill
   logic                capacity_q;
   logic                done_valid_q;
 
+  logic                fill_start;
   logic                beat_fire;
   logic                tag_match_any;
   l1_way_t             tag_match_way;
@@ -127,14 +128,17 @@ module bft_l1_fill
   // Beat intake
   // ===========================================================================
 
-  assign l1_l2_fill_ready_o = init_done_i && ((state_q == FillIdle) || !beat1_have_q);
+  // The next fill's first beat is taken in the done cycle, whose beats are both
+  // written by then. Its line is seen from the lookup on, as from idle.
+  assign fill_start         = (state_q == FillIdle) || (state_q == FillDone);
+  assign l1_l2_fill_ready_o = init_done_i && (fill_start || !beat1_have_q);
   assign beat_fire          = l2_l1_fill_valid_i && l1_l2_fill_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
       beat_q[l2_l1_fill_i.beat] <= l2_l1_fill_i.data;
     end
-    if (beat_fire && (state_q == FillIdle)) begin
+    if (beat_fire && fill_start) begin
       line_q  <= l2_l1_fill_i.line;
       idx_q   <= l2_l1_fill_i.idx;
       grant_q <= l2_l1_fill_i.state;
@@ -211,7 +215,7 @@ module bft_l1_fill
         end
       end
       FillDone: begin
-        state_d = FillIdle;
+        state_d = beat_fire ? FillLookup : FillIdle;
       end
     endcase
   end

@@ -142,6 +142,7 @@ module tb_l1_sb;
     .l1m_l1_ans_valid_i       (ans_valid),
     .l1_l1m_ans_ready_o       (ans_ready),
     .l1m_l1_ans_i             (ans),
+    .l1m_l1_ans_ended_i       ('0),
     .l2_l1_fill_valid_i       (fill_valid),
     .l1_l2_fill_ready_o       (fill_ready),
     .l2_l1_fill_i             (fill),
@@ -1061,21 +1062,6 @@ module tb_l1_sb;
     end else begin
       victim_ready <= (chance() >= stall_pct);
 
-      // First beat: the way is chosen against this state
-      if (fill_valid && fill_ready && (fill.beat == 1'b0)) begin
-        if (watch.active) fail("fill beat 0 before the previous fill installed");
-        watch.active      = 1;
-        watch.line        = fill.line;
-        watch.state       = fill.state;
-        watch.chosen      = longint'(cycle);
-        watch.ways        = l1_model[set_of(fill.line)];
-        watch.victim_sent = 0;
-        watch.capacity    = 1;
-        for (int unsigned way = 0; way < L1Ways; way++) begin
-          if (!watch.ways[way].valid || !watch.ways[way].write_set) watch.capacity = 0;
-        end
-      end
-
       // A victim keeps the payload of its offer, whatever a probe does after it
       if (victim_valid && !victim_offered) begin
         int way;
@@ -1158,6 +1144,22 @@ module tb_l1_sb;
           last_fill_way = fill_done.way;
           model_touch(watch.line);
           watch.active = 0;
+        end
+      end
+
+      // First beat: the way is chosen against this state. It can come in the cycle
+      // the previous fill reports its install, which is applied above.
+      if (fill_valid && fill_ready && (fill.beat == 1'b0)) begin
+        if (watch.active) fail("fill beat 0 before the previous fill installed");
+        watch.active      = 1;
+        watch.line        = fill.line;
+        watch.state       = fill.state;
+        watch.chosen      = longint'(cycle);
+        watch.ways        = l1_model[set_of(fill.line)];
+        watch.victim_sent = 0;
+        watch.capacity    = 1;
+        for (int unsigned way = 0; way < L1Ways; way++) begin
+          if (!watch.ways[way].valid || !watch.ways[way].write_set) watch.capacity = 0;
         end
       end
 
