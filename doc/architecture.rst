@@ -235,7 +235,8 @@ outstanding, whether any fill of an ended transaction is still due, and
 whether the transaction is stalled. The first two leave out the gang pulse of
 the same cycle, which would otherwise close a combinational loop through the
 abort and commit engine. The fill count of an ended epoch starts in the cycle
-after the abort pulse.
+after the abort pulse, and a fill leaves it in the cycle its install is
+reported.
 
 4. Store Buffer
 ===============

@@ -738,7 +738,8 @@ module bft_l1_mshr
   logic fills_pending;
 
   // The commit and abort status leaves out the gang pulse, which the engine derives
-  // from it in the same cycle.
+  // from it in the same cycle. A fill stops counting in the cycle its install is
+  // reported, as the entry holds nothing of it after that edge.
   always_comb begin
     wake             = 1'b0;
     tx_pending       = 1'b0;
@@ -751,7 +752,8 @@ module bft_l1_mshr
                       current(tx_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)) ||
                      (has_drain_q[entry] && drain_tx_q[entry] &&
                       current(drain_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)));
-      fills_pending |= ((state_q[entry] == EntrySent) || (state_q[entry] == EntryFill)) &&
+      fills_pending |= ((state_q[entry] == EntrySent) ||
+                        ((state_q[entry] == EntryFill) && !done_now[entry])) &&
                        sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch);
       l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] &&
                                 current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);

@@ -433,7 +433,8 @@ module tb_l1_mshr;
         bit pending;
         pending = req_valid && req.tx && (req.epoch != tx_state.epoch);
         foreach (entry_out[entry]) begin
-          if (entry_out[entry] && sent_tx[entry] && (sent_epoch[entry] != tx_state.epoch)) begin
+          if (entry_out[entry] && sent_tx[entry] && (sent_epoch[entry] != tx_state.epoch) &&
+              !(fill_done_valid && (fill_done.idx == l1_mshr_idx_t'(entry)))) begin
             pending = 1;
           end
         end
