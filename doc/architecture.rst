@@ -514,8 +514,8 @@ at the next clock edge:
 
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
-restart permission is given at least 4 cycles after the abort point and
-within one cycle of the fill status falling.
+restart permission is given at least 3 cycles after the abort point and in
+the cycle the fill status falls.
 
 7.4 Backoff and progress monitor
 --------------------------------

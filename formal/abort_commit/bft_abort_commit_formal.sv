@@ -274,6 +274,20 @@ module bft_abort_commit_formal
   restart_after_clean_abort : assert property (@(posedge clk_i)
     !(rst_ni && restart_valid) || !speculative_visible);
 
+  // The restart is first offered only once no fill of the ended epoch is due
+  logic restart_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_valid_q <= 1'b0;
+    end else begin
+      restart_valid_q <= restart_valid;
+    end
+  end
+
+  restart_after_fills : assert property (@(posedge clk_i)
+    !(rst_ni && restart_valid && !restart_valid_q) || !l1m_fills_pending_i);
+
   gang_with_every_end : assert property (@(posedge clk_i)
     !rst_ni || (end_valid == (gang.abort_clear || gang.commit_clear)));
 

@@ -269,7 +269,7 @@ module bft_abort_commit
       end
       RestartDrain: begin
         if (!l1m_ac_fills_pending_i) begin
-          restart_state_d = RestartOffer;
+          restart_state_d = cp_ac_restart_done_i ? RestartIdle : RestartOffer;
         end
       end
       RestartOffer: begin
@@ -302,7 +302,10 @@ module bft_abort_commit
     end
   end
 
-  assign ac_cp_restart_valid_o = restart_state_q == RestartOffer;
+  // Offered in the cycle the fill status falls, not one later, to keep the
+  // restart inside its budget after a queue of installs
+  assign ac_cp_restart_valid_o = (restart_state_q == RestartOffer)
+                              || ((restart_state_q == RestartDrain) && !l1m_ac_fills_pending_i);
 
   // ===========================================================================
   // Counter pulses
