@@ -238,6 +238,12 @@ abort and commit engine. The fill count of an ended epoch starts in the cycle
 after the abort pulse, and a fill leaves it in the cycle its install is
 reported.
 
+A load answer waits in a register until the L1 pipeline takes it and is held
+unchanged meanwhile. When the transaction of a transactional load answered
+``LdOk`` ends while its answer waits, or in the cycle it is taken, the unit
+flags the answer and the pipeline passes it on as ``LdAborted`` with zero
+data.
+
 4. Store Buffer
 ===============
 

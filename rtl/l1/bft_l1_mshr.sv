@@ -50,6 +50,7 @@ module bft_l1_mshr
   output logic     [NumLoadPorts-1:0]   l1m_l1_ans_valid_o,
   input  logic     [NumLoadPorts-1:0]   l1_l1m_ans_ready_i,
   output ld_rsp_t  [NumLoadPorts-1:0]   l1m_l1_ans_o,
+  output logic     [NumLoadPorts-1:0]   l1m_l1_ans_ended_o,
 
   // Drain miss resolved
   output logic                          l1m_sb_wake_o,
@@ -659,6 +660,11 @@ module bft_l1_mshr
 
   logic    [NumLoadPorts-1:0] ans_valid_q;
   ld_rsp_t                    ans_q [NumLoadPorts];
+  logic    [NumLoadPorts-1:0] ans_live_q;
+  logic    [NumLoadPorts-1:0] ans_ended_q;
+  logic                       tx_end;
+
+  assign tx_end = ac_gang_i.abort_clear || ac_gang_i.commit_clear;
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_answer
     logic [LoadIds-1:0] cand;
@@ -725,8 +731,26 @@ module bft_l1_mshr
       end
     end
 
+    // A transactional answer given as LdOk is held stable, so the end of its
+    // transaction while it waits, or in the cycle it is taken, is flagged beside
+    // it and the L1 pipeline answers it LdAborted.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ans_live_q[port]  <= 1'b0;
+        ans_ended_q[port] <= 1'b0;
+      end else if (load) begin
+        ans_live_q[port]  <= slot_tx_q[pick] && !slot_dead_q[pick] &&
+                             current(slot_epoch_q[pick], tx_live, tx_state_i.epoch);
+        ans_ended_q[port] <= 1'b0;
+      end else if (ans_valid_q[port] && tx_end) begin
+        ans_ended_q[port] <= 1'b1;
+      end
+    end
+
     assign l1m_l1_ans_valid_o[port] = ans_valid_q[port];
     assign l1m_l1_ans_o[port]       = ans_q[port];
+    assign l1m_l1_ans_ended_o[port] = ans_valid_q[port] && ans_live_q[port] &&
+                                      (ans_ended_q[port] || tx_end);
   end
 
   // ===========================================================================

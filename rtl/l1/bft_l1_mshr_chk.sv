@@ -28,6 +28,7 @@ module bft_l1_mshr_chk
   input  logic [NumLoadPorts-1:0]     l1m_l1_ans_valid_o,
   input  logic [NumLoadPorts-1:0]     l1_l1m_ans_ready_i,
   input  ld_rsp_t [NumLoadPorts-1:0]  l1m_l1_ans_o,
+  input  logic [NumLoadPorts-1:0]     l1m_l1_ans_ended_o,
   input  logic                        l1m_cru_stalled_o,
   input  logic                        l1m_sb_wake_o,
   input  logic [Entries-1:0]          busy,
@@ -58,6 +59,14 @@ module bft_l1_mshr_chk
     answer_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
       l1m_l1_ans_valid_o[port] && !l1_l1m_ans_ready_i[port] |=>
         l1m_l1_ans_valid_o[port] && $stable(l1m_l1_ans_o[port]));
+
+    // Only a held LdOk answer is flagged, and the flag stays until it is taken
+    answer_ended_ok : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1m_l1_ans_ended_o[port] |-> l1m_l1_ans_valid_o[port] &&
+                                   (l1m_l1_ans_o[port].status == LdOk));
+
+    answer_ended_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1m_l1_ans_ended_o[port] && !l1_l1m_ans_ready_i[port] |=> l1m_l1_ans_ended_o[port]);
   end
 
   // ===========================================================================
@@ -258,6 +267,7 @@ bind bft_l1_mshr bft_l1_mshr_chk #(
   .l1m_l1_ans_valid_o       (l1m_l1_ans_valid_o),
   .l1_l1m_ans_ready_i       (l1_l1m_ans_ready_i),
   .l1m_l1_ans_o             (l1m_l1_ans_o),
+  .l1m_l1_ans_ended_o       (l1m_l1_ans_ended_o),
   .l1m_cru_stalled_o        (l1m_cru_stalled_o),
   .l1m_sb_wake_o            (l1m_sb_wake_o),
   .busy                     (busy),

@@ -44,6 +44,7 @@ module bft_l1_pipe
   input  logic     [NumLoadPorts-1:0]   l1m_l1_ans_valid_i,
   output logic     [NumLoadPorts-1:0]   l1_l1m_ans_ready_o,
   input  ld_rsp_t  [NumLoadPorts-1:0]   l1m_l1_ans_i,
+  input  logic     [NumLoadPorts-1:0]   l1m_l1_ans_ended_i,
 
   // Fills from the L2
   input  logic                          l2_l1_fill_valid_i,
@@ -523,6 +524,10 @@ module bft_l1_pipe
         l1_core_ld_o[port] <= load_rsp[port];
       end else if (ans_fire) begin
         l1_core_ld_o[port] <= l1m_l1_ans_i[port];
+        if (l1m_l1_ans_ended_i[port]) begin
+          l1_core_ld_o[port].status <= LdAborted;
+          l1_core_ld_o[port].data   <= '0;
+        end
       end
     end
   end

@@ -158,6 +158,7 @@ module bft_top
   logic     [NumLoadPorts-1:0] l1m_l1_ans_valid;
   logic     [NumLoadPorts-1:0] l1_l1m_ans_ready;
   ld_rsp_t  [NumLoadPorts-1:0] l1m_l1_ans;
+  logic     [NumLoadPorts-1:0] l1m_l1_ans_ended;
   logic [L1MshrEntries-1:0]    l1m_l1_tx_read;
   logic                        l1_l1m_fill_done_valid;
   fill_done_t                  l1_l1m_fill_done;
@@ -393,6 +394,7 @@ module bft_top
     .l1m_l1_ans_valid_i       (l1m_l1_ans_valid),
     .l1_l1m_ans_ready_o       (l1_l1m_ans_ready),
     .l1m_l1_ans_i             (l1m_l1_ans),
+    .l1m_l1_ans_ended_i       (l1m_l1_ans_ended),
     .l2_l1_fill_valid_i       (l2_l1_fill_valid),
     .l1_l2_fill_ready_o       (l1_l2_fill_ready),
     .l2_l1_fill_i             (l2_l1_fill),
@@ -443,6 +445,7 @@ module bft_top
     .l1m_l1_ans_valid_o       (l1m_l1_ans_valid),
     .l1_l1m_ans_ready_i       (l1_l1m_ans_ready),
     .l1m_l1_ans_o             (l1m_l1_ans),
+    .l1m_l1_ans_ended_o       (l1m_l1_ans_ended),
     .l1m_sb_wake_o            (l1m_sb_wake),
     .l1m_cru_stalled_o        (l1m_cru_stalled),
     .l1m_ac_tx_pending_o      (l1m_ac_tx_pending),

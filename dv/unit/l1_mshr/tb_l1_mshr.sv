@@ -54,6 +54,7 @@ module tb_l1_mshr;
   logic     [NumLoadPorts-1:0]   ans_valid;
   logic     [NumLoadPorts-1:0]   ans_ready;
   ld_rsp_t  [NumLoadPorts-1:0]   ans;
+  logic     [NumLoadPorts-1:0]   ans_ended;
   logic                          wake;
   logic                          stalled;
   logic                          tx_pending;
@@ -83,6 +84,7 @@ module tb_l1_mshr;
     .l1m_l1_ans_valid_o       (ans_valid),
     .l1_l1m_ans_ready_i       (ans_ready),
     .l1m_l1_ans_o             (ans),
+    .l1m_l1_ans_ended_o       (ans_ended),
     .l1m_sb_wake_o            (wake),
     .l1m_cru_stalled_o        (stalled),
     .l1m_ac_tx_pending_o      (tx_pending),
@@ -398,7 +400,6 @@ module tb_l1_mshr;
   l1_req_t     held_req;
   bit          held_ans_valid [NumLoadPorts];
   ld_rsp_t     held_ans [NumLoadPorts];
-  int unsigned appear_cycle [NumLoadPorts];
   bit          prev_req_held;
 
   always @(posedge clk) begin
@@ -423,7 +424,6 @@ module tb_l1_mshr;
         if (held_ans_valid[port] && (!ans_valid[port] || (ans[port] !== held_ans[port]))) begin
           fail("answer dropped");
         end
-        if (ans_valid[port] && !held_ans_valid[port]) appear_cycle[port] = cycle;
         held_ans_valid[port] = ans_valid[port] && !ans_ready[port];
         held_ans[port]       = ans[port];
       end
@@ -588,7 +588,9 @@ module tb_l1_mshr;
           int unsigned id;
           load_rec_t   rec;
           word_t       expected;
-          id  = ans[port].id;
+          ld_status_e  status;
+          id     = ans[port].id;
+          status = ans_ended[port] ? LdAborted : ans[port].status;
           rec = loads[port][id];
           if (!busy_id[port][id] || (rec.phase == LoadWaiting)) begin
             fail($sformatf("answer for port %0d id %0d that is not outstanding", port, id));
@@ -597,20 +599,21 @@ module tb_l1_mshr;
               expected[lane*8 +: 8] = rec.miss.fwd_mask[lane] ? rec.miss.fwd_data[lane*8 +: 8] :
                                       line_word(rec.miss.line, rec.miss.word)[lane*8 +: 8];
             end
-            if (ans[port].status == LdAborted) begin
+            if (status == LdAborted) begin
               aborted_answers++;
               if (!rec.miss.tx) fail("non-transactional load answered ABORTED");
-              if ((rec.ended == 0) && epoch_current(rec.miss.epoch)) begin
+              if ((rec.ended == 0) && epoch_current(rec.miss.epoch) && !gang.commit_clear) begin
                 fail($sformatf("load %0d/%0d aborted while its transaction is live", port, id));
               end
-              if (ans[port].data != '0) fail("aborted answer carries data");
+              if (!ans_ended[port] && (ans[port].data != '0)) fail("aborted answer carries data");
             end else begin
               if (rec.phase != LoadReleased) fail($sformatf("load %0d/%0d answered before its fill", port, id));
               if (ans[port].data !== expected) begin
                 fail($sformatf("load %0d/%0d data %h expected %h", port, id, ans[port].data, expected));
               end
-              if (rec.miss.tx && (rec.ended != 0) && (rec.ended + 1 < appear_cycle[port])) begin
-                fail($sformatf("load %0d/%0d answered OK after its abort", port, id));
+              // Taken in or after the cycle its transaction ended, so answered after the end
+              if (rec.miss.tx && (rec.ended != 0)) begin
+                fail($sformatf("load %0d/%0d answered OK after its transaction ended", port, id));
               end
             end
             busy_id[port][id] = 0;

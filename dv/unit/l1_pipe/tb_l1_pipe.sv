@@ -129,6 +129,7 @@ module tb_l1_pipe;
     .l1m_l1_ans_valid_i       (ans_valid),
     .l1_l1m_ans_ready_o       (ans_ready),
     .l1m_l1_ans_i             (ans),
+    .l1m_l1_ans_ended_i       ('0),
     .l2_l1_fill_valid_i       (fill_valid),
     .l1_l2_fill_ready_o       (fill_ready),
     .l2_l1_fill_i             (fill),
