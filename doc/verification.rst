@@ -302,8 +302,8 @@ fixed ``+seed``. They are listed below. The five tests from ``contention`` to
 Test                 Checks
 ==================== =========================================================================
 ``smoke``            non-transactional loads and stores end to end on one core
-``random_seed1``,    random plain traffic on 16 cores, with short transactions on word 7 of the
-``random_seed2``     shared lines, which plain traffic leaves alone, and their serializability
+``random_seed1`` to  random plain traffic on 16 cores, with short transactions on word 7 of the
+``random_seed3``     shared lines, which plain traffic leaves alone, and their serializability
 ``randinit``         the random test from a random initial state of every flop
 ``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
 ``reset_seed2``      allowed after reset
@@ -328,6 +328,23 @@ delays on SNP and DAT. The meeting cases of Section 9 of the specification
 and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
 reference model and the conflict model run in every top-level test, which
 ends with the counters of every subsystem read over APB against them.
+
+Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, which
+gives each seed both as ``+seed``, the stimulus of the random tests, and as
+the simulator's seed, which sets the delays of the network and the core
+models. The runner sets the simulator's seed to 1 for every test, so a line
+of ``dv/top/tests.list`` fixes ``+seed`` only, which changes the stimulus of
+the random tests and not of the workloads.
+
+One sweep was run, under the simulator only, on seeds 2 and 3 of
+``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
+time). ``zipf_mix`` passed on both. ``random_seed1`` failed on both with the
+read-set fault of the known issues, and seed 3 is kept as ``random_seed3``.
+``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound
+(known issues). The 20 seeds of every random and workload test under both
+simulators were not run, because a random test with transactions takes about
+4 minutes under the simulator and the Verilator build about 25 minutes on the
+shared machine.
 
 3.3 Directed tests
 ------------------
@@ -478,7 +495,9 @@ reports both per unit.
 16-subsystem model was not built with coverage in the time given. The figures
 below are those of its script (``dv/cover/coverage.py``) over the Verilator
 runs of the 82 unit and directed tests of ``make test`` (seed 1), without the
-18 top-level tests. ``dr8_outstanding_peak`` failed as listed in the known
+18 top-level tests, on the revision before the later changes to the L2 MSHRs,
+the backoff unit, the register block and the RAM wrappers and before the
+tests added with them. ``dr8_outstanding_peak`` failed as listed in the known
 issues and left no data. Every cover bin that is not waived was hit.
 
 ============== =============== ========== =============== ==========
@@ -728,11 +747,20 @@ Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 coherence order of Section 2 in every test
 Directed tests                  53 tests, listed with their state in the known
                                 issues where they fail
-Top-level tests                 ``tb_top`` with 18 tests. With the conflict model,
-                                under the simulator (seed 1), 16 pass and
-                                ``bank_transfer`` and ``randinit`` fail on the
-                                design faults listed in the known issues.
-                                ``hot_counter_rw`` passed in 428 s. ``throughput``
+Top-level tests                 ``tb_top`` with 19 tests. With the conflict model
+                                and the coherence order, under the simulator
+                                (seed 1, some on earlier revisions of the model
+                                of the same day), 14 of the first 18 pass, and
+                                ``bank_transfer``,
+                                ``randinit``, ``reset_seed1`` and ``reset_seed2``
+                                fail on the design faults listed in the known
+                                issues. ``hot_counter_rw`` passed in 428 s.
+                                Under Verilator the eight short tests from
+                                ``smoke`` to ``throughput`` pass, and
+                                ``bank_transfer`` fails on a conflicting forward
+                                answered after 14 cycles. The other top-level
+                                tests were not run under Verilator with the
+                                model. ``throughput``
                                 measured 1.984 loads per cycle,
                                 ``commit_latency`` 2 cycles, ``abort_latency``
                                 5 cycles from the ABORT and ``snoop_latency`` 4
