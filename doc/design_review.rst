@@ -288,6 +288,36 @@ it. A failing test is marked as such.
      - The commit pulse counts as the end of the transaction at stage L1, as
        the abort pulse does.
      - no test on this branch yet (the L1 pipeline tests pass with the fix)
+   * - WR-8
+     - A snoop or an L1 capacity abort ends a transaction while the Data of
+       its misses and the L2 hits of its loads reach the L1 together. The L1
+       installs one line at a time, six cycles apart and more with a victim,
+       the fill status of the last line falls a cycle after its install is
+       reported, and the restart follows a cycle later still. The restart
+       comes 25 to 29 cycles after the later of the abort point and the last
+       DAT flit, against 24 in Section 4.5 of the Interface Specification.
+     - medium
+     - The L1 takes beat 0 of the next line in the cycle an install is
+       reported, the L1 MSHRs drop a fill from the fill status in that cycle,
+       and the abort and commit engine offers the restart in the cycle the
+       status falls. The restart still waits for every fill of the ended
+       epoch.
+     - ``abort_conflict_tx``, ``abort_fallback_lock``,
+       ``abort_l1_capacity_fill_in_flight``, formal ``abort_commit``
+       (``restart_after_fills``), top-level ``randinit`` (failing, on
+       another fault)
+   * - WR-9
+     - The L1 MSHRs decide the status of a load answer when they load their
+       answer register. A transactional load decided ``LdOk`` and taken by
+       the L1 pipeline a cycle later, in or after the cycle of an abort
+       point, is answered ``LdOk`` after the end of its transaction, where
+       Section 4.1 of the Interface Specification requires ``LdAborted``.
+     - medium
+     - The answer stays unchanged while held. The L1 MSHRs flag it when its
+       transaction ends before it is taken, and the L1 pipeline passes a
+       flagged answer on as ``LdAborted`` with zero data.
+     - ``abort_l2_capacity_fill_in_flight`` (under Verilator), the answer
+       check of every ``tb_l1_mshr`` test
 
 3. L2 Races
 ===========

@@ -13,19 +13,25 @@ built".
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``zipf_mix``: fails under the simulator at seed 1 on this revision, as it once did under Verilator on an earlier one: core 6 reads the fallback lock word as 0x10 at cycle 10715 where the reference model expects 0 after core 15's release. In the trace core 15 answers core 6's FwdGetS with AckData 0x10 between the Grant of its Upgrade and a second Upgrade of the same line. The test passes with either the growing retry delay or the forwarding fix of design review WR-5 taken out, which only moves the timing, so the cause is open
 - ``hot_counter_rw@verilator``: the hot counter under the requester-wins policy took 861 s under Verilator against the runner's 900 s wall-clock limit (the simulator finishes it in about 60 s), with the C++ of the model compiled unoptimized. The run-time code is now compiled at -O1, but the test has not been run again on this revision, so it stays listed until a run shows it well inside the limit
-- ``abort_conflict_tx``: the restart of an abort by a lost snoop conflict is raised 26 cycles (25 under the simulator) after the later of the abort point and the last DAT flit, against the limit of 24, when the Data of the transaction's held misses arrives within 3 cycles of the SNP. With the Data 12 cycles later (``abort_conflict_tx_late_fill``) it takes 16, and every other cause takes 16 to 23
-- ``abort_fallback_lock``: the same late restart after a plain Inv aborts the transaction that read the lock line, 26 cycles (25 under the simulator) against 24
 - ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``bank_transfer``: a transactional load of the fallback lock word, answered while the core's own plain store of that word was still in the store buffer, leaves the line out of the read set, so a later Inv is answered Ack without a conflict decision and the transaction commits (seed 1, subsystem 3), and the fallback lock does not exclude that transaction. In the same run a conflicting FwdGetX of a write-set line granted 16 cycles earlier is answered Nack 11 cycles after its acceptance (subsystem 0, cycle 898), against the 8 cycles of Section 12, unless the Grant's L1 update takes longer than the model's 16-cycle settling rule assumes
-- ``randinit``: the read-set fault of ``bank_transfer`` (subsystem 1), and a restart raised 25 cycles after the last DAT flit of a fill of the transaction it aborted, where Section 4.5 of the Interface Specification allows 24 (subsystem 11, a lost conflict with a load miss in flight)
+- ``randinit``: under the simulator a FwdGetS of the fallback lock line is answered Ack by subsystem 8 in cycle 12518, which the home records as owner after a Grant to its plain Upgrade of the line, although it had answered Ack to an Inv of that line while the Upgrade was pending and asks for the line again with GetX after the Grant (Section 9 of the Interface Specification makes such a Grant turn the kept line M). The run passed before the L1 install change that moved the timing. The read-set fault of ``bank_transfer`` (subsystem 1) was reported on an earlier revision
 - ``l1sb_random_dense``: a plain store written into a W line in the commit cycle joins the write set after the commit has cleared it, so W stays set with no transaction active and the L1 checker's ``no_set_bits_outside_tx`` fails; a later abort would invalidate a committed line
+- ``l1sb_probe_random_tx``: a drain write sets W in the cycle after the commit pulse, with no transaction active, so the L1 checker's ``no_set_bits_outside_tx`` fails (cycle 1633 under the simulator). The test passed before the L1 took the next fill's first beat in the install report cycle, which only moves the timing; the drain's W decision is the cause
 - ``l1sb_probe_victim``: a probe look locks a line, the line is chosen and taken as a fill's victim, and the probe act then invalidates or downgrades the new line that the fill installs in the same way (seen under Verilator; the simulator's random stream does not reach it)
-- ``random_seed3``: the same two faults as ``randinit``, which runs the same traffic (subsystems 1 and 11)
+- ``random_seed3``: the same fault as ``randinit``, which runs the same traffic (subsystem 8, cycle 12518 under the simulator)
 - ``reset_seed1``: the read-set fault of ``bank_transfer`` met by a FwdGetX (subsystem 12, after the reset)
 - ``reset_seed2``: the read-set fault of ``bank_transfer`` (subsystem 7), and a FwdGetS answered Ack by a subsystem that the home records as owner after a Grant to the Upgrade of an aborted transaction (subsystem 7)
-- ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
-- ``abort_l2_capacity_fill_in_flight``: under Verilator a transactional load whose L2 hit fill runs across an L2 capacity abort is answered ``LdOk`` one cycle after the abort point, where ``LdAborted`` is required. The simulator's timing answers it ``LdAborted`` and passes
+- ``l1m_random``: a Nacked entry retries one or more cycles before or after the delay of its own growth step, under both simulators. The entry loads the retry delay registered in the cycle before its Nack, while the growth step that selects the delay is reported only in the Nack cycle, so the delay belongs to the step of the cycle before
+- ``l1m_full``: the retry delay fault of ``l1m_random``
+- ``l1m_merge``: the retry delay fault of ``l1m_random``
+- ``l1m_nack_backoff``: the retry delay fault of ``l1m_random``
+- ``l1m_abort_retry``: the retry delay fault of ``l1m_random``
+- ``l1m_drain_wake``: the retry delay fault of ``l1m_random``
+- ``l1m_backoff_growth``: the retry delay fault of ``l1m_random``
+- ``l1m_drain_merge``: the retry delay fault of ``l1m_random``
+- ``abort_l2_capacity_fill_in_flight@verilator``: a transactional load whose L2 hit fill runs across an L2 capacity abort was answered ``LdOk`` one cycle after the abort point under Verilator, because the L1 MSHRs decided the status a cycle before the L1 pipeline took the answer. The answer is now flagged when its transaction ends while it waits (design review WR-9), and the test passes under the simulator, but it has not been run under Verilator on this revision
 - run time: the C++ of the 16-subsystem Verilator model with coverage (about 180 MB) took 28 minutes to compile at -O1 with two jobs on a machine shared with other builds (built by hand with the flags of ``make test``), and the Verilator run times of the top-level tests at -O1 were not measured, so the time of ``.ci/run`` on a 2-core machine is not known
 - feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
 - coverage: ``make coverage`` has not yet been run over the whole suite, because the 16-subsystem Verilator model with coverage and C++ optimization was not built on the shared machine in the time given to it. Over the unit and directed tests alone its script measured 99.7 % of lines and 99.2 % of branches with every cover bin hit or waived, so the top-level tests can only add to it, but the target itself has not passed yet
@@ -40,6 +46,7 @@ The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
 - a probe act applies to the way recorded at its look, so when a fill takes the looked line as its victim in the look cycle and installs another line in that way before the act, the act invalidates or downgrades the new line (seen by the L1 pipeline testbench of another branch, not fixed: clearing the lock's hit when the victim leaves also needs the L2 to order that victim against the snoop)
+- the restart limit of Section 4.5 of the Interface Specification holds only while few fills wait ahead of the aborted transaction's last fill: the L1 installs one line every five cycles, more with a victim, and the restart waits for every fill of the ended epoch, so with about three or more other fills queued in the L2 fill queue when the last DAT flit is accepted the restart can come later than 24 cycles after it (found by reading, not run). ``abort_l1_capacity_fill_in_flight``, with three other fills ahead and one victim, measures exactly 24 cycles under the simulator
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
 - ``RETRIES`` reads below the conflict model's low bound in ``bank_transfer`` run with the simulator's seed 2 (subsystem 8 reads 0, at least 1 expected) and seed 3 (subsystem 6 reads 5, at least 6 expected). The runner sets the simulator's seed to 1, so no line of ``dv/top/tests.list`` repeats it, and whether the model's bound or the counter is wrong was not diagnosed
