@@ -173,7 +173,9 @@ the L1, marked as leaving and visible to probes, until the L2 takes it. The
 beats are then written, and tags and state with the last beat.
 
 The L1 takes the beats of one line at a time, beat 0 then beat 1, with no
-other line between them. Beat b holds words 4b to 4b+3 of the line, and word
+other line between them. Beat 0 of the next line is taken in the cycle the
+install is reported, so back-to-back fills without a victim are installed
+every five cycles. Beat b holds words 4b to 4b+3 of the line, and word
 w sits at bits ``[64*(w mod 4)+63:64*(w mod 4)]`` of the beat. Every fill is
 installed, so the installed flag of the fill answer is always set. The L1
 capacity signal stays high until an abort or a commit clears the W bits. A
@@ -233,7 +235,14 @@ outstanding, whether any fill of an ended transaction is still due, and
 whether the transaction is stalled. The first two leave out the gang pulse of
 the same cycle, which would otherwise close a combinational loop through the
 abort and commit engine. The fill count of an ended epoch starts in the cycle
-after the abort pulse.
+after the abort pulse, and a fill leaves it in the cycle its install is
+reported.
+
+A load answer waits in a register until the L1 pipeline takes it and is held
+unchanged meanwhile. When the transaction of a transactional load answered
+``LdOk`` ends while its answer waits, or in the cycle it is taken, the unit
+flags the answer and the pipeline passes it on as ``LdAborted`` with zero
+data.
 
 4. Store Buffer
 ===============
@@ -511,8 +520,8 @@ at the next clock edge:
 
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
-restart permission is given at least 4 cycles after the abort point and
-within one cycle of the fill status falling.
+restart permission is given at least 3 cycles after the abort point and in
+the cycle the fill status falls.
 
 7.4 Backoff and progress monitor
 --------------------------------

@@ -50,6 +50,7 @@ module bft_l1_mshr
   output logic     [NumLoadPorts-1:0]   l1m_l1_ans_valid_o,
   input  logic     [NumLoadPorts-1:0]   l1_l1m_ans_ready_i,
   output ld_rsp_t  [NumLoadPorts-1:0]   l1m_l1_ans_o,
+  output logic     [NumLoadPorts-1:0]   l1m_l1_ans_ended_o,
 
   // Drain miss resolved
   output logic                          l1m_sb_wake_o,
@@ -651,6 +652,11 @@ module bft_l1_mshr
 
   logic    [NumLoadPorts-1:0] ans_valid_q;
   ld_rsp_t                    ans_q [NumLoadPorts];
+  logic    [NumLoadPorts-1:0] ans_live_q;
+  logic    [NumLoadPorts-1:0] ans_ended_q;
+  logic                       tx_end;
+
+  assign tx_end = ac_gang_i.abort_clear || ac_gang_i.commit_clear;
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_answer
     logic [LoadIds-1:0] cand;
@@ -717,8 +723,26 @@ module bft_l1_mshr
       end
     end
 
+    // A transactional answer given as LdOk is held stable, so the end of its
+    // transaction while it waits, or in the cycle it is taken, is flagged beside
+    // it and the L1 pipeline answers it LdAborted.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ans_live_q[port]  <= 1'b0;
+        ans_ended_q[port] <= 1'b0;
+      end else if (load) begin
+        ans_live_q[port]  <= slot_tx_q[pick] && !slot_dead_q[pick] &&
+                             current(slot_epoch_q[pick], tx_live, tx_state_i.epoch);
+        ans_ended_q[port] <= 1'b0;
+      end else if (ans_valid_q[port] && tx_end) begin
+        ans_ended_q[port] <= 1'b1;
+      end
+    end
+
     assign l1m_l1_ans_valid_o[port] = ans_valid_q[port];
     assign l1m_l1_ans_o[port]       = ans_q[port];
+    assign l1m_l1_ans_ended_o[port] = ans_valid_q[port] && ans_live_q[port] &&
+                                      (ans_ended_q[port] || tx_end);
   end
 
   // ===========================================================================
@@ -730,8 +754,8 @@ module bft_l1_mshr
   logic fills_pending;
 
   // The commit and abort status leaves out the gang pulse, which the engine derives
-  // from it in the same cycle. A fill counts as ended in the cycle of its
-  // install answer.
+  // from it in the same cycle. A fill stops counting in the cycle its install is
+  // reported, as the entry holds nothing of it after that edge.
   always_comb begin
     wake             = 1'b0;
     tx_pending       = 1'b0;
@@ -744,9 +768,9 @@ module bft_l1_mshr
                       current(tx_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)) ||
                      (has_drain_q[entry] && drain_tx_q[entry] &&
                       current(drain_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)));
-      fills_pending |= ((state_q[entry] == EntrySent) || (state_q[entry] == EntryFill)) &&
-                       sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch) &&
-                       !done_now[entry];
+      fills_pending |= ((state_q[entry] == EntrySent) ||
+                        ((state_q[entry] == EntryFill) && !done_now[entry])) &&
+                       sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch);
       l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] &&
                                 current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);
     end
