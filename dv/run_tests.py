@@ -37,11 +37,15 @@ VERILATOR_BUILD = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-O2", "--output-groups", "32",
-    # The 16-subsystem testbench makes about 180 MB of C++ with coverage: the
-    # run-time code is optimized and the constructors, which hold most of the
-    # coverage tables, are not
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
 ]
+# The 16-subsystem testbench makes about 180 MB of C++ with coverage and runs
+# long: its run-time code is optimized and the constructors, which hold most of
+# the coverage tables, are not. The other testbenches run short, and gcc takes
+# half an hour over the task code of the directed testbench at -O1, so they are
+# compiled unoptimized.
+OPTIMIZED_LISTS = ("dv/top/",)
+OPTIMIZED_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 COVERAGE_BUILD = ["--coverage-line", "--coverage-user"]
 CASES = ROOT / "dv" / "tests" / "cases"
 
@@ -148,15 +152,17 @@ def run(command, log, timeout, cwd=ROOT):
     return code, output, time.monotonic() - start, cpu
 
 
-def build_command(coverage):
-    return VERILATOR_BUILD + (COVERAGE_BUILD if coverage else [])
+def build_command(coverage, file_list):
+    optimized = file_list.startswith(OPTIMIZED_LISTS)
+    return (VERILATOR_BUILD + (OPTIMIZED_MAKE if optimized else PLAIN_MAKE)
+            + (COVERAGE_BUILD if coverage else []))
 
 
 def verilator_build(key, test, build_root, jobs, coverage):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
-    command = build_command(coverage) + ["-j", str(jobs), "-Mdir", str(build),
+    command = build_command(coverage, test["file_list"]) + ["-j", str(jobs), "-Mdir", str(build),
                                          "--top-module", test["top"],
                                          "-f", test["file_list"], "-o", "Vtb"]
     code, _, seconds, _ = run(command, log, 3600)
@@ -218,7 +224,7 @@ def main():
     # Digests are taken before the build, so an edit during the run leaves stale data
     if args.coverage:
         for test in tests:
-            test["digest"] = source_digest(test, build_command(True))
+            test["digest"] = source_digest(test, build_command(True, test["file_list"]))
 
     simulators = ["verilator", "simulator"] if args.sim == "both" else [args.sim]
     if "simulator" in simulators and not os.environ.get("BFT_SIM_RUN"):

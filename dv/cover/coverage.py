@@ -107,7 +107,7 @@ def check_manifests(coverage_dir, known):
             problems.append(f"{name}: no coverage data, run make test first")
             continue
         manifest = json.loads(manifest_path.read_text())
-        if manifest["digest"] != run_tests.source_digest(test, run_tests.build_command(True)):
+        if manifest["digest"] != run_tests.source_digest(test, run_tests.build_command(True, test["file_list"])):
             problems.append(f"{name}: coverage data is stale, sources changed since make test")
             continue
         dat = coverage_dir / f"{name}.dat"
