@@ -742,42 +742,35 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      14 testbenches with 81 tests
+Unit tests                      14 testbenches with 81 tests, every one passing
+                                under both simulators in the last full run
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  53 tests, listed with their state in the known
-                                issues where they fail
-Top-level tests                 ``tb_top`` with 19 tests. With the conflict model
-                                and the coherence order, under the simulator
-                                (seed 1, some on earlier revisions of the model
-                                of the same day), 14 of the first 18 pass, and
-                                ``bank_transfer``,
-                                ``randinit``, ``reset_seed1`` and ``reset_seed2``
-                                fail on the design faults listed in the known
-                                issues. ``hot_counter_rw`` passed in 428 s.
-                                Under Verilator the eight short tests from
-                                ``smoke`` to ``throughput`` pass, and
-                                ``bank_transfer`` fails on a conflicting forward
-                                answered after 14 cycles. The other top-level
-                                tests were not run under Verilator with the
-                                model. ``throughput``
-                                measured 1.984 loads per cycle,
-                                ``commit_latency`` 2 cycles, ``abort_latency``
-                                5 cycles from the ABORT and ``snoop_latency`` 4
-                                cycles for a Nack answer. The model timed 30
-                                conflicting forwards in ``randinit``, the
-                                slowest at 8 cycles.
+Directed tests                  54 tests. In the last full run every one passes
+                                under both simulators except
+                                ``dr8_outstanding_peak``, ``snoop_random_seed4``
+                                and ``snoop_random_seed7``, which are listed in
+                                the known issues
+Top-level tests                 ``tb_top`` with 21 tests. In the last full run
+                                every one passes under both simulators except
+                                ``zipf_mix`` (both simulators),
+                                ``hot_counter_rw`` and ``layout_random`` (under
+                                Verilator), which are listed in the known
+                                issues. ``throughput`` measured 1.984 loads per
+                                cycle, ``commit_latency`` 2 cycles and
+                                ``contention`` a longest gap of 1,088 cycles
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
-Formal proofs                   six proved, one bounded
-Message model                   both configurations pass (``make model``)
-Pipeline model                  both configurations pass (``make model``)
-Mutation runs                   table of 30 rows. The rows of the L1 MSHRs, the
-                                core port and the CRU were last run by
-                                ``dv/mutants/run.py`` and are all killed, and the
-                                survivors are listed in the known issues
-Coverage                        99.7 % of lines and 99.2 % of branches over
-                                the unit and directed tests, every cover bin
-                                hit or waived; not yet run with the top-level
-                                tests (Section 4.1)
+Formal proofs                   every job of ``make formal`` passes on the last
+                                revision, the snoop job bounded at depth 18
+Message model                   both configurations pass (``make model``, run on
+                                the revision before the last L2 fixes)
+Pipeline model                  both configurations pass (``make model``, run on
+                                the revision before the last L2 fixes)
+Mutation runs                   table of 30 rows, all run by ``make mutants`` on
+                                the last revision and all killed
+Coverage                        99.9 % of lines and 99.5 % of branches, every
+                                cover bin hit, merged by the coverage script
+                                over every test (the known issues say which run
+                                left the data)
 =============================== ====================================================
