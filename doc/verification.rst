@@ -332,9 +332,9 @@ ends with the counters of every subsystem read over APB against them.
 Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, which
 gives each seed both as ``+seed``, the stimulus of the random tests, and as
 the simulator's seed, which sets the delays of the network and the core
-models. The runner sets the simulator's seed to 1 for every test, so a line
-of ``dv/top/tests.list`` fixes ``+seed`` only, which changes the stimulus of
-the random tests and not of the workloads.
+models. The runner gives every test the simulator's seed 1 unless its line of
+``tests.list`` names another with ``sim_seed=N``, so a failing test and seed of
+a sweep is kept as a line with both ``+seed=N`` and ``sim_seed=N``.
 
 One sweep was run, under the simulator only, on seeds 2 and 3 of
 ``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a

@@ -4,9 +4,11 @@
 # =============================================================================
 """Runs the tests named in dv/**/tests.list.
 
-A line of tests.list reads: name file-list top [random_init[=module]] [+plusarg ...].
+A line of tests.list reads:
+name file-list top [random_init[=module]] [sim_seed=N] [+plusarg ...].
 random_init starts the registers of the named module (bft_top by default)
-from random values.
+from random values. sim_seed=N runs the test with the simulator's own seed N
+in place of --seed, under both simulators.
 Each test runs under Verilator and under the simulator whose command the make
 include in tools/ supplies through BFT_SIM_RUN.  A run passes only if it exits
 with 0 and prints TEST PASSED.  A failure of a test named in
@@ -78,6 +80,8 @@ def source_digest(test, build_command):
     digest.update(" ".join(build_command).encode())
     digest.update(" ".join([test["name"], test["top"], test["random_init"] or ""]
                            + test["plusargs"]).encode())
+    if test.get("sim_seed") is not None:
+        digest.update(f"sim_seed={test['sim_seed']}".encode())
     sources = [ROOT / test["file_list"]] + expand_file_list(test["file_list"])
     sources += sorted(CASES.glob("*")) if CASES.is_dir() else []
     for path in sources:
@@ -103,10 +107,14 @@ def read_tests(pattern):
                 "top": top,
                 "random_init": next((word.partition("=")[2] or "bft_top" for word in options
                                      if word.partition("=")[0] == "random_init"), None),
+                "sim_seed": next((int(word.partition("=")[2]) for word in options
+                                  if word.partition("=")[0] == "sim_seed"
+                                  and word.partition("=")[2].isdigit()), None),
                 "plusargs": [word for word in options if word.startswith("+")],
             }
             unknown = [word for word in options
-                       if word.partition("=")[0] != "random_init" and not word.startswith("+")]
+                       if not word.startswith("+") and word.partition("=")[0] != "random_init"
+                       and not re.fullmatch(r"sim_seed=\d+", word)]
             if unknown:
                 sys.exit(f"{listing}:{number}: unknown option {unknown[0]}")
             if not (ROOT / file_list).is_file():
@@ -171,6 +179,8 @@ def verilator_build(key, test, build_root, jobs, coverage):
 
 def run_test(test, simulator, binary, build_root, seed, timeout, coverage):
     log = build_root / "logs" / f"{test['name']}.{simulator}.log"
+    if test.get("sim_seed") is not None:
+        seed = test["sim_seed"]
     if simulator == "verilator":
         command = [str(binary), f"+verilator+seed+{seed}"]
         if coverage:
