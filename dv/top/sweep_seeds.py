@@ -6,9 +6,12 @@
 
 Not part of make test. A seed is given both as +seed, which sets the stimulus of the
 random tests, and as the simulator's seed, which sets the delays of the network and
-the core models. Each run is listed as PASS or FAIL with its log, and the failing
-(test, seed, simulator) triples are printed at the end. A failure that also shows
-with the simulator's seed at 1 can be kept as a fixed-seed line of dv/top/tests.list.
+the core models. Runs go seed by seed, every test and simulator of a seed before the
+next seed, so a sweep stopped early has run every test on its first seeds. Verilator
+models are built without coverage, one per file list and one at a time, and the runs
+of a model start once it is built. Each run is listed as PASS or FAIL with its log, and the failing
+(test, seed, simulator) triples are printed at the end. A failing triple is kept as a
+line of dv/top/tests.list carrying both +seed=N and sim_seed=N.
 """
 
 import argparse
@@ -17,19 +20,25 @@ import hashlib
 import os
 import pathlib
 import sys
+import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
 import run_tests  # noqa: E402
 
+DEFAULT_TESTS = ("random_seed1,reset_seed1,randinit,bank_transfer,hot_counter,zipf_mix,"
+                 "contention,throughput,hot_counter_rw,layout_random")
+
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--tests", default="random_seed1,bank_transfer,hot_counter,zipf_mix",
+    parser.add_argument("--tests", default=DEFAULT_TESTS,
                         help="comma-separated names from dv/top/tests.list")
     parser.add_argument("--seeds", type=int, default=20)
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--sim", choices=["verilator", "simulator", "both"], default="both")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=1,
+                        help="make jobs of each Verilator build, which holds one run slot")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build", default="build/sweep")
     args = parser.parse_args()
@@ -44,40 +53,90 @@ def main():
     if "simulator" in simulators and not os.environ.get("BFT_SIM_RUN"):
         sys.exit("BFT_SIM_RUN is not set")
 
-    binary = None
-    if "verilator" in simulators:
-        first = listed[names[0]]
-        key = hashlib.sha1(f"{first['file_list']}:{first['top']}".encode()).hexdigest()[:12]
-        ok, binary, log, _ = run_tests.verilator_build(key, first, build_root, args.jobs)
-        if not ok:
-            sys.exit(f"Verilator build failed ({log})")
+    def build_key(test):
+        return hashlib.sha1(f"{test['file_list']}:{test['top']}".encode()).hexdigest()[:12]
 
+    # Seed by seed, so an early stop leaves every test with its first seeds run
     runs = []
-    for name in names:
-        for seed in range(args.first_seed, args.first_seed + args.seeds):
+    for seed in range(args.first_seed, args.first_seed + args.seeds):
+        for name in names:
             test = dict(listed[name])
             test["name"] = f"{name}.seed{seed}"
+            test["sim_seed"] = seed
             test["plusargs"] = [word for word in test["plusargs"] if not word.startswith("+seed=")]
             test["plusargs"].append(f"+seed={seed}")
             for simulator in simulators:
                 runs.append((name, seed, test, simulator))
 
     failures = []
+    failed_builds = []
+    started = time.monotonic()
+
+    def report(name, seed, simulator, passed, log, seconds, reason):
+        word = "PASS " if passed else "FAIL "
+        detail = (f"{seconds:6.1f} s" if passed
+                  else f"{reason} ({log.relative_to(run_tests.ROOT)})")
+        elapsed = (time.monotonic() - started) / 60
+        print(f"{word} {name} seed {seed} [{simulator}] {detail} at {elapsed:.0f} min", flush=True)
+        if not passed:
+            failures.append((name, seed, simulator))
+
+    # Builds first, then runs in seed order as slots free up
+    builds = {}
+    if "verilator" in simulators:
+        for name in names:
+            builds.setdefault(build_key(listed[name]), listed[name])
+    binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_tests.run_test, test, simulator, binary, build_root, seed,
-                               args.timeout): (name, seed, simulator)
-                   for name, seed, test, simulator in runs}
-        for future in concurrent.futures.as_completed(futures):
-            name, seed, simulator = futures[future]
-            passed, log, seconds, reason = future.result()
-            word = "PASS " if passed else "FAIL "
-            detail = f"{seconds:6.1f} s" if passed else f"{reason} ({log.relative_to(run_tests.ROOT)})"
-            print(f"{word} {name} seed {seed} [{simulator}] {detail}", flush=True)
-            if not passed:
-                failures.append((name, seed, simulator))
+        pending = {}
+        waiting = list(runs)
+        unbuilt = list(builds)
+
+        def submit_ready():
+            # One build at a time, the other slots on runs, the earliest seed first
+            if unbuilt and len(pending) < args.jobs and "build" not in [
+                    kind for kind, _ in pending.values()]:
+                key = unbuilt.pop(0)
+                future = pool.submit(run_tests.verilator_build, key, builds[key], build_root,
+                                     args.build_jobs, False)
+                pending[future] = ("build", key)
+            while waiting and len(pending) < args.jobs:
+                index = next((index for index, (_, _, test, simulator) in enumerate(waiting)
+                              if simulator == "simulator" or build_key(test) in binaries
+                              or build_key(test) in failed_builds), None)
+                if index is None:
+                    return
+                name, seed, test, simulator = waiting.pop(index)
+                key = build_key(test)
+                if simulator == "verilator" and key in failed_builds:
+                    report(name, seed, simulator, False, builds[key]["log"], 0.0, "build failed")
+                    continue
+                future = pool.submit(run_tests.run_test, test, simulator, binaries.get(key),
+                                     build_root, seed, args.timeout, False)
+                pending[future] = ("run", (name, seed, simulator))
+
+        submit_ready()
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, what = pending.pop(future)
+                if kind == "build":
+                    ok, binary, log, seconds = future.result()
+                    print(f"BUILD {'done' if ok else 'FAILED'} {builds[what]['file_list']} "
+                          f"{seconds:.0f} s ({log.relative_to(run_tests.ROOT)})", flush=True)
+                    builds[what]["log"] = log
+                    if ok:
+                        binaries[what] = binary
+                    else:
+                        failed_builds.append(what)
+                    continue
+                passed, log, seconds, _, reason = future.result()
+                report(*what, passed, log, seconds, reason)
+            submit_ready()
 
     for name, seed, simulator in sorted(failures):
-        print(f"failing: {name} +seed={seed} [{simulator}]")
+        print(f"failing: {name} +seed={seed} sim_seed={seed} [{simulator}]")
     print(f"sweep: {len(runs) - len(failures)} passed, {len(failures)} failed")
     return 1 if failures else 0
 
