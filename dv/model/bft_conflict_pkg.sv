@@ -217,6 +217,7 @@ package bft_conflict_pkg;
     bit              nacked_line[line_addr_t];
     bit              nacked_sure[line_addr_t];
     bit              nacked_load[line_addr_t];
+    longint unsigned nacked_serial[line_addr_t];
     stall_t          stalls[$];
     longint unsigned last_dat;
 
@@ -256,6 +257,7 @@ package bft_conflict_pkg;
       nacked_line.delete();
       nacked_sure.delete();
       nacked_load.delete();
+      nacked_serial.delete();
       stalls.delete();
       last_dat        = 0;
       clear_counts();
@@ -605,14 +607,18 @@ package bft_conflict_pkg;
       line_addr_t line = flit.hdr.addr;
       if (!(flit.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade})) return;
       // An ownership request may leave for a line whose load miss waits to retry,
-      // so only a GetS after a Nacked GetS is a certain retry
+      // so only a GetS after a Nacked GetS is a certain retry. An abort cancels the
+      // retry of a transactional miss (Section 9), so a GetS of a later transaction
+      // is a new miss and not a certain retry.
       if (nacked_line.exists(line)) begin
         retries.high++;
         if ((flit.hdr.msg == MsgGetS) == nacked_load[line]) begin
-          if (nacked_sure[line] && sure_active(cycle, cycle)) retries.low++;
+          if (nacked_sure[line] && nacked_serial[line] == tx_serial && sure_active(cycle, cycle))
+            retries.low++;
           nacked_line.delete(line);
           nacked_sure.delete(line);
           nacked_load.delete(line);
+          nacked_serial.delete(line);
         end
       end
       entry.msg       = flit.hdr.msg;
@@ -806,6 +812,7 @@ package bft_conflict_pkg;
       requests.delete(line);
       nacked_line[line] = 1;
       nacked_load[line] = request.msg == MsgGetS;
+      nacked_serial[line] = tx_serial;
 
       // Only a transactional load or drain miss of the active transaction is applied
       applies_maybe = request.tx && open && request.tx_serial == tx_serial;
