@@ -19,6 +19,8 @@ built".
 - ``bank_transfer_seed3``: under the simulator subsystem 8 answers a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, with no other snoop in flight and RSP ready. The line's Grant had come 22 cycles and its CompAck 12 cycles before the SNP. The same late Nack as the undecided forward-latency fault of ``bank_transfer`` seen before; not run under Verilator
 - ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``randinit_seed12``: the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
+- ``random_seed2_sim2@verilator``: under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
+- ``randinit_seed2_sim2@verilator``: the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
 - timing: ``make synth`` misses 2.5 ns by 39.6 ps at full size (snoop act order read pointer into the L1 line state flops) and by 34.4 ps at layout size (L2 P2 pass register into the L1 MSHR slot data). Both paths were changed by the last fixes of the L1 probe act, the snoop keep rule and the L1 fill install, after an earlier revision met 2.5 ns with 47 ps and 6 ps to spare
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
