@@ -39,6 +39,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build-jobs", type=int, default=1,
                         help="make jobs of each Verilator build, which holds one run slot")
+    parser.add_argument("--reuse", action="store_true",
+                        help="run the Verilator models already in the build folder, unbuilt")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build", default="build/sweep")
     args = parser.parse_args()
@@ -86,7 +88,15 @@ def main():
     if "verilator" in simulators:
         for name in names:
             builds.setdefault(build_key(listed[name]), listed[name])
+    # A build with other options regenerates and recompiles every file
     binaries = {}
+    if args.reuse:
+        for key in list(builds):
+            binary = build_root / "verilator" / key / "Vtb"
+            if not binary.is_file():
+                sys.exit(f"no Verilator model {binary}")
+            binaries[key] = binary
+            del builds[key]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {}
         waiting = list(runs)
