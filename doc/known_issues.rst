@@ -23,6 +23,8 @@ built".
 - ``randinit_seed2_sim2@verilator``: the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
 - ``zipf_mix_seed2@verilator``: under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
 - ``random_seed4_sim4``: under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
+- ``zipf_mix_seed3@verilator``: under Verilator subsystem 0 raises a restart with ``CauseNackOrder`` at cycle 769 where the conflict model saw no Nack that could break the rank order; whether the model missed a Nack or the block aborted wrongly was not checked. The test passes under the simulator
+- ``randinit_seed4_sim4``: the failure of ``random_seed4_sim4`` under the simulator, at the same cycles; not run under Verilator
 - timing: ``make synth`` misses 2.5 ns by 39.6 ps at full size (snoop act order read pointer into the L1 line state flops) and by 34.4 ps at layout size (L2 P2 pass register into the L1 MSHR slot data). Both paths were changed by the last fixes of the L1 probe act, the snoop keep rule and the L1 fill install, after an earlier revision met 2.5 ns with 47 ps and 6 ps to spare
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
