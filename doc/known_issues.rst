@@ -16,7 +16,7 @@ built".
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models; the late answer of a conflicting forward that needs data is the fault of ``snoop_random_seed4``, and the test passes under the simulator
 - ``zipf_mix``: under the simulator (seed 1) core 6 reads the fallback lock word as 0x10 at cycle 9980 where the reference model expects 0 after core 15's release, the failure seen on earlier revisions too, whose cause is not found. An earlier trace showed a core answering an Inv with a Nack at level 33 inside a transaction that began at level 32, which is the best lead. Under Verilator the test failed on the conflict model's low bound for ``RETRIES`` instead (core 9 read 2, the model allowed 3 to 29). That bound counted a new miss of a later transaction as a retry, and was corrected, but the Verilator run was not repeated after the correction
-- ``bank_transfer_seed3``: under the simulator subsystem 8 answers a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, with no other snoop in flight and RSP ready. The line's Grant had come 22 cycles and its CompAck 12 cycles before the SNP. The same late Nack as the undecided forward-latency fault of ``bank_transfer`` seen before; not run under Verilator
+- ``bank_transfer_seed3@simulator``: under the simulator subsystem 8 answers a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, with no other snoop in flight and RSP ready. The line's Grant had come 22 cycles and its CompAck 12 cycles before the SNP. The same late Nack as the undecided forward-latency fault of ``bank_transfer`` seen before. The test passes under Verilator
 - ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``randinit_seed12``: the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
 - ``random_seed2_sim2@verilator``: under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
