@@ -336,15 +336,45 @@ models. The runner gives every test the simulator's seed 1 unless its line of
 ``tests.list`` names another with ``sim_seed=N``, so a failing test and seed of
 a sweep is kept as a line with both ``+seed=N`` and ``sim_seed=N``.
 
-One sweep was run, under the simulator only, on seeds 2 and 3 of
-``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
-time). ``zipf_mix`` passed on both. ``random_seed1`` failed on both with the
-read-set fault of the known issues, and seed 3 is kept as ``random_seed3``.
-``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound
-(known issues). The 20 seeds of every random and workload test under both
-simulators were not run, because a random test with transactions takes about
-4 minutes under the simulator and the Verilator build about 25 minutes on the
-shared machine.
+One sweep was run on revision a083384 (RTL as in dbd0a1b), with Verilator
+models built without coverage, three runs at a time on the shared machine.
+It covered the ten tests below, each with ``+seed=N`` and the simulator's seed
+``N``. Seed 1 was left out, because it is the line of ``tests.list`` run by
+``make test``. The sweep was stopped after about two hours, so the 20 seeds
+were not reached. The seeds run are given in the next table.
+
+=================== ===================== ================ ==================================
+Test                Simulator seeds       Verilator seeds  Failing (seed, simulator)
+=================== ===================== ================ ==================================
+``random_seed1``    2, 3, 4, 12           2, 3             (4, sim.), (12, sim.), (2, Ver.)
+``reset_seed1``     2, 3, 4, 12           2, 3             none
+``randinit``        2, 3, 4, 12           2, 3             (4, sim.), (12, sim.), (2, Ver.)
+``bank_transfer``   2, 3, 4               2, 3             (3, sim.)
+``hot_counter``     2, 3, 4               2, 3             none
+``zipf_mix``        2, 3, 4               2, 3             (2, Ver.), (3, Ver.)
+``contention``      2, 3, 4               2, 3             none
+``throughput``      2, 3, 4               2, 3             none
+``hot_counter_rw``  2, 3, 4               2                none
+``layout_random``   2, 3, 4               2 to 7           none
+=================== ===================== ================ ==================================
+
+Of the 56 runs, 9 failed. Each failing test and seed is kept as a line of
+``dv/top/tests.list`` and listed in the known issues: three restarts later
+than the 24 cycles of Section 4.5 of the specification (``random`` and
+``randinit`` at seeds 2, 4 and 12), a conflicting forward answered with a Nack
+after 10 cycles (``bank_transfer`` at seed 3), the fallback lock-word fault
+(``zipf_mix`` at seed 2) and a restart cause that the conflict model did not
+allow (``zipf_mix`` at seed 3). ``randinit`` failed exactly where ``random``
+did, under both simulators. The latency tests, whose stimulus is fixed and
+whose delays follow the simulator's seed, were not swept.
+
+Before this sweep, ``RETRIES`` read below the conflict model's low bound in
+``bank_transfer`` at seeds 2 and 3 and in ``zipf_mix`` under Verilator. The
+model counted a GetS of a later transaction, for a line whose transactional
+miss had been Nacked, as a certain retry, although an abort cancels that
+retry (Section 9 of the specification). It now counts a certain retry only
+within the transaction of its Nack. No ``RETRIES`` failure was seen in the
+sweep.
 
 3.3 Directed tests
 ------------------
