@@ -96,11 +96,11 @@ def read_units():
     return units
 
 
-def check_manifests(coverage_dir, known):
+def check_manifests(coverage_dir, known, pattern=None):
     """Data files of every test, failing on a missing or stale one."""
     problems = []
     data = []
-    for test in run_tests.read_tests(None):
+    for test in run_tests.read_tests(pattern):
         name = test["name"]
         manifest_path = coverage_dir / f"{name}.json"
         if not manifest_path.is_file():
@@ -213,16 +213,21 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
+    parser.add_argument("--filter", default=None,
+                        help="report on the tests matching this regular expression only: "
+                             "every cover bin is listed with its count, and nothing fails")
+    parser.add_argument("--test-build", default=None,
+                        help="folder of the test runs, <build>/test by default")
     args = parser.parse_args()
 
     build = ROOT / args.build
-    coverage_dir = build / "test" / "coverage"
+    coverage_dir = (ROOT / args.test_build if args.test_build else build / "test") / "coverage"
     report_dir = build / "coverage"
     if shutil.which("verilator_coverage") is None:
         print("missing tool: verilator_coverage")
         return 1
 
-    data, problems = check_manifests(coverage_dir, run_tests.read_known_issues())
+    data, problems = check_manifests(coverage_dir, run_tests.read_known_issues(), args.filter)
     for problem in problems:
         print(f"coverage: {problem}")
     if problems or not data:
@@ -245,6 +250,12 @@ def main():
     waivers = read_waivers()
     per_unit, missed, bins = summarize(parse_points(merged), read_units(), waivers)
     failed = False
+
+    # A subset is a report of the bins only
+    if args.filter is not None:
+        for name, count in sorted(bins.items()):
+            print(f"{count:>10} {name}")
+        return 0
 
     # Line and branch figures per unit
     rows = [f"{'Unit':<14} {'Lines':>15} {'%':>6} {'Branches':>15} {'%':>6}"]
