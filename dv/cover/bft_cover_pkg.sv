@@ -38,20 +38,93 @@ package bft_cover_pkg;
     SnpInv     = 2'd2
   } snoop_msg_e;
 
-  typedef enum logic [3:0] {
-    EventLevelSaturated   = 4'd0,
-    EventStaleLevel       = 4'd1,
-    EventEqualStalled     = 4'd2,
-    EventAbortRetryFill   = 4'd3,
-    EventEvictReadStalled = 4'd4,
-    EventDepth15          = 4'd5,
-    EventNestingOverflow  = 4'd6,
-    EventL1MshrFull       = 4'd7,
-    EventL2MshrFull       = 4'd8,
-    EventWritebackFull    = 4'd9,
-    EventStoreBufferFull  = 4'd10,
-    EventLoadQueueFull    = 4'd11
+  typedef enum logic [4:0] {
+    EventLevelSaturated   = 5'd0,
+    EventStaleLevel       = 5'd1,
+    EventEqualStalled     = 5'd2,
+    EventAbortRetryFill   = 5'd3,
+    EventEvictReadStalled = 5'd4,
+    EventDepth15          = 5'd5,
+    EventNestingOverflow  = 5'd6,
+    EventL1MshrFull       = 5'd7,
+    EventL2MshrFull       = 5'd8,
+    EventWritebackFull    = 5'd9,
+    EventStoreBufferFull  = 5'd10,
+    EventLoadQueueFull    = 5'd11,
+    EventUpgradeData      = 5'd12,
+    EventUpgradeGrantKept = 5'd13,
+    EventForwardPutM      = 5'd14,
+    EventForwardPutE      = 5'd15,
+    EventSnoopHeld        = 5'd16,
+    EventTxLoadOutside    = 5'd17,
+    EventTxStoreOutside   = 5'd18,
+    EventPlainStoreWrite  = 5'd19,
+    EventCounterSaturated = 5'd20,
+    EventCounterClearHit  = 5'd21,
+    EventApbUnmapped      = 5'd22,
+    EventApbMisaligned    = 5'd23,
+    EventNackersLevel     = 5'd24,
+    EventNackersCoreId    = 5'd25
   } cover_event_e;
+
+  // Rows of the command table, in table order
+  typedef enum logic [3:0] {
+    RowBeginStart    = 4'd0,
+    RowBeginCount    = 4'd1,
+    RowBeginNesting  = 4'd2,
+    RowCommitError   = 4'd3,
+    RowCommitCount   = 4'd4,
+    RowCommitOk      = 4'd5,
+    RowCommitAborted = 4'd6,
+    RowAbortError    = 4'd7,
+    RowAbortExplicit = 4'd8,
+    RowWindow        = 4'd9
+  } command_row_e;
+
+  // Two CRU events ready in one cycle, the earlier one first
+  typedef enum logic [3:0] {
+    PairDecideNack   = 4'd0,
+    PairDecideAbort  = 4'd1,
+    PairDecideCommit = 4'd2,
+    PairDecideBegin  = 4'd3,
+    PairNackAbort    = 4'd4,
+    PairNackCommit   = 4'd5,
+    PairNackBegin    = 4'd6,
+    PairAbortCommit  = 4'd7,
+    PairAbortBegin   = 4'd8,
+    PairCommitBegin  = 4'd9
+  } event_pair_e;
+
+  // Fabric messages as sent or received, coded as msg_e except the received
+  // Nack, which takes the unused code 0
+  typedef enum logic [3:0] {
+    FabNackReceived = 4'd0,
+    FabGetS         = 4'd1,
+    FabGetX         = 4'd2,
+    FabUpgrade      = 4'd3,
+    FabPutM         = 4'd4,
+    FabPutE         = 4'd5,
+    FabFwdGetS      = 4'd6,
+    FabFwdGetX      = 4'd7,
+    FabInv          = 4'd8,
+    FabAck          = 4'd9,
+    FabAckData      = 4'd10,
+    FabNackSent     = 4'd11,
+    FabCompAck      = 4'd12,
+    FabData         = 4'd13,
+    FabGrant        = 4'd14,
+    FabPutAck       = 4'd15
+  } fabric_msg_e;
+
+  typedef enum logic [2:0] {
+    ChanLoad    = 3'd0,
+    ChanStore   = 3'd1,
+    ChanCommand = 3'd2,
+    ChanReq     = 3'd3,
+    ChanSnp     = 3'd4,
+    ChanRsp     = 3'd5,
+    ChanDat     = 3'd6
+  } channel_e;
 
   typedef enum logic [3:0] {
     RaceDr1 = 4'd0,
@@ -164,6 +237,73 @@ package bft_cover_pkg;
   endgroup
 
   // ===========================================================================
+  // Commands, same-cycle events, fabric messages and reset
+  // ===========================================================================
+
+  covergroup command_cg with function sample (command_row_e row);
+    row_cp: coverpoint row {
+      bins begin_start    = {RowBeginStart};
+      bins begin_count    = {RowBeginCount};
+      bins begin_nesting  = {RowBeginNesting};
+      bins commit_error   = {RowCommitError};
+      bins commit_count   = {RowCommitCount};
+      bins commit_ok      = {RowCommitOk};
+      bins commit_aborted = {RowCommitAborted};
+      bins abort_error    = {RowAbortError};
+      bins abort_explicit = {RowAbortExplicit};
+      bins window         = {RowWindow};
+    }
+  endgroup
+
+  covergroup order_cg with function sample (event_pair_e pair);
+    pair_cp: coverpoint pair {
+      bins decide_nack   = {PairDecideNack};
+      bins decide_abort  = {PairDecideAbort};
+      bins decide_commit = {PairDecideCommit};
+      bins decide_begin  = {PairDecideBegin};
+      bins nack_abort    = {PairNackAbort};
+      bins nack_commit   = {PairNackCommit};
+      bins nack_begin    = {PairNackBegin};
+      bins abort_commit  = {PairAbortCommit};
+      bins abort_begin   = {PairAbortBegin};
+      bins commit_begin  = {PairCommitBegin};
+    }
+  endgroup
+
+  covergroup fabric_cg with function sample (fabric_msg_e msg);
+    msg_cp: coverpoint msg {
+      bins get_s         = {FabGetS};
+      bins get_x         = {FabGetX};
+      bins upgrade       = {FabUpgrade};
+      bins put_m         = {FabPutM};
+      bins put_e         = {FabPutE};
+      bins fwd_get_s     = {FabFwdGetS};
+      bins fwd_get_x     = {FabFwdGetX};
+      bins inv           = {FabInv};
+      bins ack           = {FabAck};
+      bins ack_data      = {FabAckData};
+      bins nack_sent     = {FabNackSent};
+      bins comp_ack      = {FabCompAck};
+      bins data          = {FabData};
+      bins grant         = {FabGrant};
+      bins nack_received = {FabNackReceived};
+      bins put_ack       = {FabPutAck};
+    }
+  endgroup
+
+  covergroup reset_cg with function sample (channel_e channel);
+    channel_cp: coverpoint channel {
+      bins load    = {ChanLoad};
+      bins store   = {ChanStore};
+      bins command = {ChanCommand};
+      bins req     = {ChanReq};
+      bins snp     = {ChanSnp};
+      bins rsp     = {ChanRsp};
+      bins dat     = {ChanDat};
+    }
+  endgroup
+
+  // ===========================================================================
   // Corner cases, limits and design review races
   // ===========================================================================
 
@@ -181,6 +321,20 @@ package bft_cover_pkg;
       bins writeback_full     = {EventWritebackFull};
       bins store_buffer_full  = {EventStoreBufferFull};
       bins load_queue_full    = {EventLoadQueueFull};
+      bins upgrade_data       = {EventUpgradeData};
+      bins upgrade_grant_kept = {EventUpgradeGrantKept};
+      bins forward_putm       = {EventForwardPutM};
+      bins forward_pute       = {EventForwardPutE};
+      bins snoop_held         = {EventSnoopHeld};
+      bins tx_load_outside    = {EventTxLoadOutside};
+      bins tx_store_outside   = {EventTxStoreOutside};
+      bins plain_store_write  = {EventPlainStoreWrite};
+      bins counter_saturated  = {EventCounterSaturated};
+      bins counter_clear_hit  = {EventCounterClearHit};
+      bins apb_unmapped       = {EventApbUnmapped};
+      bins apb_misaligned     = {EventApbMisaligned};
+      bins nackers_level      = {EventNackersLevel};
+      bins nackers_core_id    = {EventNackersCoreId};
     }
   endgroup
 
@@ -217,6 +371,10 @@ package bft_cover_pkg;
     static snoop_cg      snoop      = new();
     static event_cg      events     = new();
     static race_cg       race       = new();
+    static command_cg    command    = new();
+    static order_cg      order      = new();
+    static fabric_cg     fabric     = new();
+    static reset_cg      resets     = new();
   endclass
 
 endpackage

@@ -8,6 +8,7 @@ module bft_cru_cov
 (
   input  logic         clk_i,
   input  logic         rst_ni,
+  input  logic         run_q,
   input  logic         active_q,
   input  logic         policy_q,
   input  level_t       level_q,
@@ -26,7 +27,11 @@ module bft_cru_cov
   input  abort_cause_e ac_cru_abort_cause_i,
   input  logic         ac_cru_commit_valid_i,
   input  logic         end_valid,
-  input  tx_end_t      end_info
+  input  tx_end_t      end_info,
+  input  logic         snp_cru_decide_valid_i,
+  input  logic         l2m_cru_nack_valid_i,
+  input  logic         ac_cru_abort_valid_i,
+  input  logic         cp_cru_begin_valid_i
 );
 
   // ===========================================================================
@@ -79,6 +84,57 @@ module bft_cru_cov
       row = RowStaleLevel;
     end else begin
       row = RowKeep;
+    end
+  end
+
+  // ===========================================================================
+  // Same-cycle events
+  // ===========================================================================
+
+  logic decide_ready;
+  logic nack_ready;
+  logic abort_ready;
+  logic commit_ready;
+  logic begin_ready;
+
+  assign decide_ready = run_q && snp_cru_decide_valid_i;
+  assign nack_ready   = run_q && l2m_cru_nack_valid_i;
+  assign abort_ready  = run_q && ac_cru_abort_valid_i;
+  assign commit_ready = run_q && ac_cru_commit_valid_i;
+  assign begin_ready  = run_q && cp_cru_begin_valid_i;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (decide_ready && nack_ready) begin
+        cover_groups::order.sample(PairDecideNack);
+      end
+      if (decide_ready && abort_ready) begin
+        cover_groups::order.sample(PairDecideAbort);
+      end
+      if (decide_ready && commit_ready) begin
+        cover_groups::order.sample(PairDecideCommit);
+      end
+      if (decide_ready && begin_ready) begin
+        cover_groups::order.sample(PairDecideBegin);
+      end
+      if (nack_ready && abort_ready) begin
+        cover_groups::order.sample(PairNackAbort);
+      end
+      if (nack_ready && commit_ready) begin
+        cover_groups::order.sample(PairNackCommit);
+      end
+      if (nack_ready && begin_ready) begin
+        cover_groups::order.sample(PairNackBegin);
+      end
+      if (abort_ready && commit_ready) begin
+        cover_groups::order.sample(PairAbortCommit);
+      end
+      if (abort_ready && begin_ready) begin
+        cover_groups::order.sample(PairAbortBegin);
+      end
+      if (commit_ready && begin_ready) begin
+        cover_groups::order.sample(PairCommitBegin);
+      end
     end
   end
 

@@ -13,7 +13,11 @@ module bft_l2_cov
   input  mesi_e look_state,
   input  logic  look_read_set,
   input  logic  look_write_set,
-  input  logic  [RaceSr5:RaceDr1] race_hit
+  input  logic  [RaceSr5:RaceDr1] race_hit,
+  input  logic  upgrade_grant_kept,
+  input  logic  forward_putm,
+  input  logic  forward_pute,
+  input  logic  snoop_held
 );
 
   localparam logic [1:0] KindEvict = 2'd3;
@@ -23,6 +27,18 @@ module bft_l2_cov
       if (look_valid && (look_kind != KindEvict)) begin
         cover_groups::snoop.sample(snoop_msg_e'(look_kind), look_state, look_read_set,
                                    look_write_set);
+      end
+      if (upgrade_grant_kept) begin
+        cover_groups::events.sample(EventUpgradeGrantKept);
+      end
+      if (forward_putm) begin
+        cover_groups::events.sample(EventForwardPutM);
+      end
+      if (forward_pute) begin
+        cover_groups::events.sample(EventForwardPutE);
+      end
+      if (snoop_held) begin
+        cover_groups::events.sample(EventSnoopHeld);
       end
       for (int race = RaceDr1; race <= RaceSr5; race++) begin
         if (race_hit[race]) begin
@@ -34,7 +50,8 @@ module bft_l2_cov
 
 endmodule
 
-// Snoop against the L1 line; DR-1, DR-2, DR-6 and SR-3
+// Snoop against the L1 line; DR-1, DR-2, DR-6, SR-3, a forward answered from
+// the writeback buffer and SNP held for an answer slot
 bind bft_snoop bft_l2_cov u_bft_snoop_cov (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
@@ -64,7 +81,13 @@ bind bft_snoop bft_l2_cov u_bft_snoop_cov (
     // DR-1
     snp_cru_decide_valid_o && cru_snp_decide_ready_i && cru_snp_decide_i.abort_self
         && l1_modified_q[cru_idx] && !l1_write_q[cru_idx]
-  })
+  }),
+  .upgrade_grant_kept (1'b0),
+  .forward_putm   (l2p_snp_look_valid_i && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit
+                   && l2m_snp_look_i.wb_dirty && (req_q[l2p_snp_look_i.idx].kind != KindInv)),
+  .forward_pute   (l2p_snp_look_valid_i && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit
+                   && !l2m_snp_look_i.wb_dirty && (req_q[l2p_snp_look_i.idx].kind != KindInv)),
+  .snoop_held     (fab_snp_valid_i && !snp_fab_ready_o && (slot_busy_q == '1))
 );
 
 // Answer order on RSP; DR-10 and SR-5
@@ -86,10 +109,14 @@ bind bft_snoop_rsp bft_l2_cov u_bft_snoop_rsp_cov (
         && ((dataless_pick[SnpEntries-1:0] & nack_i) != '0) && (data_ready != '0),
     // DR-8 to DR-1
     8'b0
-  })
+  }),
+  .upgrade_grant_kept (1'b0),
+  .forward_putm   (1'b0),
+  .forward_pute   (1'b0),
+  .snoop_held     (1'b0)
 );
 
-// L2 update stage; DR-5 and SR-2
+// L2 update stage; DR-5, SR-2 and a Grant to an Upgrade of a kept line
 bind bft_l2_pipe bft_l2_cov u_bft_l2_pipe_cov (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
@@ -111,5 +138,11 @@ bind bft_l2_pipe bft_l2_cov u_bft_l2_pipe_cov (
         && !(tx_state_i.active && (l1_l2_victim_i.epoch == tx_state_i.epoch)),
     // DR-4 to DR-1
     4'b0
-  })
+  }),
+  .upgrade_grant_kept (p2_valid_q && (p2_op_q == bft_l2_pkg::OpFill)
+                       && (l2m_l2p_fill_i.kind == bft_pkg::L2FillGrant) && p2_hit_q
+                       && p2_entries_q[p2_way_q].kept),
+  .forward_putm   (1'b0),
+  .forward_pute   (1'b0),
+  .snoop_held     (1'b0)
 );

@@ -8,6 +8,9 @@ module bft_tb_home
   import bft_ref_pkg::requester_wins_all;
   import bft_ref_pkg::order_grant;
   import bft_ref_pkg::order_release;
+  import bft_cover_pkg::cover_groups;
+  import bft_cover_pkg::EventNackersLevel;
+  import bft_cover_pkg::EventNackersCoreId;
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -295,6 +298,11 @@ module bft_tb_home
         if (requester_wins_all) begin
           fail($sformatf("home: Nack %h from core %0d under the requester-wins policy",
                          line, sender));
+        end
+        // Second Nacker of one round, ranked by level or by core ID
+        if (entry.nacked) begin
+          cover_groups::events.sample((entry.nack_hdr.level == response.hdr.level)
+                                      ? EventNackersCoreId : EventNackersLevel);
         end
         if (!entry.nacked || rank_above(entry.nack_hdr.level, entry.nack_hdr.core_id,
                                         response.hdr.level, response.hdr.core_id)) begin

@@ -11,6 +11,7 @@
 -f rtl/tx/bft_backoff_chk.f
 -f rtl/tx/bft_cru_chk.f
 -f rtl/lib/bft_lib_chk.f
+-f dv/cover/bft_cover.f
 dv/lib/bft_tb_pkg.sv
 dv/model/bft_ref_pkg.sv
 dv/model/bft_conflict_pkg.sv
@@ -19,4 +20,3 @@ dv/lib/bft_tb_net.sv
 dv/lib/bft_tb_home.sv
 dv/lib/bft_tb_core.sv
 dv/top/tb_top.sv
--f dv/cover/bft_cover.f

@@ -6,6 +6,8 @@
 -f rtl/l2/bft_l2_pipe_chk.f
 -f rtl/l2/bft_l2_mshr_chk.f
 -f rtl/l2/bft_snoop_chk.f
+-f dv/cover/bft_l2_cov.f
+dv/cover/bft_l2_mshr_cov.sv
 dv/lib/bft_tb_pkg.sv
 dv/model/bft_ref_pkg.sv
 dv/lib/bft_tb_chan.sv
