@@ -27,7 +27,6 @@ built".
 - ``abort_l1_capacity_fill_in_flight``: with the Data of the held misses accepted 3 to 4 cycles before an L1 capacity abort point, the restart is raised 28 cycles (29 under the simulator) after the abort point, against the limit of 24
 - ``abort_l2_capacity_fill_in_flight``: under Verilator a transactional load whose L2 hit fill runs across an L2 capacity abort is answered ``LdOk`` one cycle after the abort point, where ``LdAborted`` is required. The simulator's timing answers it ``LdAborted`` and passes
 - run time: the C++ of the 16-subsystem Verilator model with coverage (about 180 MB) took 28 minutes to compile at -O1 with two jobs on a machine shared with other builds (built by hand with the flags of ``make test``), and the Verilator run times of the top-level tests at -O1 were not measured, so the time of ``.ci/run`` on a 2-core machine is not known
-- feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
 - coverage: ``make coverage`` has not yet been run over the whole suite, because the 16-subsystem Verilator model with coverage and C++ optimization was not built on the shared machine in the time given to it. Over the unit and directed tests alone its script measured 99.7 % of lines and 99.2 % of branches with every cover bin hit or waived, so the top-level tests can only add to it, but the target itself has not passed yet
 - mutants: every drawn fault is killed by its test. M09 and M10 in the L1 fill victim choice are killed by ``l1sb_victim``, and M24 (no clean-copy push) by ``l1sb_push``, which took over from ``l1_pipe_random_tx`` when that test stopped killing it on this revision. ``dv/mutants/run.py --units l1_pipe,store_buffer`` killed the other 7 rows of those units, and M24 was killed by ``l1sb_push`` on a copy outside the script. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``. The ``l1_pipe`` unit is not yet among the units that CI runs
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built

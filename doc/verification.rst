@@ -538,20 +538,41 @@ by the regression or be waived with its reason. The groups are listed below.
 ==================== ======================================================== ==========
 Group                Bins                                                     Plan point
 ==================== ======================================================== ==========
+``command_cg``       each row of the command table of Section 4.4 of the      CP-1, CP-2
+                     Interface Specification, the restart window row          (COMMIT and
+                     included                                                 ABORT at
+                                                                              depth 0)
 ``resolution_cg``    receiver case 1, 2, 3, 3b, 4, 5 and 6 crossed with the   CP-4, CP-5
                      policy and with the receiver stalled or running, and
                      crossed with the outcome (Nack or abort)
 ``requester_cg``     each requester rule row, the two underflow rows apart    CP-6
 ``abort_cg``         abort causes 1 to 8                                      CP-3
+``order_cg``         each pair of CRU events ready in one cycle               CP-7
 ``snoop_cg``         FwdGetS, FwdGetX and Inv crossed with the L1 state, and  CP-9
                      crossed with the R and W bits of the line
+``fabric_cg``        each message sent on REQ and RSP and each message        CP-10
+                     received on SNP and DAT
+``reset_cg``         each core and fabric channel busy in the cycle before a  CP-20
+                     reset
 ``event_cg``         level saturated at 63, the five corner cases of Section  CP-2 (BEGIN
                      3.4, depth 15, nesting overflow, all 16 L1 MSHRs, all    at depth 15),
-                     32 L2 MSHRs, all 8 writeback entries, a full store       CP-5, CP-16
-                     buffer and a full load queue
+                     32 L2 MSHRs, all 8 writeback entries, a full store       CP-5, CP-11
+                     buffer and a full load queue, and the events of CP-11    to CP-14,
+                     to CP-14, CP-17 to CP-19, CP-21 and CP-22 listed below   CP-16 to
+                                                                              CP-19, CP-21,
+                                                                              CP-22
 ``race_cg``          the races DR-1 to DR-8, DR-10 and SR-1 to SR-5 of the    CP-8, CP-9
                      design review
 ==================== ======================================================== ==========
+
+A command row is taken when the command is accepted, from the depth and the
+restart window of that cycle, and the two rows of the outermost COMMIT are
+taken when its commit is done. A pair of ``order_cg`` is taken when both of
+its events are valid at the CRU in a cycle in which it runs. A reset is taken
+in its first cycle, from the valid signals of the cycle before, because the
+block's own valid outputs drop as soon as the reset is asserted. Each group is
+one shared instance, so the added cost in the 16-subsystem model is one
+sampling block per bound cover module and no new instance of a group.
 
 The events of ``event_cg`` and ``race_cg`` are taken as below. A case is
 taken from the levels of the receiver and the requester in the cycle of the
@@ -582,10 +603,25 @@ Bin                     Taken when
 ``sr3``                 a snoop waits outside the L2 pipeline for an L1 fill of its line
 ``sr4``                 a BEGIN accepted inside the restart window
 ``sr5``                 a conflicting data answer leaves ahead of a queued plain data answer
+``upgrade_data``        Data arrives for an Upgrade, which the home served as a GetX
+``upgrade_grant_kept``  a Grant reaches the L2 update stage for a line kept after an Inv
+``forward_putm``        a forward finds its line in the writeback buffer after a PutM, so the
+                        PutM then comes from a non-owner
+``forward_pute``        the same after a PutE
+``nackers_level``       the home model takes a second Nack of one round, with a level that
+                        differs from the first one's
+``nackers_core_id``     the same with an equal level, so the core IDs decide the rank
+``snoop_held``          an SNP flit waits because every data answer slot is busy
+``tx_load_outside``     a transactional load is accepted while no transaction is active
+``tx_store_outside``    a transactional store is accepted while no transaction is active
+``plain_store_write``   a plain store drains into a line with W set
+``counter_saturated``   the sum of a counter and its increment carries out
+``counter_clear_hit``   a clearing write meets an event of the same counter
+``apb_unmapped``        an APB access to an aligned address outside the map
+``apb_misaligned``      an APB access with address bits [1:0] not zero
 ======================= ===================================================================
 
-The plan's cover points are listed below. Points without a group are not yet
-collected and are listed in ``doc/known_issues.rst``.
+The plan's cover points are listed below. Every point has a group.
 
 ====== =====================================================================================
 ID     Event
