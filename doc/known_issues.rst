@@ -29,7 +29,7 @@ built".
 - run time: the C++ of the 16-subsystem Verilator model with coverage (about 180 MB) took 28 minutes to compile at -O1 with two jobs on a machine shared with other builds (built by hand with the flags of ``make test``), and the Verilator run times of the top-level tests at -O1 were not measured, so the time of ``.ci/run`` on a 2-core machine is not known
 - coverage: ``make coverage`` has not yet been run over the whole suite, because the 16-subsystem Verilator model with coverage and C++ optimization was not built on the shared machine in the time given to it. Over the unit and directed tests alone its script measured 99.7 % of lines and 99.2 % of branches with every cover bin hit or waived, so the top-level tests can only add to it, but the target itself has not passed yet
 - mutants: every drawn fault is killed by its test. M09 and M10 in the L1 fill victim choice are killed by ``l1sb_victim``, and M24 (no clean-copy push) by ``l1sb_push``, which took over from ``l1_pipe_random_tx`` when that test stopped killing it on this revision. ``dv/mutants/run.py --units l1_pipe,store_buffer`` killed the other 7 rows of those units, and M24 was killed by ``l1sb_push`` on a copy outside the script. Every row of the L2 units (``l2``, ``l2_mshr``) is killed (``dv/mutants/run.py --units l2,l2_mshr``, 15 of 15), and M27 of the L1 MSHRs is killed by ``l1m_drain_merge``. The ``l1_pipe`` unit is not yet among the units that CI runs
-- coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 have been run with coverage only by ``core_port_random``, ``cru_rules_seed1``, ``apb_regs_seed1``, ``sb_random``, ``l2s_random`` and ``l2s_directed`` (``dv/cover/coverage.py --filter``). Those hit every command row, seven of the ten pairs of ``order_cg``, the Upgrade served as GetX, a forward that meets a PutM, the SNP held for an answer slot, a dropped transactional store, counter saturation, a clear in an event cycle, and unmapped and misaligned APB accesses. Not yet seen hit are the pairs abort and commit, abort and begin, and commit and begin (the CRU testbench never offers two of those together), a forward that meets a PutE, the Grant to a kept Upgrade line, both Nack relay bins of the home model, a transactional load outside a transaction, a plain store into a W line, and every bin of ``fabric_cg`` and ``reset_cg``, which are bound to the top level and need the directed or top-level tests. ``make coverage`` will fail on any of these that the full suite does not hit
+- coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 have been run with coverage only by ``core_port_random``, ``cru_rules_seed1``, ``apb_regs_seed1``, ``sb_random``, ``l2s_random``, ``l2s_directed`` and ``l1sb_random`` (``dv/cover/coverage.py --filter``). Those hit every command row, seven of the ten pairs of ``order_cg``, the Upgrade served as GetX, a forward that meets a PutM, the SNP held for an answer slot, a transactional load and a transactional store outside a transaction, counter saturation, a clear in an event cycle, and unmapped and misaligned APB accesses. Not yet seen hit are the pairs abort and commit, abort and begin, and commit and begin (the CRU testbench never offers two of those together), a forward that meets a PutE, the Grant to a kept Upgrade line, both Nack relay bins of the home model, a plain store into a W line (which ``l1sb_random_dense`` reaches but, failing, leaves no data), and every bin of ``fabric_cg`` and ``reset_cg``, which are bound to the top level and need the directed or top-level tests. ``make coverage`` will fail on any of these that the full suite does not hit
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 
