@@ -288,6 +288,79 @@ it. A failing test is marked as such.
      - The commit pulse counts as the end of the transaction at stage L1, as
        the abort pulse does.
      - no test on this branch yet (the L1 pipeline tests pass with the fix)
+   * - WR-8
+     - A probe look locks a line in the cycle in which a fill chooses that
+       line as its victim. The L2 takes the victim, the fill installs another
+       line in the same way, and the probe act then invalidates or downgrades
+       the new line, which loses its data when it is M.
+     - high
+     - A victim taken by the L2 clears the hit of every lock of its way, so
+       a later act finds the line absent, and an act in the cycle of the
+       hand-off is not applied. An act on the victim before its offer changes
+       the victim's state, and an invalidated victim is not offered.
+     - ``l1sb_probe_random``, ``l1sb_probe_random_tx``
+   * - WR-9
+     - A plain store drains into a W line of the running transaction and is
+       at stage D1 in the cycle of the commit pulse. Its write at D2 sets W
+       after the commit, so a later abort would invalidate a committed line.
+     - high
+     - A commit pulse at D1 clears the W mark of the write at D2.
+     - ``l1sb_random_dense``
+   * - WR-10
+     - A snoop aborts a transaction whose two held load misses get their
+       Data within 3 cycles of the SNP, with two L2 hits in flight. The four
+       L1 installs run one after the other, and the restart is raised 25
+       cycles after the last DAT flit (26 under Verilator), against the
+       limit of 24.
+     - medium
+     - An L1 miss entry counts as ended in the cycle of its install answer,
+       so the restart is raised a cycle earlier. The same case now takes 24
+       cycles under the simulator. Raising the restart in the cycle of the
+       last install as well gives 23, but makes ``zipf_mix`` fail (see the
+       known issues), so it was taken back.
+     - ``abort_conflict_tx``, ``abort_fallback_lock``
+   * - WR-11
+     - A line held S is kept without permission after an Inv meets its
+       Upgrade, and a second Inv round, for a writer that other sharers
+       Nack, meets the kept line. The snoop handler keeps only a line found
+       in S, so the second round frees the kept way. The Grant that the
+       home then sends finds no line, CompAck still leaves, and the block
+       asks the home for a line that it records as owned and answers a
+       FwdGetS with Ack.
+     - high
+     - An Inv with the Upgrade of its line pending keeps a line found in S
+       or already kept.
+     - ``l2_grant_after_abort``, top-level ``reset_seed2``
+   * - WR-12
+     - A snoop or an L1 capacity abort ends a transaction while the Data of
+       its misses and the L2 hits of its loads reach the L1 together. The L1
+       installs one line at a time, six cycles apart and more with a victim,
+       the fill status of the last line falls a cycle after its install is
+       reported, and the restart follows a cycle later still. The restart
+       comes 25 to 29 cycles after the later of the abort point and the last
+       DAT flit, against 24 in Section 4.5 of the Interface Specification.
+     - medium
+     - The L1 takes beat 0 of the next line in the cycle an install is
+       reported, the L1 MSHRs drop a fill from the fill status in that cycle,
+       and the abort and commit engine offers the restart in the cycle the
+       status falls. The restart still waits for every fill of the ended
+       epoch.
+     - ``abort_conflict_tx``, ``abort_fallback_lock``,
+       ``abort_l1_capacity_fill_in_flight``, formal ``abort_commit``
+       (``restart_after_fills``), top-level ``randinit`` (failing, on
+       another fault)
+   * - WR-13
+     - The L1 MSHRs decide the status of a load answer when they load their
+       answer register. A transactional load decided ``LdOk`` and taken by
+       the L1 pipeline a cycle later, in or after the cycle of an abort
+       point, is answered ``LdOk`` after the end of its transaction, where
+       Section 4.1 of the Interface Specification requires ``LdAborted``.
+     - medium
+     - The answer stays unchanged while held. The L1 MSHRs flag it when its
+       transaction ends before it is taken, and the L1 pipeline passes a
+       flagged answer on as ``LdAborted`` with zero data.
+     - ``abort_l2_capacity_fill_in_flight`` (under Verilator), the answer
+       check of every ``tb_l1_mshr`` test
 
 3. L2 Races
 ===========

@@ -44,6 +44,7 @@ module bft_l1_pipe
   input  logic     [NumLoadPorts-1:0]   l1m_l1_ans_valid_i,
   output logic     [NumLoadPorts-1:0]   l1_l1m_ans_ready_o,
   input  ld_rsp_t  [NumLoadPorts-1:0]   l1m_l1_ans_i,
+  input  logic     [NumLoadPorts-1:0]   l1m_l1_ans_ended_i,
 
   // Fills from the L2
   input  logic                          l2_l1_fill_valid_i,
@@ -523,6 +524,10 @@ module bft_l1_pipe
         l1_core_ld_o[port] <= load_rsp[port];
       end else if (ans_fire) begin
         l1_core_ld_o[port] <= l1m_l1_ans_i[port];
+        if (l1m_l1_ans_ended_i[port]) begin
+          l1_core_ld_o[port].status <= LdAborted;
+          l1_core_ld_o[port].data   <= '0;
+        end
       end
     end
   end
@@ -620,6 +625,10 @@ module bft_l1_pipe
     .line_locked_i            (fill_line_locked),
     .ways_locked_i            (fill_ways_locked),
     .ways_busy_i              (fill_ways_busy),
+    .act_valid_i              (act_apply),
+    .act_set_i                (act_set),
+    .act_way_i                (act_way),
+    .act_action_i             (act_action),
     .line_rd_req_o            (line_rd_req[LineRdFill]),
     .line_rd_way_o            (line_rd_req_way[LineRdFill]),
     .line_rd_gnt_i            (line_rd_gnt[LineRdFill]),
@@ -673,6 +682,7 @@ module bft_l1_pipe
     .tx_active_i             (tx_state_i.active),
     .tx_epoch_i              (tx_state_i.epoch),
     .abort_clear_i           (ac_gang_i.abort_clear),
+    .commit_clear_i          (ac_gang_i.commit_clear),
     .sb_l1_drain_valid_i     (sb_l1_drain_valid_i),
     .l1_sb_drain_ready_o     (l1_sb_drain_ready_o),
     .sb_l1_drain_i           (sb_l1_drain_i),
@@ -766,6 +776,9 @@ module bft_l1_pipe
     .look_pending_read_i (look_pending_read),
     .act_set_o           (act_set),
     .act_state_i         (state_rd[ReadAct]),
+    .gone_valid_i        (gone_valid),
+    .gone_set_i          (fill_set),
+    .gone_way_i          (fill_way),
     .lock_valid_o        (lock_valid),
     .lock_line_o         (lock_line),
     .lock_hit_o          (lock_hit),

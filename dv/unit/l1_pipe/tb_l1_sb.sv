@@ -142,6 +142,7 @@ module tb_l1_sb;
     .l1m_l1_ans_valid_i       (ans_valid),
     .l1_l1m_ans_ready_o       (ans_ready),
     .l1m_l1_ans_i             (ans),
+    .l1m_l1_ans_ended_i       ('0),
     .l2_l1_fill_valid_i       (fill_valid),
     .l1_l2_fill_ready_o       (fill_ready),
     .l2_l1_fill_i             (fill),
@@ -992,6 +993,7 @@ module tb_l1_sb;
   bit          victim_offered;
   mesi_e       offer_state;
   line_data_t  offer_data;
+  bit          offer_invalidated;
 
   // Victim choice: invalid first, never W, R clear before R set
   task automatic check_victim_choice(int unsigned way);
@@ -1061,21 +1063,6 @@ module tb_l1_sb;
     end else begin
       victim_ready <= (chance() >= stall_pct);
 
-      // First beat: the way is chosen against this state
-      if (fill_valid && fill_ready && (fill.beat == 1'b0)) begin
-        if (watch.active) fail("fill beat 0 before the previous fill installed");
-        watch.active      = 1;
-        watch.line        = fill.line;
-        watch.state       = fill.state;
-        watch.chosen      = longint'(cycle);
-        watch.ways        = l1_model[set_of(fill.line)];
-        watch.victim_sent = 0;
-        watch.capacity    = 1;
-        for (int unsigned way = 0; way < L1Ways; way++) begin
-          if (!watch.ways[way].valid || !watch.ways[way].write_set) watch.capacity = 0;
-        end
-      end
-
       // A victim keeps the payload of its offer, whatever a probe does after it
       if (victim_valid && !victim_offered) begin
         int way;
@@ -1105,7 +1092,10 @@ module tb_l1_sb;
           if (set_of(victim.line) != set_of(watch.line)) fail("victim of another set");
         end
         way = model_find(victim.line);
-        if ((way < 0) && (act_line == victim.line) && (act_fire_cycle == longint'(cycle))) begin
+        if (offer_invalidated) begin
+          offer_invalidated = 0;
+          if (way >= 0) fail($sformatf("victim %h still resident after its act", victim.line));
+        end else if ((way < 0) && (act_line == victim.line) && (act_fire_cycle == longint'(cycle))) begin
           // An act in the same edge has already taken the line out of the model
         end else if (way < 0) begin
           fail($sformatf("victim %h not resident", victim.line));
@@ -1158,6 +1148,22 @@ module tb_l1_sb;
           last_fill_way = fill_done.way;
           model_touch(watch.line);
           watch.active = 0;
+        end
+      end
+
+      // First beat: the way is chosen against this state. It can come in the cycle
+      // the previous fill reports its install, which is applied above.
+      if (fill_valid && fill_ready && (fill.beat == 1'b0)) begin
+        if (watch.active) fail("fill beat 0 before the previous fill installed");
+        watch.active      = 1;
+        watch.line        = fill.line;
+        watch.state       = fill.state;
+        watch.chosen      = longint'(cycle);
+        watch.ways        = l1_model[set_of(fill.line)];
+        watch.victim_sent = 0;
+        watch.capacity    = 1;
+        for (int unsigned way = 0; way < L1Ways; way++) begin
+          if (!watch.ways[way].valid || !watch.ways[way].write_set) watch.capacity = 0;
         end
       end
 
@@ -1347,12 +1353,20 @@ module tb_l1_sb;
     act_fire_cycle = longint'(cycle);
     act_valid <= 1'b0;
 
-    // The act applies at this edge
+    // The act applies at this edge, and finds the line absent if the L2
+    // takes it as a victim at the same edge
     begin
       int way;
       way = model_find(line);
       act_line       = line;
       act_prev_state = (way < 0) ? MesiI : l1_model[set_of(line)][way].state;
+      if (victim_valid && victim_ready && (victim.line == line)) way = -1;
+      // An offered victim keeps its payload, and the L2 drops it once the act
+      // has taken the line
+      if (victim_valid && !victim_ready && (victim.line == line) && (way >= 0)
+          && (action == ProbeInv)) begin
+        offer_invalidated = 1;
+      end
       if (way >= 0) begin
         if (action == ProbeInv) begin
           l1_model[set_of(line)][way] = empty_way();
