@@ -108,6 +108,9 @@ module tb_cru;
     CovPairNackAbort,
     CovPairNackCommit,
     CovPairNackBegin,
+    CovPairAbortCommit,
+    CovPairAbortBegin,
+    CovPairCommitBegin,
     CovCount
   } cover_e;
 
@@ -283,6 +286,9 @@ module tb_cru;
       if (offered[1] && offered[2]) covered[CovPairNackAbort]++;
       if (offered[1] && offered[3]) covered[CovPairNackCommit]++;
       if (offered[1] && offered[4]) covered[CovPairNackBegin]++;
+      if (offered[2] && offered[3]) covered[CovPairAbortCommit]++;
+      if (offered[2] && offered[4]) covered[CovPairAbortBegin]++;
+      if (offered[3] && offered[4]) covered[CovPairCommitBegin]++;
 
       // A stalled level never rises; where the stall is not settled both answers pass
       if (decide_valid && decide_ready) begin
@@ -630,6 +636,33 @@ module tb_cru;
     nack(1, 5, -1);
   endtask
 
+  // Abort, commit and begin offered together. The abort ends the transaction
+  // first, the commit is then withdrawn, and the begin starts the next one.
+  task automatic end_and_begin(bit use_abort, bit use_commit, bit use_decide);
+    step_t step = no_step();
+    start(1, 32);
+    step.use_abort  = use_abort;
+    step.use_commit = use_commit;
+    step.use_begin  = 1;
+    step.cause      = CauseL2Capacity;
+    step.use_decide          = use_decide;
+    step.decide.conflict     = 1'b1;
+    step.decide.req_tx       = 1'b1;
+    step.decide.req_core_id  = core_id_t'(core_id + 1);
+    run_step(step);
+    idle_inputs();
+    @(posedge clk);
+  endtask
+
+  task automatic same_cycle_ends();
+    end_and_begin(1, 1, 0);
+    end_and_begin(1, 0, 0);
+    end_and_begin(0, 1, 0);
+    end_and_begin(1, 1, 1);
+    end_and_begin(0, 1, 1);
+    finish(0);
+  endtask
+
   // ===========================================================================
   // Random events, several offered in one cycle
   // ===========================================================================
@@ -716,6 +749,7 @@ module tb_cru;
     foreach (ids[i]) begin
       do_reset(ids[i]);
       foreach (inits[j]) directed(inits[j]);
+      same_cycle_ends();
       random_events(1500);
     end
 
