@@ -639,6 +639,7 @@ module tb_l2_sys;
   fab_flit_t   agent_req_queue [NumCores][$];
   fab_flit_t   agent_rsp_queue [NumCores][$];
   bit          agent_nack_line [agent_key_t];
+  int unsigned agent_nack_level [agent_key_t];
   longint unsigned agent_done [agent_key_t];
 
   function automatic agent_key_t key_of(int core, line_addr_t line);
@@ -789,8 +790,10 @@ module tb_l2_sys;
       fab_flit_t nack;
       nack           = agent_flit(core, MsgNack, line);
       nack.hdr.level = '{valid: 1'b1, value: 6'($urandom_range(63, 0))};
+      if (agent_nack_level.exists(key)) nack.hdr.level.value = 6'(agent_nack_level[key]);
       agent_rsp_queue[core].push_back(nack);
       agent_nack_line.delete(key);
+      agent_nack_level.delete(key);
       return;
     end
     if (flit.hdr.msg == MsgInv) begin
@@ -898,6 +901,7 @@ module tb_l2_sys;
     agent_held.delete();
     agent_wb.delete();
     agent_nack_line.delete();
+    agent_nack_level.delete();
     agent_done.delete();
     last_fill_kind.delete();
     for (int core = 0; core < NumCores; core++) begin
@@ -2006,6 +2010,31 @@ module tb_l2_sys;
     end
   endtask
 
+  // Two sharers Nack one GetX, first at different levels, then at one level
+  task automatic test_nack_rank();
+    line_addr_t line;
+    bit         filled;
+    $display("Nack relay with two Nackers, ranked by level and by core ID");
+    for (int round = 0; round < 2; round++) begin
+      line = line_at(7, 90 + round);
+      agent_get(1, MsgGetS, line, 1'b0, 1'b0);
+      wait_agent(1);
+      agent_get(2, MsgGetS, line, 1'b0, 1'b0);
+      wait_agent(2);
+      tx_begin();
+      agent_nack_line[key_of(1, line)]  = 1;
+      agent_nack_level[key_of(1, line)] = 40;
+      agent_nack_line[key_of(2, line)]  = 1;
+      agent_nack_level[key_of(2, line)] = (round == 0) ? 41 : 40;
+      request(line, ReqGetX, 1'b1, filled);
+      expect_that(!filled, "GetX Nacked by both sharers filled the L1");
+      expect_that(last_fill_kind.exists(line) && (last_fill_kind[line] == MsgNack),
+                  "GetX with two Nackers not Nacked");
+      tx_commit();
+      wait_quiet(2000);
+    end
+  endtask
+
   // Fill queue: four fills wait for the L1, four more requests are buffered
   task automatic test_fill_queue();
     int unsigned taken;
@@ -2246,6 +2275,8 @@ module tb_l2_sys;
       test_recent_use();
       fresh();
       test_hint_clear();
+      fresh();
+      test_nack_rank();
       expect_that(race_fwd_wb != 0, "no forward met a writeback");
       expect_that(race_stale_put != 0, "no stale Put acknowledged");
       expect_that(race_inv_wb != 0, "no Inv met a writeback");
