@@ -956,6 +956,18 @@ module tb_directed;
     apb_access(1'b0, addr, '0, rdata);
   endtask
 
+  // Channels valid in the cycle before each reset, in the order load, store,
+  // command, REQ, SNP, RSP, DAT
+  logic [6:0] busy_before_reset;
+  logic [6:0] busy_last;
+  logic       reset_last;
+
+  always @(posedge clk) begin
+    if (!rst_n && !reset_last) busy_before_reset <= busy_last;
+    reset_last <= !rst_n;
+    busy_last  <= {dat_valid, rsp_valid, snp_valid, req_valid, cmd_valid, st_valid, |ld_valid};
+  end
+
   // ===========================================================================
   // Reset
   // ===========================================================================

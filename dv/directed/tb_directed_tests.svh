@@ -979,6 +979,52 @@
     check_quiet("reset");
   endtask
 
+  // Every core and fabric channel valid in the cycle before the reset. REQ and
+  // RSP are held, the others are offered two cycles ahead of the reset edge.
+  task automatic reset_every_channel();
+    line_addr_t filled_line = line_at(320, 1);
+    line_addr_t held_line   = line_at(321, 2);
+    line_addr_t probe_line  = line_at(322, 3);
+    message_t   m;
+    int         id;
+    int         waited = 0;
+
+    scripted[filled_line] = 1'b1;
+    issue_load(0, word_at(filled_line, 0), 1'b0, id);
+    expect_req(filled_line, m);
+
+    rsp_stall_percent = 100;
+    void'(send_snp(MsgInv, probe_line, HigherId, '0, 1'b0));
+    while (!rsp_valid && waited++ < ReqTimeout) tick();
+    req_hold = 1'b1;
+    issue_load(1, word_at(held_line, 0), 1'b0, id);
+    waited = 0;
+    while (!req_valid && waited++ < ReqTimeout) tick();
+    if (!rsp_valid || !req_valid) fail("REQ or RSP not held valid");
+
+    @(negedge clk);
+    ld_q[0].push_back('{addr: word_at(line_at(323, 0), 0), id: 4'd9, tx: 1'b0});
+    st_q.push_back('{addr: word_at(line_at(324, 1), 0), mask: '1, data: 64'h5151, tx: 1'b0});
+    cmd_q.push_back('{op: CmdBegin, code: '0});
+    void'(send_snp(MsgInv, line_at(325, 2), HigherId, '0, 1'b0));
+    send_data(filled_line, MesiE, memory_of(filled_line));
+    tick(2);
+    reset_block();
+    rsp_stall_percent = 0;
+    req_hold          = 1'b0;
+    if (busy_before_reset != '1) begin
+      fail($sformatf("channels valid before the reset %b, every one expected", busy_before_reset));
+    end
+
+    wait_ready();
+    command_expect(CmdBegin, CmdOk, 1, "begin after reset");
+    load_expect(word_at(held_line, 0), 1'b1, word_of(memory_of(held_line), 0), "load after reset");
+    store(word_at(held_line, 1), 64'h7171, 1'b1);
+    command_expect(CmdCommit, CmdOk, 0, "commit after reset");
+    load_expect(word_at(held_line, 1), 1'b0, 64'h7171, "committed store");
+    check_quiet("reset");
+  endtask
+
   task automatic reset_first_access();
     int accepted_load [2] = '{-1, -1};
     int accepted_store = -1;
@@ -1093,6 +1139,7 @@
       "corner_l2_evict_rset":      corner_l2_evict_rset();
       "reset_mid_traffic":         reset_mid_traffic();
       "reset_first_access":        reset_first_access();
+      "reset_every_channel":       reset_every_channel();
       "l2_snoop_meets_putm":       l2_snoop_meets_writeback(1'b1);
       "l2_snoop_meets_pute":       l2_snoop_meets_writeback(1'b0);
       "l2_stale_request_epoch_wrap": l2_stale_request_epoch_wrap();
