@@ -539,6 +539,7 @@ module bft_l1_mshr
   word_t                       slot_data_q  [Slots];
   byte_mask_t                  slot_mask_q  [Slots];
 
+  slot_vec_t  slot_offer;
   slot_vec_t  slot_write;
   slot_vec_t  slot_answer;
   miss_t      slot_miss    [Slots];
@@ -563,14 +564,16 @@ module bft_l1_mshr
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_offer[slot]  = 1'b0;
       slot_write[slot]  = 1'b0;
       slot_miss[slot]   = l1_l1m_miss_i[0];
       slot_target[slot] = '0;
       for (int unsigned handoff = 0; handoff < NumHandoffs; handoff++) begin
-        if (ack[handoff] && is_load[handoff] &&
+        if (l1_l1m_miss_valid_i[handoff] && is_load[handoff] &&
             (slot_of(l1_l1m_miss_i[handoff].port, l1_l1m_miss_i[handoff].id) ==
              slot_idx_t'(slot))) begin
-          slot_write[slot]  = 1'b1;
+          slot_offer[slot]  = 1'b1;
+          slot_write[slot]  = ack[handoff];
           slot_miss[slot]   = l1_l1m_miss_i[handoff];
           slot_target[slot] = encode_entry(target[handoff]);
         end
@@ -627,9 +630,10 @@ module bft_l1_mshr
       end
     end
 
-    // Forwarded bytes win over the fill
+    // The fields load on every offer, acknowledged or not, to keep the abort and the
+    // merge decision off the enable of the data flops. An offered slot is always free.
     always_ff @(posedge clk_i) begin
-      if (slot_write[slot]) begin
+      if (slot_offer[slot]) begin
         slot_entry_q[slot] <= slot_target[slot];
         slot_word_q[slot]  <= slot_miss[slot].word;
         slot_tx_q[slot]    <= slot_miss[slot].tx;
@@ -637,6 +641,7 @@ module bft_l1_mshr
         slot_data_q[slot]  <= slot_miss[slot].fwd_data;
         slot_mask_q[slot]  <= slot_miss[slot].fwd_mask;
       end else if (slot_beat[slot]) begin
+        // Forwarded bytes win over the fill
         for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
           if (!slot_mask_q[slot][lane]) begin
             slot_data_q[slot][lane*8 +: 8] <= beat_word[slot][lane*8 +: 8];

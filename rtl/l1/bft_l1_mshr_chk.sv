@@ -104,6 +104,11 @@ module bft_l1_mshr_chk
     load_id_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
       l1_l1m_miss_valid_i[handoff] && l1m_l1_miss_ack_o[handoff] |->
         !pending_q[slot_of(l1_l1m_miss_i[handoff].port, l1_l1m_miss_i[handoff].id)]);
+
+    // The slot fields load on the offer alone
+    offer_slot_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1_l1m_miss_valid_i[handoff] |->
+        !slot_valid_q[slot_of(l1_l1m_miss_i[handoff].port, l1_l1m_miss_i[handoff].id)]);
   end
 
   drain_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
