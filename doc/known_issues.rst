@@ -20,7 +20,7 @@ built".
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
-- coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 have been run with coverage only by ``core_port_random``, ``cru_rules_seed1``, ``apb_regs_seed1``, ``sb_random``, ``l2s_random``, ``l2s_directed`` and ``l1sb_random`` (``dv/cover/coverage.py --filter``). Those hit every command row, seven of the ten pairs of ``order_cg``, the Upgrade served as GetX, a forward that meets a PutM, the SNP held for an answer slot, a transactional load and a transactional store outside a transaction, counter saturation, a clear in an event cycle, and unmapped and misaligned APB accesses. Not yet seen hit are the pairs abort and commit, abort and begin, and commit and begin (the CRU testbench never offers two of those together), a forward that meets a PutE, the Grant to a kept Upgrade line, both Nack relay bins of the home model, a plain store into a W line, and every bin of ``fabric_cg`` and ``reset_cg``, which are bound to the top level and need the directed or top-level tests. ``make coverage`` will fail on any of these that the full suite does not hit
+- coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 were hit in every bin by the unit and directed tests alone (``dv/cover/coverage.py --filter``), but ``make coverage`` has not been run over the whole suite with them, so the target itself has not been seen to pass
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 

@@ -184,7 +184,8 @@ Testbench           Tests                            Checks
                                                      withdrawn aborts
 ``tb_cru_smoke``    ``cru_smoke``                    each receiver case and requester rule, directed
 ``tb_cru``          ``cru_rules_seed1``,             random decisions and Nacks against a model of the
-                    ``cru_rules_seed4``              six cases, the requester rules and the event order
+                    ``cru_rules_seed4``              six cases, the requester rules and the event order,
+                                                     every pair of events offered in one cycle
 ``tb_backoff``      ``backoff_bounds_counters``      retry delay of each growth step within its
                                                      range and uniform over it, steps changed every
                                                      cycle, stall and futile-stall counts
@@ -290,6 +291,8 @@ spaced L2 hits fill the four-entry fill queue and the four-entry request
 buffer and no more. A fill into a full set of clean lines must not take a
 line used since the recent-use bits were last cleared, and a line given back
 by the L1 while another line's fill waits must not be probed at eviction.
+Two sharers Nack one transactional GetX, first at different levels and then
+at one level, so the home ranks the Nackers once by level and once by core ID.
 
 3.2 Top-level tests
 -------------------
@@ -353,7 +356,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 53 tests of
+offset between the two racing events over several cycles. The 55 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -375,6 +378,8 @@ Tests                                            Case
 ``sr5_conflict_data_latency``                    SR-5
 ``corner_nack_underflow`` and four more          the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
+``reset_every_channel``                          reset with every core and fabric channel valid in
+                                                 the cycle before
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
 ``l2_stale_request_epoch_wrap``                  WR-2
 ``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
@@ -535,6 +540,13 @@ file keeps the counts of only one instance per group. The groups are
 collected under Verilator's user coverage, and ``make coverage`` reads the
 hit count of every bin from the merged coverage file. Every bin must be hit
 by the regression or be waived with its reason. The groups are listed below.
+
+Over the Verilator runs of the unit and directed tests alone (seed 1), the
+coverage script with ``--filter`` found every one of the 171 bins that are
+not waived hit, with 17 bins waived. ``dr8_outstanding_peak``,
+``snoop_random_seed4`` and ``snoop_random_seed7`` failed as listed in the
+known issues and left no data. The top-level tests were not run with these
+groups, and ``make coverage`` has not been run over the whole suite with them.
 
 ==================== ======================================================== ==========
 Group                Bins                                                     Plan point
@@ -783,11 +795,12 @@ Unit tests                      14 testbenches with 81 tests, every one passing
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  54 tests. In the last full run every one passes
+Directed tests                  55 tests. In the last full run every one passes
                                 under both simulators except
                                 ``dr8_outstanding_peak``, ``snoop_random_seed4``
                                 and ``snoop_random_seed7``, which are listed in
-                                the known issues
+                                the known issues. ``reset_every_channel``,
+                                added since, passes under both simulators
 Top-level tests                 ``tb_top`` with 21 tests. In the last full run
                                 every one passes under both simulators except
                                 ``zipf_mix`` (both simulators),
@@ -808,5 +821,8 @@ Mutation runs                   table of 30 rows, all run by ``make mutants`` on
 Coverage                        99.9 % of lines and 99.5 % of branches, every
                                 cover bin hit, merged by the coverage script
                                 over every test (the known issues say which run
-                                left the data)
+                                left the data), before the groups of CP-1, CP-7,
+                                CP-10 to CP-14 and CP-17 to CP-22 were added.
+                                Those were hit in every bin by the unit and
+                                directed tests alone, as Section 4.2 says
 =============================== ====================================================
