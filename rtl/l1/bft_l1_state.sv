@@ -89,6 +89,30 @@ module bft_l1_state
   assign plru_o = plru_q[plru_set_i];
 
   // ===========================================================================
+  // Probe act select
+  // ===========================================================================
+
+  // The act valid and action arrive late from the snoop handler, so the way
+  // select is decoded from the set and way alone and each flop takes the late
+  // terms in its last gate.
+  logic [L1Sets-1:0][L1Ways-1:0] act_select;
+  logic                          act_present;
+  logic                          act_inv;
+  logic                          act_down;
+
+  always_comb begin
+    for (int unsigned set = 0; set < L1Sets; set++) begin
+      for (int unsigned way = 0; way < L1Ways; way++) begin
+        act_select[set][way] = (act_set_i == SetWidth'(set)) && (act_way_i == l1_way_t'(way));
+      end
+    end
+  end
+
+  assign act_present = state_q[act_set_i][act_way_i] != MesiI;
+  assign act_inv     = act_valid_i && (act_action_i == ProbeInv);
+  assign act_down    = act_valid_i && (act_action_i == ProbeDowngrade) && act_present;
+
+  // ===========================================================================
   // State, read set, write set, leaving
   // ===========================================================================
 
@@ -145,14 +169,15 @@ module bft_l1_state
       end
 
       // Probe action
-      if (act_valid_i) begin
-        if (act_action_i == ProbeInv) begin
-          state_q[act_set_i][act_way_i]     <= MesiI;
-          read_set_q[act_set_i][act_way_i]  <= 1'b0;
-          write_set_q[act_set_i][act_way_i] <= 1'b0;
-        end else if ((act_action_i == ProbeDowngrade)
-                     && (state_q[act_set_i][act_way_i] != MesiI)) begin
-          state_q[act_set_i][act_way_i] <= MesiS;
+      for (int unsigned set = 0; set < L1Sets; set++) begin
+        for (int unsigned way = 0; way < L1Ways; way++) begin
+          if (act_inv && act_select[set][way]) begin
+            state_q[set][way]     <= MesiI;
+            read_set_q[set][way]  <= 1'b0;
+            write_set_q[set][way] <= 1'b0;
+          end else if (act_down && act_select[set][way]) begin
+            state_q[set][way] <= MesiS;
+          end
         end
       end
 
