@@ -91,3 +91,69 @@
     note($sformatf("%0d of 3 commits held", held));
     check_quiet("own after abort");
   endtask
+
+  // ===========================================================================
+  // Store drain after its Grant and a forward from a reader
+  // ===========================================================================
+
+  // A plain store to a shared line misses, and the home answers each of its
+  // requests with Grant or Data. A reader's FwdGetS follows each CompAck after
+  // 0 to 6 cycles, as the home serves the next queued GetS of the line. The
+  // first round may be lost to the ownership request, whose CompAck can leave
+  // before the drain's own L2 look-up, but the FwdGetS of the second round
+  // must carry the store.
+  task automatic l1_drain_after_grant();
+    for (int offset = 0; offset <= 6; offset++) begin
+      line_addr_t line   = line_at(700 + offset, 6);
+      word_t      value  = 64'h7171_0000 + offset;
+      int         rounds = 0;
+      bit         landed = 1'b0;
+      message_t   m;
+      message_t   answer;
+      int         number;
+      int         accepted;
+      int         latency;
+
+      gets_state[line] = MesiS;
+      fetch_line(line, "shared copy");
+      scripted[line] = 1'b1;
+      store(word_at(line, 2), value, 1'b0);
+
+      while (!landed && rounds < 6) begin
+        expect_req(line, m);
+        if (m.msg == MsgNone) break;
+        rounds++;
+        if (m.msg == MsgUpgrade) send_grant(line);
+        else send_data(line, MesiM, memory_of(line));
+        dir_owner[line]  = 1'b1;
+        dir_sharer[line] = 1'b0;
+        wait_compack(line);
+        tick(offset);
+        number = send_snp(MsgFwdGetS, line, HigherId, '0, 1'b0);
+        wait_snp_accepted(number, accepted);
+        expect_answer(line, MsgAckData, answer, $sformatf("offset %0d round %0d", offset, rounds));
+        home_after_snoop(answer, MsgFwdGetS);
+        landed = (word_of(answer.data, 2) == value);
+      end
+      note($sformatf("offset %0d: %0d rounds, store %s", offset, rounds,
+                     landed ? "carried by the last FwdGetS" : "not carried"));
+      if (!landed) begin
+        fail($sformatf("offset %0d: the store did not land in %0d rounds", offset, rounds));
+      end else if (rounds > 2) begin
+        fail($sformatf("offset %0d: the store landed only in round %0d", offset, rounds));
+      end
+
+      // Leftover requests are served and the value must reach the home
+      scripted[line] = 1'b0;
+      serve_scripted(60);
+      drain_wait(200);
+      if (!landed) begin
+        snoop_and_answer(MsgFwdGetS, line, HigherId, '0, 1'b0, answer, latency);
+      end
+      if (word_of(memory_of(line), 2) != value) begin
+        fail($sformatf("offset %0d: home sees word 2 as 0x%0h", offset, word_of(memory_of(line), 2)));
+      end
+      load_expect(word_at(line, 2), 1'b0, value, "load after the rounds");
+    end
+    check_quiet("drain after grant");
+  endtask

@@ -1098,6 +1098,7 @@
       "l2_stale_request_epoch_wrap": l2_stale_request_epoch_wrap();
       "l2_grant_after_abort":        l2_grant_after_abort();
       "l1_own_after_abort":        l1_own_after_abort();
+      "l1_drain_after_grant":      l1_drain_after_grant();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
