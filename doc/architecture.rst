@@ -196,7 +196,11 @@ can be locked at once.
 
 The look ready depends on the look payload. It is low while the looked line
 has a fill between its first beat and its install, because the L2 cannot see
-the install. The ready outputs of the L1 rely on ``init_done`` being low
+the install. It also stays low for the line of a missed drain from the install
+of its fill until the resent drain has passed D1, for at most 16 cycles. The
+home may send a snoop right after the CompAck, and without the hold that
+snoop takes the line before the woken drain reaches D1, so loads of other
+cores could keep a store out of the L1. The ready outputs of the L1 rely on ``init_done`` being low
 during reset and are not reset on their own.
 
 3.6 L1 MSHRs

@@ -361,6 +361,19 @@ it. A failing test is marked as such.
        flagged answer on as ``LdAborted`` with zero data.
      - ``abort_l2_capacity_fill_in_flight`` (under Verilator), the answer
        check of every ``tb_l1_mshr`` test
+   * - WR-14
+     - A plain store misses on a line that other cores keep reading. The
+       home sends the FwdGetS of the next reader as soon as the CompAck of
+       the store's Upgrade arrives, and the snoop locks the line in the L1
+       probe in the cycle the woken drain is at D0. The drain is retried, the
+       line goes back to S, and the store misses again, round after round.
+       A released fallback lock stays in the store buffer while other cores
+       spin on it, as in ``zipf_mix`` and ``hot_counter_rw``.
+     - high
+     - Probe looks of a missed drain's line wait from the install of its fill
+       until the resent drain has passed D1, for at most 16 cycles.
+     - ``l1_drain_after_grant`` (the store never lands before the fix at
+       offsets 0 to 5)
 
 3. L2 Races
 ===========

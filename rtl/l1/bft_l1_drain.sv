@@ -59,6 +59,12 @@ module bft_l1_drain
   output logic [SetWidth-1:0]             push_set_o,
   output l1_way_t                         push_way_o,
 
+  // Fill install, and the line whose probe looks wait for its woken drain
+  input  logic                            install_valid_i,
+  input  line_addr_t                      install_line_i,
+  output logic                            look_hold_o,
+  output line_addr_t                      look_hold_line_o,
+
   // Probe action on a way, cancels the clean mark of a push
   input  logic                            act_valid_i,
   input  logic [SetWidth-1:0]             act_set_i,
@@ -85,6 +91,9 @@ module bft_l1_drain
     DecRetry = 2'd2,
     DecDrop  = 2'd3
   } decision_e;
+
+  localparam int unsigned HoldCycles     = 16;
+  localparam int unsigned HoldCountWidth = $clog2(HoldCycles);
 
   typedef enum logic [1:0] {
     PushIdle = 2'd0,
@@ -227,6 +236,54 @@ module bft_l1_drain
     miss_o.tx       = d1_req_q.tx;
     miss_o.epoch    = d1_req_q.epoch;
   end
+
+  // ===========================================================================
+  // Probe hold after the fill of a missed drain
+  // ===========================================================================
+
+  // Probe looks of a missed drain's line wait from the install of its fill until
+  // the resent drain has passed D1, for at most HoldCycles. A snoop sent right
+  // after the CompAck would otherwise take the line first, and readers of the
+  // line could hold the store back indefinitely.
+  logic                      missed_q;
+  logic                      hold_q;
+  line_addr_t                missed_line_q;
+  logic [HoldCountWidth-1:0] hold_count_q;
+  logic                      missed_pass;
+
+  assign missed_pass = d1_valid_q && (d1_line == missed_line_q) && (decision != DecRetry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missed_q     <= 1'b0;
+      hold_q       <= 1'b0;
+      hold_count_q <= '0;
+    end else begin
+      if (d1_valid_q && (decision == DecMiss)) begin
+        missed_q <= 1'b1;
+      end else if (missed_pass) begin
+        missed_q <= 1'b0;
+      end
+
+      if (missed_pass || (hold_q && (hold_count_q == HoldCountWidth'(HoldCycles - 1)))) begin
+        hold_q <= 1'b0;
+      end else if (missed_q && install_valid_i && (install_line_i == missed_line_q)) begin
+        hold_q       <= 1'b1;
+        hold_count_q <= '0;
+      end else if (hold_q) begin
+        hold_count_q <= hold_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d1_valid_q && (decision == DecMiss)) begin
+      missed_line_q <= d1_line;
+    end
+  end
+
+  assign look_hold_o      = hold_q;
+  assign look_hold_line_o = missed_line_q;
 
   // ===========================================================================
   // D2 masked write and answer

@@ -199,6 +199,8 @@ module bft_l1_pipe
   set_t        push_set;
   l1_way_t     push_way;
   logic        clean_valid;
+  logic        drain_look_hold;
+  line_addr_t  drain_look_line;
 
   // Probe
   logic        probe_tag_rd_en;
@@ -714,6 +716,10 @@ module bft_l1_pipe
     .push_busy_o             (push_busy),
     .push_set_o              (push_set),
     .push_way_o              (push_way),
+    .install_valid_i         (install_valid),
+    .install_line_i          (fill_line),
+    .look_hold_o             (drain_look_hold),
+    .look_hold_line_o        (drain_look_line),
     .act_valid_i             (act_apply),
     .act_set_i               (act_set),
     .act_way_i               (act_way),
@@ -738,7 +744,8 @@ module bft_l1_pipe
 
   // The L2 hands a fill over with its beats and cannot see the install, so a look of the
   // line waits here until the install is done. This ready looks at the payload.
-  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line));
+  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line))
+                     || (drain_look_hold && (snp_l1_look_i.line == drain_look_line));
 
   // Transactional loads of the looked line still in L0 or L1 count as read
   always_comb begin
