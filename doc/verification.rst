@@ -155,7 +155,12 @@ line is in the L1 (used with no fill in its L1 set since, or a write-set line
 outside the read set, which never leaves the L1). The last fill of the line
 must have arrived at least 16 cycles before the forward, because a snoop
 waits for the L1 install of a fill and is then outside the condition of the
-target. Cycles in which RSP is held by backpressure are not counted.
+target. A Nack for a write-set line whose Data or Grant arrived after its
+first transactional store is not timed, unless the line is a certain
+read-set member, because its W bit may come from a missed drain that is
+written while the snoop waits for the L1 fill (Section 9 of the Interface
+Specification), and that fill, which can follow an L2 hit after an
+ownership request, is not seen at the ports. Cycles in which RSP is held by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
@@ -353,7 +358,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 53 tests of
+offset between the two racing events over several cycles. The 54 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -381,6 +386,8 @@ Tests                                            Case
                                                  after its transaction aborted, at three gaps
                                                  between the store and the ABORT
 ``l2_grant_after_abort``                         WR-8
+``l1_drain_after_grant``                         WR-14, a reader's FwdGetS 0 to 6 cycles after the
+                                                 CompAck of each request of a missed drain
 ``abort_conflict_tx`` and seven more             restart latency of each abort cause, Section 3.5
 ``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
 ``abort_l1_capacity_fill_in_flight``             the capacity tests with the fills a few cycles

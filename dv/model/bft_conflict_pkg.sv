@@ -21,6 +21,10 @@ package bft_conflict_pkg;
   // A forward is timed only when the last fill of its line arrived this many
   // cycles before it, because a snoop waits for the L1 install of a fill
   localparam int unsigned FillSettle     = 16;
+
+  // A missed drain holds the snoops of its line for up to this many cycles
+  // after the L1 install of its fill
+  localparam int unsigned DrainHold      = 16;
   localparam int unsigned AbortPortLimit = 30;
   localparam int unsigned AbortPointLimit = 24;
 
@@ -207,6 +211,7 @@ package bft_conflict_pkg;
     longint unsigned read_sure[line_addr_t];
     longint unsigned read_maybe[line_addr_t];
     longint unsigned write_maybe[line_addr_t];
+    longint unsigned write_filled[line_addr_t];
     longint unsigned touched[line_addr_t];
     longint unsigned set_fill[int];
     longint unsigned line_fill[line_addr_t];
@@ -217,6 +222,7 @@ package bft_conflict_pkg;
     bit              nacked_line[line_addr_t];
     bit              nacked_sure[line_addr_t];
     bit              nacked_load[line_addr_t];
+    longint unsigned nacked_serial[line_addr_t];
     stall_t          stalls[$];
     longint unsigned last_dat;
 
@@ -248,6 +254,7 @@ package bft_conflict_pkg;
       read_sure.delete();
       read_maybe.delete();
       write_maybe.delete();
+      write_filled.delete();
       touched.delete();
       set_fill.delete();
       line_fill.delete();
@@ -256,6 +263,7 @@ package bft_conflict_pkg;
       nacked_line.delete();
       nacked_sure.delete();
       nacked_load.delete();
+      nacked_serial.delete();
       stalls.delete();
       last_dat        = 0;
       clear_counts();
@@ -316,6 +324,7 @@ package bft_conflict_pkg;
       read_sure.delete();
       read_maybe.delete();
       write_maybe.delete();
+      write_filled.delete();
       stalls.delete();
     endfunction
 
@@ -605,14 +614,19 @@ package bft_conflict_pkg;
       line_addr_t line = flit.hdr.addr;
       if (!(flit.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade})) return;
       // An ownership request may leave for a line whose load miss waits to retry,
-      // so only a GetS after a Nacked GetS is a certain retry
+      // so only a GetS after a Nacked GetS is a certain retry. The end of the
+      // transaction cancels the retry, so a GetS of a later one is a new miss.
       if (nacked_line.exists(line)) begin
         retries.high++;
         if ((flit.hdr.msg == MsgGetS) == nacked_load[line]) begin
-          if (nacked_sure[line] && sure_active(cycle, cycle)) retries.low++;
+          if (nacked_sure[line] && sure_active(cycle, cycle) && open
+              && nacked_serial[line] == tx_serial) begin
+            retries.low++;
+          end
           nacked_line.delete(line);
           nacked_sure.delete(line);
           nacked_load.delete(line);
+          nacked_serial.delete(line);
         end
       end
       entry.msg       = flit.hdr.msg;
@@ -683,9 +697,14 @@ package bft_conflict_pkg;
       end
 
       // Forward latency for a conflict on a line resident in the L1: a line used
-      // with no fill in its set since, or a write-set line, which never leaves
+      // with no fill in its set since, or a write-set line, which never leaves.
+      // A Nack for a write-set line with a fill after its first store is left
+      // out for a while after that fill, because its W may come from a missed
+      // drain written while the snoop waits for the L1 fill and the drain.
       if (s.msg != MsgInv && ((active_sure && member_sure) || flit.hdr.msg == MsgNack)
           && !(line_fill.exists(line) && line_fill[line] + FillSettle > s.accepted)
+          && !(write_filled.exists(line) && write_filled[line] + FillSettle + DrainHold > s.accepted
+               && !(active_sure && member_sure))
           && ((touched.exists(line) && !set_filled_since(line, touched[line]))
               || (flit.hdr.msg == MsgNack && write_maybe.exists(line)
                   && !read_maybe.exists(line)))) begin
@@ -778,6 +797,7 @@ package bft_conflict_pkg;
           end
           set_fill[int'(line[1:0])] = cycle;
           line_fill[line] = cycle;
+          if (write_maybe.exists(line)) write_filled[line] = cycle;
           touched[line]   = cycle;
           requests.delete(line);
         end
@@ -804,8 +824,9 @@ package bft_conflict_pkg;
       end
       request = requests[line];
       requests.delete(line);
-      nacked_line[line] = 1;
-      nacked_load[line] = request.msg == MsgGetS;
+      nacked_line[line]   = 1;
+      nacked_load[line]   = request.msg == MsgGetS;
+      nacked_serial[line] = tx_serial;
 
       // Only a transactional load or drain miss of the active transaction is applied
       applies_maybe = request.tx && open && request.tx_serial == tx_serial;
