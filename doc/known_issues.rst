@@ -19,6 +19,10 @@ built".
 - ``bank_transfer_seed3``: under the simulator subsystem 8 answers a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, with no other snoop in flight and RSP ready. The line's Grant had come 22 cycles and its CompAck 12 cycles before the SNP. The same late Nack as the undecided forward-latency fault of ``bank_transfer`` seen before; not run under Verilator
 - ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``randinit_seed12``: the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
+- ``random_seed2_sim2@verilator``: under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
+- ``randinit_seed2_sim2@verilator``: the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
+- ``zipf_mix_seed2@verilator``: under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
+- ``random_seed4_sim4``: under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
