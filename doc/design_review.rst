@@ -368,12 +368,14 @@ it. A failing test is marked as such.
        probe in the cycle the woken drain is at D0. The drain is retried, the
        line goes back to S, and the store misses again, round after round.
        A released fallback lock stays in the store buffer while other cores
-       spin on it, as in ``zipf_mix`` and ``hot_counter_rw``.
+       read it, as in ``zipf_mix`` under the simulator, whose final check gave
+       up on the lock word after 64 loads.
      - high
      - Probe looks of a missed drain's line wait from the install of its fill
        until the resent drain has passed D1, for at most 16 cycles.
      - ``l1_drain_after_grant`` (the store never lands before the fix at
-       offsets 0 to 5)
+       offsets 0 to 5), top-level ``zipf_mix`` and ``hot_counter_rw`` under
+       the simulator
 
 3. L2 Races
 ===========

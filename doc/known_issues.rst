@@ -11,11 +11,11 @@ runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
-- ``hot_counter_rw@verilator``: with the run-time C++ now compiled at -O1 the test runs to its end in a few minutes under Verilator, and there core 1 reads the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the same kind of lock-word fault as ``zipf_mix``, whose cause is not found; the test passes under the simulator
+- ``hot_counter_rw@verilator``: not rerun after the L1 drain fix of WR-14 (design review), because the 16-subsystem Verilator build did not finish on the loaded machine. Before it, core 1 read the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the symptom of WR-14 (a release store kept out of the L1 by readers of its line), which was diagnosed in ``zipf_mix`` under the simulator. The test passes under the simulator on this revision
 - ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models; the late answer of a conflicting forward that needs data is the fault of ``snoop_random_seed4``, and the test passes under the simulator
-- ``zipf_mix``: under the simulator (seed 1) core 6 reads the fallback lock word as 0x10 at cycle 9980 where the reference model expects 0 after core 15's release, the failure seen on earlier revisions too, whose cause is not found. An earlier trace showed a core answering an Inv with a Nack at level 33 inside a transaction that began at level 32, which is the best lead. Under Verilator the test fails on the conflict model's bound for ``RETRIES`` instead (core 9 reads 2, the model allows 3 to 29), the weakness listed below
+- ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
 - timing: ``make synth`` misses 2.5 ns by 39.6 ps at full size (snoop act order read pointer into the L1 line state flops) and by 34.4 ps at layout size (L2 P2 pass register into the L1 MSHR slot data). Both paths were changed by the last fixes of the L1 probe act, the snoop keep rule and the L1 fill install, after an earlier revision met 2.5 ns with 47 ps and 6 ps to spare
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
@@ -32,7 +32,6 @@ no failing test yet. Each is a line and a reason.
 
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
-- ``RETRIES`` reads below the conflict model's low bound in ``bank_transfer`` run with the simulator's seed 2 (subsystem 8 reads 0, at least 1 expected) and seed 3 (subsystem 6 reads 5, at least 6 expected). The runner sets the simulator's seed to 1, so no line of ``dv/top/tests.list`` repeats it, and whether the model's bound or the counter is wrong was not diagnosed
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the L1 and store buffer testbench fails with ``+test=random +probes=30 +lines=24 +tx_stores=70`` at seeds 8 and 29 (a clean-copy push taken at once after a probe although the probe took the line), on this revision and on the one before the probe act fix; not diagnosed, and these seeds are not in the test list

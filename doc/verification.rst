@@ -345,10 +345,13 @@ One sweep was run, under the simulator only, on seeds 2 and 3 of
 ``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
 time). ``zipf_mix`` passed on both. ``random_seed1`` failed on both with the
 read-set fault of the known issues, and seed 3 is kept as ``random_seed3``.
-``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound
-(known issues). The 20 seeds of every random and workload test under both
-simulators were not run, because a random test with transactions takes about
-4 minutes under the simulator and the Verilator build about 25 minutes on the
+``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound.
+The model counted the GetS of a new transaction after a Nack in the one
+before as a certain retry, although the abort cancels the retry. After that
+fix both seeds of ``bank_transfer`` pass under the simulator. The 20 seeds
+of every random and workload test under both simulators were not run,
+because a random test with transactions takes about 4 minutes under the
+simulator and the Verilator build about 25 minutes on the
 shared machine.
 
 3.3 Directed tests
@@ -358,7 +361,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 54 tests of
+offset between the two racing events over several cycles. The 55 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
