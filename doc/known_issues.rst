@@ -11,12 +11,12 @@ runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
-- ``hot_counter_rw@verilator``: with the run-time C++ now compiled at -O1 the test runs to its end in a few minutes under Verilator, and there core 1 reads the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the same kind of lock-word fault as ``zipf_mix``, whose cause is not found; the test passes under the simulator
+- ``hot_counter_rw@verilator``: not rerun after the L1 drain fix of WR-14 (design review), because the 16-subsystem Verilator build did not finish on the loaded machine. Before it, core 1 read the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the symptom of WR-14 (a release store kept out of the L1 by readers of its line), which was diagnosed in ``zipf_mix`` under the simulator. The test passes under the simulator on this revision
 - ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models; the late answer of a conflicting forward that needs data is the fault of ``snoop_random_seed4``, and the test passes under the simulator
-- ``zipf_mix``: under the simulator (seed 1) core 6 reads the fallback lock word as 0x10 at cycle 9980 where the reference model expects 0 after core 15's release, the failure seen on earlier revisions too, whose cause is not found. An earlier trace showed a core answering an Inv with a Nack at level 33 inside a transaction that began at level 32, which is the best lead. Under Verilator the test failed on the conflict model's low bound for ``RETRIES`` instead (core 9 read 2, the model allowed 3 to 29). That bound counted a new miss of a later transaction as a retry, and was corrected, but the Verilator run was not repeated after the correction
-- ``bank_transfer_seed3``: under the simulator subsystem 8 answers a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, with no other snoop in flight and RSP ready. The line's Grant had come 22 cycles and its CompAck 12 cycles before the SNP. The same late Nack as the undecided forward-latency fault of ``bank_transfer`` seen before; not run under Verilator
+- ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
+- ``bank_transfer_seed3@verilator``: not run under Verilator. Under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Which revision showed the 10-cycle Nack, and whether it was a forward waiting for the L1 fill of a missed drain, was not traced
 - ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``randinit_seed12``: the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
 - ``random_seed2_sim2@verilator``: under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator

@@ -348,10 +348,13 @@ One sweep was run, under the simulator only, on seeds 2 and 3 of
 ``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
 time). ``zipf_mix`` passed on both. ``random_seed1`` failed on both with the
 read-set fault of the known issues, and seed 3 is kept as ``random_seed3``.
-``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound
-(known issues). The 20 seeds of every random and workload test under both
-simulators were not run, because a random test with transactions takes about
-4 minutes under the simulator and the Verilator build about 25 minutes on the
+``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound.
+The model counted the GetS of a new transaction after a Nack in the one
+before as a certain retry, although the abort cancels the retry. After that
+fix both seeds of ``bank_transfer`` pass under the simulator. The 20 seeds
+of every random and workload test under both simulators were not run,
+because a random test with transactions takes about 4 minutes under the
+simulator and the Verilator build about 25 minutes on the
 shared machine.
 
 3.3 Directed tests
