@@ -140,6 +140,10 @@ The drain takes one store per cycle from the store buffer in three stages:
 D0 reads the tag copy, D1 checks permission, D2 writes the bank with the byte
 mask and sets M, and W for a transactional store of the current transaction.
 A line in S gives a miss with Upgrade, a line absent gives a miss with GetX.
+A store whose ownership request is still open in the L2 is answered retry
+instead of miss. Its miss would only wait in the L2 behind that request while
+holding one of the 16 miss entries, which the load misses need to keep all 32
+L2 request entries busy.
 Every drain is answered in order with done, miss, retry or drop. A drain that
 missed is resent after the L1 MSHRs wake the store buffer.
 
@@ -264,6 +268,15 @@ channel is busy. The request carries the store's transactional flag and
 epoch, so the L2 never counts a request of an ended transaction as pending
 work of the next one. The request only fetches write permission early, and no
 store depends on it.
+
+An entry whose request has left stays marked open until the L2 reports the end
+of a request for its line. The L2 reports a request it drops at its update
+stage and one whose fill or Nack it has passed on, a cycle later, with the
+line. A drain of an open entry is answered retry by the L1, and the store
+buffer resends it only once the entry is no longer open, unless an abort has
+made it dead. The open flag travels with the drain and is held while the
+drain waits for ready. A report for a line that another entry asks for again
+may close that entry early, which costs only a miss.
 
 After a miss or retry answer for entry p the store buffer resends p first,
 even if an abort has made it dead in the meantime. It resends only once every

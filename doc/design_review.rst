@@ -118,12 +118,14 @@ it. A failing test is marked as such.
      - high
      - The store buffer sends ownership requests straight to the L2 and
        writebacks have their own 8 entries, so 16 load or drain misses and 16
-       ownership requests fill the 32 entries.
-     - ``dr8_outstanding_loads_first`` passes with 32 fabric requests
-       outstanding (16 GetS, 16 GetX). ``dr8_outstanding_peak``, which starts
-       the loads and stores together, fails with 31, because the first
-       store's drain miss takes one of the 16 L1 miss entries.
-       ``l2s_directed`` fills the 32 entries at the L2 side.
+       ownership requests fill the 32 entries. A store whose ownership
+       request is still open is answered retry instead of miss and waits in
+       the store buffer until the L2 reports the request ended, so it takes
+       no miss entry that a load needs.
+     - ``dr8_outstanding_peak`` (loads and stores started together) and
+       ``dr8_outstanding_loads_first`` pass with 32 fabric requests
+       outstanding (16 GetS, 16 GetX). ``l2s_directed`` fills the 32 entries
+       at the L2 side.
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the

@@ -369,8 +369,12 @@
         send_nack(line, NackerId, lvl(40));
         wait_dat_idle();
         nacked = dat_last_cycle;
-        issue_load(1, word_at(line, 1), 1'b0, id);
+        // The store waits in the store buffer until its ownership request has ended, so
+        // its drain miss leaves after the Nack. The load is issued once that request is
+        // seen and joins it. Issued earlier, it could send a GetS first, which the
+        // interface also allows.
         expect_req(line, m);
+        issue_load(1, word_at(line, 1), 1'b0, id);
         if (m.msg != MsgGetX) fail($sformatf("retry after a Nack of a lost Upgrade is %s", m.msg.name()));
 
         // A Nacked drain miss takes L_init - 1 and waits for the backoff. A

@@ -210,6 +210,10 @@ module bft_l1_drain
       end else begin
         decision = DecWrite;
       end
+    end else if (d1_req_q.own_open) begin
+      // Its ownership request is still open in the L2, so the store buffer waits
+      // for it instead of taking a miss entry that would wait behind it
+      decision = DecRetry;
     end else begin
       miss_valid_o = 1'b1;
       decision     = miss_ack_i ? DecMiss : DecRetry;

@@ -38,6 +38,8 @@ module bft_store_buffer
   output logic                          sb_l2_own_valid_o,
   input  logic                          l2_sb_own_ready_i,
   output own_req_t                      sb_l2_own_o,
+  input  logic                          l2_sb_own_done_valid_i,
+  input  line_addr_t                    l2_sb_own_done_i,
 
   // Status
   output logic                          sb_ac_tx_empty_o,
@@ -68,6 +70,7 @@ module bft_store_buffer
   sb_vec_t    sent_q;
   sb_vec_t    own_sent_q;
   sb_vec_t    own_want_q;
+  sb_vec_t    own_busy_q;
 
   // Pointers
   sb_ptr_t    head_q;
@@ -80,6 +83,7 @@ module bft_store_buffer
   miss_wait_t miss_wait_q;
   logic       hold_q;
   logic       resend_q;
+  logic       held_own_q;
 
   // Outputs
   logic       own_valid_q;
@@ -266,12 +270,18 @@ module bft_store_buffer
   assign drain_fire = sb_l1_drain_valid_o && l1_sb_drain_ready_i;
 
   always_comb begin
-    sb_l1_drain_o.addr  = addr_q[send_idx];
-    sb_l1_drain_o.mask  = mask_q[send_idx];
-    sb_l1_drain_o.data  = data_q[send_idx];
-    sb_l1_drain_o.tx    = tx_q[send_idx];
-    sb_l1_drain_o.epoch = epoch_q[send_idx];
-    sb_l1_drain_o.ptr   = send_q;
+    sb_l1_drain_o.addr     = addr_q[send_idx];
+    sb_l1_drain_o.mask     = mask_q[send_idx];
+    sb_l1_drain_o.data     = data_q[send_idx];
+    sb_l1_drain_o.tx       = tx_q[send_idx];
+    sb_l1_drain_o.epoch    = epoch_q[send_idx];
+    sb_l1_drain_o.ptr      = send_q;
+    sb_l1_drain_o.own_open = hold_q ? held_own_q : own_busy_q[send_idx];
+  end
+
+  // The open flag is kept as first offered while the drain waits for ready
+  always_ff @(posedge clk_i) begin
+    held_own_q <= sb_l1_drain_o.own_open;
   end
 
   // Drain answers
@@ -281,8 +291,14 @@ module bft_store_buffer
                     (l1_sb_drain_rsp_valid_i && (l1_sb_drain_rsp_i.status == DrainRetry));
 
   // Resend only once every drain in flight has been answered and each miss has
-  // been woken, so no entry is ever in flight twice.
-  assign resume = fail_q && !hold_q && (sent_q == '0) && (miss_wait_q <= 0);
+  // been woken, so no entry is ever in flight twice. A live failed entry also waits
+  // for its own ownership request to end. The L1 answers such a drain retry instead
+  // of holding a miss entry behind that request in the L2.
+  sb_idx_t rewind_idx;
+
+  assign rewind_idx = rewind_q[IdxWidth-1:0];
+  assign resume     = fail_q && !hold_q && (sent_q == '0) && (miss_wait_q <= 0) &&
+                      !(own_busy_q[rewind_idx] && !dead_q[rewind_idx]);
 
   // The head moves by at most one entry per cycle, because a queued load waits
   // for the head to reach the tail it recorded.
@@ -421,6 +437,25 @@ module bft_store_buffer
       own_want_q <= '0;
     end else if (st_write || own_load) begin
       own_want_q <= (own_want_q & ~new_onehot & ~own_taken) | (own_wait ? new_onehot : '0);
+    end
+  end
+
+  // Open ownership requests, closed by the L2 report of their line
+  sb_vec_t own_closed;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      own_closed[entry] = l2_sb_own_done_valid_i &&
+                          (word_to_line(addr_q[entry]) == l2_sb_own_done_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_busy_q <= '0;
+    end else if (st_write || own_load || l2_sb_own_done_valid_i) begin
+      own_busy_q <= (own_busy_q & ~new_onehot & ~own_closed) | own_taken |
+                    ((own_load && own_from_store) ? new_onehot : '0);
     end
   end
 

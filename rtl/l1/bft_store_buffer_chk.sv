@@ -28,7 +28,8 @@ module bft_store_buffer_chk
   input  logic [SbEntries-1:0]        occupied,
   input  logic [SbEntries-1:0]        own_want_q,
   input  logic [SbEntries-1:0]        own_sent_q,
-  input  logic [SbEntries-1:0]        own_pending
+  input  logic [SbEntries-1:0]        own_pending,
+  input  logic [SbEntries-1:0]        own_busy_q
 );
 
   // ===========================================================================
@@ -56,6 +57,9 @@ module bft_store_buffer_chk
 
   own_want_or_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (own_want_q & own_sent_q) == '0);
+
+  own_busy_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (own_busy_q & ~own_sent_q) == '0);
 
   // A waiting entry is never passed over while the output register is free
   own_not_skipped : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -127,6 +131,8 @@ module bft_store_buffer_chk
     sb_l1_drain_valid_o && l1_sb_drain_ready_i && dead_q[sb_l1_drain_o.ptr[3:0]]);
   own_backlog   : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $countones(own_pending) > 1);
+  own_blocks    : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    init_done_i && !sb_l1_drain_valid_o && (own_busy_q != '0));
 
 endmodule
 
@@ -154,5 +160,6 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .occupied                (occupied),
   .own_want_q              (own_want_q),
   .own_sent_q              (own_sent_q),
-  .own_pending             (own_pending)
+  .own_pending             (own_pending),
+  .own_busy_q              (own_busy_q)
 );

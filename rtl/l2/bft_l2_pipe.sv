@@ -27,6 +27,8 @@ module bft_l2_pipe
   input  logic                        sb_l2_own_valid_i,
   output logic                        l2_sb_own_ready_o,
   input  own_req_t                    sb_l2_own_i,
+  output logic                        l2_sb_own_done_valid_o,
+  output line_addr_t                  l2_sb_own_done_o,
 
   // L1 victims
   input  logic                        l1_l2_victim_valid_i,
@@ -591,6 +593,26 @@ module bft_l2_pipe
 
   assign l2p_l2m_fill_done_valid_o = fill_done;
   assign l2p_l2m_fill_done_o       = l2m_l2p_fill_i.idx;
+
+  // Ownership request ended, by a drop at P2 or by the fill done of its entry
+  logic       own_done_valid_q;
+  line_addr_t own_done_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_done_valid_q <= 1'b0;
+    end else begin
+      own_done_valid_q <= (l2_sb_own_ready_o && !want_alloc) ||
+                          (fill_done && (l2m_l2p_fill_i.origin == OriginOwn));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    own_done_line_q <= p2_line_q;
+  end
+
+  assign l2_sb_own_done_valid_o = own_done_valid_q;
+  assign l2_sb_own_done_o       = own_done_line_q;
 
   assign l2_l1m_nack_valid_o = nack_l1;
   assign l2_l1m_nack_o       = l2m_l2p_fill_i.l1_idx;

@@ -308,6 +308,7 @@ package bft_pkg;
     logic       tx;
     epoch_t     epoch;
     sb_ptr_t    ptr;
+    logic       own_open;
   } drain_req_t;
 
   typedef enum logic [1:0] {

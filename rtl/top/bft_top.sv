@@ -171,6 +171,8 @@ module bft_top
   logic         sb_l2_own_valid;
   logic         l2_sb_own_ready;
   own_req_t     sb_l2_own;
+  logic         l2_sb_own_done_valid;
+  line_addr_t   l2_sb_own_done;
   logic         l1_l2_victim_valid;
   logic         l2_l1_victim_ready;
   victim_t      l1_l2_victim;
@@ -361,6 +363,8 @@ module bft_top
     .sb_l2_own_valid_o       (sb_l2_own_valid),
     .l2_sb_own_ready_i       (l2_sb_own_ready),
     .sb_l2_own_o             (sb_l2_own),
+    .l2_sb_own_done_valid_i  (l2_sb_own_done_valid),
+    .l2_sb_own_done_i        (l2_sb_own_done),
     .sb_ac_tx_empty_o        (sb_ac_tx_empty),
     .sb_apb_dropped_o        (sb_apb_dropped)
   );
@@ -490,6 +494,8 @@ module bft_top
     .sb_l2_own_valid_i         (sb_l2_own_valid),
     .l2_sb_own_ready_o         (l2_sb_own_ready),
     .sb_l2_own_i               (sb_l2_own),
+    .l2_sb_own_done_valid_o    (l2_sb_own_done_valid),
+    .l2_sb_own_done_o          (l2_sb_own_done),
     .l1_l2_victim_valid_i      (l1_l2_victim_valid),
     .l2_l1_victim_ready_o      (l2_l1_victim_ready),
     .l1_l2_victim_i            (l1_l2_victim),

@@ -72,6 +72,8 @@ module tb_l1_sb;
   logic                                own_valid;
   logic                                own_ready;
   own_req_t                            own;
+  logic                                own_done_valid;
+  line_addr_t                          own_done;
   logic                                sb_tx_empty;
   logic                                sb_dropped;
 
@@ -193,6 +195,8 @@ module tb_l1_sb;
     .sb_l2_own_valid_o       (own_valid),
     .l2_sb_own_ready_i       (own_ready),
     .sb_l2_own_o             (own),
+    .l2_sb_own_done_valid_i  (own_done_valid),
+    .l2_sb_own_done_i        (own_done),
     .sb_ac_tx_empty_o        (sb_tx_empty),
     .sb_apb_dropped_o        (sb_dropped)
   );
@@ -540,6 +544,13 @@ module tb_l1_sb;
     return 0;
   endfunction
 
+  // The open-ownership flag may change between sends of one entry
+  function automatic bit same_store(drain_req_t first, drain_req_t second);
+    first.own_open  = 1'b0;
+    second.own_open = 1'b0;
+    return first == second;
+  endfunction
+
   // Store acceptance, drain answers and gang operations, in that order within an edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -576,7 +587,7 @@ module tb_l1_sb;
       if (drain_valid && drain_ready) begin
         int index;
         index = ptr_map.exists(drain.ptr) ? ptr_map[drain.ptr] : -1;
-        if (ptr_map.exists(drain.ptr) && (ptr_req[drain.ptr] == drain)) begin
+        if (ptr_map.exists(drain.ptr) && same_store(ptr_req[drain.ptr], drain)) begin
           if (index >= 0) shadow[index].in_flight++;
         end else if ((index >= 0) && (shadow[index].state == EntryLive)) begin
           fail($sformatf("resent drain ptr %0d changed its payload", drain.ptr));
@@ -709,17 +720,32 @@ module tb_l1_sb;
     end
   end
 
-  // Dropped-store pulses and ownership requests
+  // Dropped-store pulses and ownership requests. Every accepted request ends
+  // after a random time, one end report per cycle.
+  line_addr_t own_open_line [$];
+  longint     own_open_due  [$];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_ready <= 1'b0;
+      own_ready      <= 1'b0;
+      own_done_valid <= 1'b0;
+      own_open_line.delete();
+      own_open_due.delete();
     end else begin
       if (sb_dropped) dropped_seen++;
+      own_done_valid <= 1'b0;
+      if ((own_open_due.size() != 0) && (own_open_due[0] <= longint'(cycle))) begin
+        own_done_valid <= 1'b1;
+        own_done       <= own_open_line.pop_front();
+        void'(own_open_due.pop_front());
+      end
       if (own_valid && own_ready) begin
         own_seen++;
         if (!store_line.exists(own.line)) begin
           fail($sformatf("ownership request for %h, a line no store wrote", own.line));
         end
+        own_open_line.push_back(own.line);
+        own_open_due.push_back(longint'(cycle) + 1 + longint'(chance() % 20));
       end
       own_ready <= (chance() >= stall_pct);
     end

@@ -71,6 +71,8 @@ module tb_l2_snoop;
   logic            sb_l2_own_valid;
   logic            l2_sb_own_ready;
   own_req_t        sb_l2_own;
+  logic            l2_sb_own_done_valid;
+  line_addr_t      l2_sb_own_done;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -155,6 +157,8 @@ module tb_l2_snoop;
     .sb_l2_own_valid_i         (sb_l2_own_valid),
     .l2_sb_own_ready_o         (l2_sb_own_ready),
     .sb_l2_own_i               (sb_l2_own),
+    .l2_sb_own_done_valid_o    (l2_sb_own_done_valid),
+    .l2_sb_own_done_o          (l2_sb_own_done),
     .l1_l2_victim_valid_i      (l1_l2_victim_valid),
     .l2_l1_victim_ready_o      (l2_l1_victim_ready),
     .l1_l2_victim_i            (l1_l2_victim),
@@ -604,6 +608,27 @@ module tb_l2_snoop;
     l1m_outstanding = 0;
     for (int entry = 0; entry < L1MshrEntries; entry++) begin
       l1m_outstanding += l1m[entry].valid ? 1 : 0;
+    end
+  end
+
+  // Every accepted ownership request is reported ended exactly once
+  int unsigned own_open_count [line_addr_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_open_count.delete();
+    end else begin
+      if (l2_sb_own_done_valid) begin
+        if (!own_open_count.exists(l2_sb_own_done) || (own_open_count[l2_sb_own_done] == 0)) begin
+          fail($sformatf("ownership end for %h without an open request", l2_sb_own_done));
+        end else begin
+          own_open_count[l2_sb_own_done]--;
+        end
+      end
+      if (sb_l2_own_valid && l2_sb_own_ready) begin
+        own_open_count[sb_l2_own.line] = own_open_count.exists(sb_l2_own.line) ?
+                                         own_open_count[sb_l2_own.line] + 1 : 1;
+      end
     end
   end
 
@@ -1967,6 +1992,9 @@ module tb_l2_snoop;
     join_any
     disable fork;
 
+    foreach (own_open_count[line]) begin
+      if (own_open_count[line] != 0) fail($sformatf("ownership request for %h never reported ended", line));
+    end
     $display("fills %0d, L1 Nacks %0d, snoops %0d, answers %0d, writebacks %0d, L1 victims %0d",
              stat_fills, stat_nacks_l1, stat_snoops, stat_answers, stat_wb, stat_victims);
     $display("inclusion probes %0d, capacity aborts %0d", stat_evict_probes, stat_capacity);

@@ -67,6 +67,8 @@ module tb_l2_sys;
   logic            sb_l2_own_valid;
   logic            l2_sb_own_ready;
   own_req_t        sb_l2_own;
+  logic            l2_sb_own_done_valid;
+  line_addr_t      l2_sb_own_done;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -164,6 +166,8 @@ module tb_l2_sys;
     .sb_l2_own_valid_i         (sb_l2_own_valid),
     .l2_sb_own_ready_o         (l2_sb_own_ready),
     .sb_l2_own_i               (sb_l2_own),
+    .l2_sb_own_done_valid_o    (l2_sb_own_done_valid),
+    .l2_sb_own_done_o          (l2_sb_own_done),
     .l1_l2_victim_valid_i      (l1_l2_victim_valid),
     .l2_l1_victim_ready_o      (l2_l1_victim_ready),
     .l1_l2_victim_i            (l1_l2_victim),
@@ -946,6 +950,27 @@ module tb_l2_sys;
     l1m_outstanding = 0;
     for (int entry = 0; entry < L1MshrEntries; entry++) begin
       l1m_outstanding += l1m[entry].valid ? 1 : 0;
+    end
+  end
+
+  // Every accepted ownership request is reported ended exactly once
+  int unsigned own_open_count [line_addr_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_open_count.delete();
+    end else begin
+      if (l2_sb_own_done_valid) begin
+        if (!own_open_count.exists(l2_sb_own_done) || (own_open_count[l2_sb_own_done] == 0)) begin
+          fail($sformatf("ownership end for %h without an open request", l2_sb_own_done));
+        end else begin
+          own_open_count[l2_sb_own_done]--;
+        end
+      end
+      if (sb_l2_own_valid && l2_sb_own_ready) begin
+        own_open_count[sb_l2_own.line] = own_open_count.exists(sb_l2_own.line) ?
+                                         own_open_count[sb_l2_own.line] + 1 : 1;
+      end
     end
   end
 
@@ -2274,6 +2299,9 @@ module tb_l2_sys;
       end
     join_any
     disable fork;
+    foreach (own_open_count[line]) begin
+      if (own_open_count[line] != 0) fail($sformatf("ownership request for %h never reported ended", line));
+    end
     if (l1_nack_due.size() != 0) fail("L1 Nack hand-offs missing at the end");
     if (cru_nack_due.size() != 0) fail("CRU Nack hand-offs missing at the end");
 

@@ -47,6 +47,8 @@ module tb_store_buffer;
   logic                          own_valid;
   logic                          own_ready;
   own_req_t                      own;
+  logic                          own_done_valid;
+  line_addr_t                    own_done;
   logic                          tx_empty;
   logic                          dropped;
 
@@ -73,6 +75,8 @@ module tb_store_buffer;
     .sb_l2_own_valid_o       (own_valid),
     .l2_sb_own_ready_i       (own_ready),
     .sb_l2_own_o             (own),
+    .l2_sb_own_done_valid_i  (own_done_valid),
+    .l2_sb_own_done_i        (own_done),
     .sb_ac_tx_empty_o        (tx_empty),
     .sb_apb_dropped_o        (dropped)
   );
@@ -271,6 +275,34 @@ module tb_store_buffer;
     pipe_req[0]   = accepted_req;
     accepted_valid = 0;
     drain_ready <= stop_stores ? 1'b1 : chance(ready_pct);
+  endtask
+
+  // ===========================================================================
+  // L2 ownership model: every accepted request ends after a random time
+  // ===========================================================================
+
+  typedef struct {
+    line_addr_t line;
+    int         due;
+  } own_open_t;
+
+  own_open_t   own_open [$];
+  int unsigned own_ends;
+
+  always @(posedge clk) begin
+    if (rst_n && own_valid && own_ready) begin
+      own_open.push_back('{line: own.line, due: int'(cycle) + 1 + int'($urandom % 24)});
+    end
+  end
+
+  task automatic own_done_step();
+    own_done_valid <= 1'b0;
+    if ((own_open.size() != 0) && (own_open[0].due <= int'(cycle))) begin
+      own_done_valid <= 1'b1;
+      own_done       <= own_open[0].line;
+      void'(own_open.pop_front());
+      own_ends++;
+    end
   endtask
 
   // ===========================================================================
@@ -521,6 +553,7 @@ module tb_store_buffer;
     prev_own_valid = 0;
     prev_own_fire  = 0;
     own_expected   = 0;
+    own_open.delete();
     foreach (pipe_valid[stage]) pipe_valid[stage] = 0;
     accepted_valid = 0;
     for (int port = 0; port < NumLoadPorts; port++) begin
@@ -531,6 +564,7 @@ module tb_store_buffer;
 
   task automatic apply_reset(int unsigned hold_cycles);
     st_valid        <= 1'b0;
+    own_done_valid  <= 1'b0;
     drain_rsp_valid <= 1'b0;
     wake            <= 1'b0;
     fwd_valid       <= '0;
@@ -573,6 +607,8 @@ module tb_store_buffer;
     fwd_req     = '0;
     drain_ready = 1'b0;
     own_ready   = 1'b0;
+    own_done_valid = 1'b0;
+    own_done    = '0;
     wake        = 1'b0;
     drain_rsp_valid = 1'b0;
     drain_rsp   = '0;
@@ -609,6 +645,7 @@ module tb_store_buffer;
       core_step();
       drain_step();
       load_step();
+      own_done_step();
       own_ready <= chance(own_pct);
       if (stores_sent == reset_at) begin
         reset_at = stores_total + 1;
@@ -626,6 +663,7 @@ module tb_store_buffer;
       core_step();
       drain_step();
       load_step();
+      own_done_step();
       own_ready <= 1'b1;
     end
 
@@ -634,8 +672,8 @@ module tb_store_buffer;
     if (dropped_seen != dropped_model) begin
       fail($sformatf("dropped %0d expected %0d", dropped_seen, dropped_model));
     end
-    $display("stores written %0d, dropped %0d, ownership requests %0d (%0d waited), checks %0d",
-             written_total, dropped_model, own_requests, own_waited, checks);
+    $display("stores written %0d, dropped %0d, ownership requests %0d (%0d waited, %0d ended), checks %0d",
+             written_total, dropped_model, own_requests, own_waited, own_ends, checks);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
