@@ -226,6 +226,8 @@ Testbench           Tests                            Checks
                     ``l1sb_random_dense``,
                     ``l1sb_probe_random``,
                     ``l1sb_probe_random_tx``,
+                    ``l1sb_probe_random_tx_seed8``,
+                    ``l1sb_probe_random_tx_seed29``,
                     ``l1sb_probe_victim``,
                     ``l1sb_reset``
 ``tb_l1_mshr``      ``l1m_random``, ``l1m_full``,    merging, full table, fills, Nack backoff, abort

@@ -1223,6 +1223,14 @@ module tb_l1_sb;
   bit          push_same_cycle;
   bit          push_force_at_once;
   bit          push_lost;
+  bit          push_touched;
+
+  // The L1 model still holds the line in M
+  function automatic bit model_owned(line_addr_t line);
+    int way;
+    way = model_find(line);
+    return (way >= 0) && (l1_model[set_of(line)][way].state == MesiM);
+  endfunction
 
   // A taken push leaves the L1 copy clean against the L2
   function automatic void push_clean(line_addr_t line);
@@ -1241,6 +1249,7 @@ module tb_l1_sb;
       push_rsp       <= '0;
       push_pending    = 0;
       push_same_cycle = 0;
+      push_touched    = 0;
     end else begin
       push_ready     <= (chance() >= stall_pct) && !push_force_at_once;
       push_rsp_valid <= 1'b0;
@@ -1258,7 +1267,8 @@ module tb_l1_sb;
         if (push_same_cycle) begin
           if (push_lost) fail($sformatf("push of %h taken at once after a probe", push.line));
           l2_copy[push.line] = push.data;
-          push_clean(push.line);
+          if (!push_touched) push_clean(push.line);
+          push_touched = 0;
           push_same_cycle = 0;
           pushes_answered_at_once++;
         end else begin
@@ -1270,8 +1280,10 @@ module tb_l1_sb;
       end else if (push_valid && !push_pending && (push_delay_max <= 6)
                    && !(look_valid && (look.line == push.line))
                    && !(locked && (locked_line == push.line))
+                   && model_owned(push.line)
                    && (push_force_at_once || (chance() < 30))) begin
-        // Take the push and answer it in the same cycle
+        // Take the push and answer it in the same cycle. A push offered before a
+        // probe act is still offered after it, and is then refused the usual way.
         push_ready        <= 1'b1;
         push_rsp_valid    <= 1'b1;
         push_rsp.line     <= push.line;
@@ -1286,11 +1298,12 @@ module tb_l1_sb;
           push_rsp.accepted <= !push_cancel;
           if (!push_cancel) begin
             l2_copy[push_line] = committed_line(push_line);
-            push_clean(push_line);
+            if (!push_touched) push_clean(push_line);
           end else begin
             pushes_cancelled++;
           end
           push_pending = 0;
+          push_touched = 0;
         end
       end
     end
@@ -1402,6 +1415,12 @@ module tb_l1_sb;
       end
       model_touch(line);
       if (push_pending && (push_line == line) && (action != ProbeNone)) push_cancel = 1;
+      // Any act on the line while its push is in flight, from its start in the
+      // drain, leaves the line M after an accepted push (the design's own rule,
+      // seen through the drain's push state)
+      if ((way >= 0) && u_pipe.u_drain.push_busy_o && (u_pipe.u_drain.push_line_q == line)) begin
+        push_touched = 1;
+      end
     end
     locked = 0;
 
