@@ -239,8 +239,16 @@ outstanding, whether any fill of an ended transaction is still due, and
 whether the transaction is stalled. The first two leave out the gang pulse of
 the same cycle, which would otherwise close a combinational loop through the
 abort and commit engine. The fill count of an ended epoch starts in the cycle
-after the abort pulse, and a fill leaves it in the cycle its install is
-reported.
+after the abort pulse. A request leaves it in the cycle after the L2 has
+answered it from its own copy or has taken the last DAT flit of its fabric
+answer, which the L2 reports with the entry index. The install of such a fill
+can therefore come after the restart. It sets no bit, because the
+transactional work of an entry is marked ended by flags at the gang pulse.
+
+The entries and load slots compare no stored epoch. A transactional load or
+drain counts as live only if it was taken while its transaction was live, and
+its live flag is cleared at the commit or abort pulse. Work of an earlier
+transaction that waits across 256 epochs therefore never counts as current.
 
 A load answer waits in a register until the L1 pipeline takes it and is held
 unchanged meanwhile. When the transaction of a transactional load answered
@@ -378,7 +386,10 @@ pick reads a registered flag rather than the writeback phase.
 DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
-cycle t+2. While the pipeline holds the fill back, its buffer row is read
+cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
+cycle t+1, and the pipeline reports an L1 request that it answers from its own
+copy in the cycle after P2. The L1 MSHRs count the fills of an ended
+transaction by these reports (Section 3.6). While the pipeline holds the fill back, its buffer row is read
 again in every cycle, so RAM read data is never used later than the cycle
 after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
@@ -534,7 +545,9 @@ at the next clock edge:
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
 restart permission is given at least 3 cycles after the abort point and in
-the cycle the fill status falls.
+the cycle the fill status falls. The status falls in the cycle after the last
+DAT flit of the aborted transaction's fills, however many fills wait in the
+L2 fill queue.
 
 7.4 Backoff and progress monitor
 --------------------------------
@@ -595,8 +608,8 @@ L1 pseudo-LRU                          L1 pipeline    896       flops
 L1 load queues (2 x 4 entries)         L1 pipeline    520       flops
 L1 fill line                           L1 pipeline    512       flops
 L1 MSHR load slot data (32 x 64)       L1 MSHRs       2,048     flops
-L1 MSHR slot masks, epochs, words      L1 MSHRs       640       flops
-L1 MSHR entry fields (16 entries)      L1 MSHRs       818       flops
+L1 MSHR slot masks, words              L1 MSHRs       384       flops
+L1 MSHR entry fields (16 entries)      L1 MSHRs       482       flops
 Store buffer addresses (16 x 45)       store buffer   720       flops
 Store buffer data (16 x 64)            store buffer   1,024     flops
 Store buffer masks, epochs, flags      store buffer   272       flops

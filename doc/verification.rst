@@ -387,6 +387,9 @@ Tests                                            Case
 ``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
 ``abort_l1_capacity_fill_in_flight``             the capacity tests with the fills a few cycles
 ``abort_l2_capacity_fill_in_flight``             after the trigger
+``abort_many_fills``                             restart after an ABORT with eight fills answered
+                                                 back to back, faster than the L1 installs them
+``abort_many_fills_victims``                     the same with a dirty L1 victim for every fill
 ``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
 ================================================ ==================================================
 

@@ -466,3 +466,86 @@
     command_expect(CmdCommit, CmdOk, 0, "commit after the restart");
     check_quiet(what);
   endtask
+
+  // ===========================================================================
+  // Restart behind a queue of fills
+  // ===========================================================================
+
+  // Misses of eight lines are answered back to back after an ABORT, the last one a
+  // transactional fill. The L1 installs a line every five cycles and the Data
+  // messages arrive every two, so the last fill of the transaction reaches the L1
+  // well after its DAT flit. With dirty_victims every fill first evicts an M line.
+  task automatic abort_many_fills(bit dirty_victims = 1'b0);
+    localparam int unsigned Lines = 8;
+    line_addr_t lines  [Lines];
+    logic       tx     [Lines];
+    int         ids    [Lines];
+    message_t   m;
+    int         event_cycle;
+    int         last_dat;
+    int         restart_cycle;
+    int         bound;
+    restart_t   payload;
+    word_t      data;
+    ld_status_e status;
+
+    for (int k = 0; k < Lines; k++) begin
+      lines[k] = line_at(720 + k, k);
+      tx[k]    = (k % 3 != 0);
+      scripted[lines[k]] = 1'b1;
+    end
+    if (dirty_victims) begin
+      for (int k = 0; k < 32; k++) store(word_at(line_at(740 + k, k % 16), 0), 64'hD1D1_0000 + k, 1'b0);
+      drain_wait(400);
+    end
+
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    for (int k = 0; k < Lines; k++) issue_load(k % 2, word_at(lines[k], 1), tx[k], ids[k]);
+    for (int k = 0; k < Lines; k++) begin
+      expect_req(lines[k], m);
+      if (m.msg != MsgGetS || m.tx != tx[k]) fail($sformatf("many fills: request %0d %s", k, msg_text(m)));
+    end
+    drain_wait(10);
+    if (restart_q.size() != 0 || restart_valid) fail("many fills: restart before the abort");
+
+    command_expect(CmdAbort, CmdAborted, 0, "abort with fills outstanding", 8'h3C);
+    event_cycle = cmd_accept_cycle;
+    for (int k = 0; k < Lines; k++) send_data(lines[k], MesiE, memory_of(lines[k]));
+    wait_dat_idle();
+    last_dat = dat_last_cycle;
+
+    begin
+      int waited = 0;
+      while (restart_q.size() == 0) begin
+        tick();
+        if (++waited > ReqTimeout) hang("many fills: no restart");
+      end
+    end
+    payload       = restart_q.pop_front();
+    restart_cycle = restart_cycle_q.pop_front();
+    if (payload.cause != CauseExplicit || payload.code != 8'h3C) begin
+      fail($sformatf("many fills: restart cause %s code 0x%0h", payload.cause.name(), payload.code));
+    end
+    bound = event_cycle + int'(AbortLimit + EventLimit);
+    if (last_dat + int'(AbortLimit) > bound) bound = last_dat + int'(AbortLimit);
+    $display("many fills: ABORT accepted %0d, last DAT %0d, restart valid %0d: %0d cycles after the last DAT flit (limit %0d)",
+             event_cycle, last_dat, restart_cycle, restart_cycle - last_dat, AbortLimit);
+    if (restart_cycle <= last_dat) fail("many fills: restart raised with a fill outstanding");
+    if (restart_cycle > bound) fail($sformatf("many fills: restart in cycle %0d, after cycle %0d", restart_cycle, bound));
+
+    for (int k = 0; k < Lines; k++) begin
+      wait_load(k % 2, ids[k], data, status);
+      if (tx[k] && status != LdAborted) fail($sformatf("many fills: transactional load %0d answered LdOk", k));
+      if (!tx[k] && (status != LdOk || data != word_of(memory_of(lines[k]), 1))) begin
+        fail($sformatf("many fills: plain load %0d %s 0x%0h", k, status.name(), data));
+      end
+    end
+    for (int k = 0; k < Lines; k++) wait_compack(lines[k]);
+
+    command_expect(CmdBegin, CmdOk, 1, "begin after the restart");
+    for (int k = 0; k < Lines; k++) begin
+      load_expect(word_at(lines[k], 2), 1'b1, word_of(memory_of(lines[k]), 2), "read after the restart");
+    end
+    command_expect(CmdCommit, CmdOk, 0, "commit after the restart");
+    check_quiet("many fills");
+  endtask

@@ -1072,6 +1072,8 @@
       "abort_nack_order":          abort_case(CauseNackOrder);
       "abort_nesting":             abort_case(CauseNesting);
       "abort_explicit":            abort_case(CauseExplicit);
+      "abort_many_fills":          abort_many_fills();
+      "abort_many_fills_victims":  abort_many_fills(1'b1);
       "snoop_random":              snoop_random();
       "dr1_committed_increment":   dr1_committed_increment();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();

@@ -42,6 +42,12 @@ module bft_l1_mshr
   input  logic                          l2m_l1m_nack_valid_i,
   input  l1_mshr_idx_t                  l2m_l1m_nack_i,
 
+  // Request answered from the L2 or by the fabric
+  input  logic                          l2_l1m_hit_valid_i,
+  input  l1_mshr_idx_t                  l2_l1m_hit_i,
+  input  logic                          l2m_l1m_answered_valid_i,
+  input  l1_mshr_idx_t                  l2m_l1m_answered_i,
+
   // Retry delay for the growth step of the Nacked entry
   output backoff_step_t                 l1m_bo_step_o,
   input  backoff_t                      bo_l1m_delay_i,
@@ -87,10 +93,14 @@ module bft_l1_mshr
     return tx_live && (epoch == tx_epoch);
   endfunction
 
-  // The abort pulse already counts as the end of the transaction
+  // The abort pulse already counts as the end of the transaction. Transactional
+  // work is marked ended by flags at either gang pulse, so waiting work never
+  // compares its epoch again.
   logic tx_live;
+  logic tx_end;
 
   assign tx_live = tx_state_i.active && !ac_gang_i.abort_clear;
+  assign tx_end  = ac_gang_i.abort_clear || ac_gang_i.commit_clear;
 
   // ===========================================================================
   // Entry state
@@ -102,12 +112,12 @@ module bft_l1_mshr
   backoff_t     count_q        [Entries];
   logic         ntx_load_q     [Entries];
   logic         tx_load_q      [Entries];
-  epoch_t       tx_epoch_q     [Entries];
   logic         has_drain_q    [Entries];
   logic         drain_tx_q     [Entries];
-  epoch_t       drain_epoch_q  [Entries];
+  logic         drain_live_q   [Entries];
   logic         sent_tx_q      [Entries];
-  epoch_t       sent_epoch_q   [Entries];
+  logic         sent_live_q    [Entries];
+  logic         answered_q     [Entries];
   logic         retried_q      [Entries];
   backoff_step_t nacks_q       [Entries];
   entry_vec_t   nacked_q;
@@ -125,6 +135,7 @@ module bft_l1_mshr
   entry_vec_t beat_now;
   entry_vec_t done_now;
   entry_vec_t nack_now;
+  entry_vec_t answered_now;
   entry_vec_t load_ok;
   entry_vec_t drain_ok;
   logic       drain_held;
@@ -135,10 +146,8 @@ module bft_l1_mshr
       working[entry]  = (state_q[entry] != EntryFree) && (state_q[entry] != EntrySettle);
       free_vec[entry] = (state_q[entry] == EntryFree);
 
-      live_tx[entry]  = (tx_load_q[entry] &&
-                         current(tx_epoch_q[entry], tx_live, tx_state_i.epoch)) ||
-                        (has_drain_q[entry] && drain_tx_q[entry] &&
-                         current(drain_epoch_q[entry], tx_live, tx_state_i.epoch));
+      live_tx[entry]  = tx_live &&
+                        (tx_load_q[entry] || (has_drain_q[entry] && drain_live_q[entry]));
       live_ntx[entry] = ntx_load_q[entry] || (has_drain_q[entry] && !drain_tx_q[entry]);
 
       // Nothing left that needs the line, so the entry frees instead of sending
@@ -149,6 +158,9 @@ module bft_l1_mshr
       done_now[entry] = l1_l1m_fill_done_valid_i &&
                         (l1_l1m_fill_done_i.idx == l1_mshr_idx_t'(entry));
       nack_now[entry] = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
+      answered_now[entry] = (l2_l1m_hit_valid_i && (l2_l1m_hit_i == l1_mshr_idx_t'(entry))) ||
+                            (l2m_l1m_answered_valid_i &&
+                             (l2m_l1m_answered_i == l1_mshr_idx_t'(entry)));
 
       // A load merges only before the first beat, so every word it needs is still to come.
       // Nothing merges in the cycle of a Nack, which may free the entry, and a drain not
@@ -274,7 +286,6 @@ module bft_l1_mshr
   entry_vec_t set_ntx;
   entry_vec_t set_tx;
   entry_vec_t set_drain;
-  epoch_t     set_tx_epoch [Entries];
   miss_t      alloc_miss   [Entries];
   logic       drain_tx;
   epoch_t     drain_epoch;
@@ -287,7 +298,6 @@ module bft_l1_mshr
       set_ntx[entry]      = 1'b0;
       set_tx[entry]       = 1'b0;
       set_drain[entry]    = 1'b0;
-      set_tx_epoch[entry] = '0;
       alloc_miss[entry]   = l1_l1m_miss_i[0];
       for (int unsigned handoff = 0; handoff < NumHandoffs; handoff++) begin
         if (ack[handoff] && target[handoff][entry]) begin
@@ -302,8 +312,7 @@ module bft_l1_mshr
           end else if (!l1_l1m_miss_i[handoff].tx) begin
             set_ntx[entry] = 1'b1;
           end else if (current(l1_l1m_miss_i[handoff].epoch, tx_live, tx_state_i.epoch)) begin
-            set_tx[entry]       = 1'b1;
-            set_tx_epoch[entry] = l1_l1m_miss_i[handoff].epoch;
+            set_tx[entry] = 1'b1;
           end
         end
       end
@@ -485,19 +494,40 @@ module bft_l1_mshr
     // Work held by the entry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ntx_load_q[entry]  <= 1'b0;
-        tx_load_q[entry]   <= 1'b0;
-        has_drain_q[entry] <= 1'b0;
-        retried_q[entry]   <= 1'b0;
+        ntx_load_q[entry]   <= 1'b0;
+        tx_load_q[entry]    <= 1'b0;
+        has_drain_q[entry]  <= 1'b0;
+        drain_live_q[entry] <= 1'b0;
+        sent_live_q[entry]  <= 1'b0;
+        answered_q[entry]   <= 1'b0;
+        retried_q[entry]    <= 1'b0;
       end else begin
         if (alloc_now[entry] || set_ntx[entry]) begin
           ntx_load_q[entry] <= set_ntx[entry];
         end
-        if (alloc_now[entry] || set_tx[entry]) begin
+        if (tx_end) begin
+          tx_load_q[entry] <= 1'b0;
+        end else if (alloc_now[entry] || set_tx[entry]) begin
           tx_load_q[entry] <= set_tx[entry];
         end
         if (alloc_now[entry] || set_drain[entry]) begin
           has_drain_q[entry] <= set_drain[entry];
+        end
+        if (tx_end) begin
+          drain_live_q[entry] <= 1'b0;
+        end else if (alloc_now[entry] || set_drain[entry]) begin
+          drain_live_q[entry] <= set_drain[entry] && drain_tx &&
+                                 current(drain_epoch, tx_live, tx_state_i.epoch);
+        end
+        if (tx_end) begin
+          sent_live_q[entry] <= 1'b0;
+        end else if (sent_now) begin
+          sent_live_q[entry] <= live_tx[entry];
+        end
+        if (alloc_now[entry] || sent_now) begin
+          answered_q[entry] <= 1'b0;
+        end else if (answered_now[entry]) begin
+          answered_q[entry] <= 1'b1;
         end
         if (alloc_now[entry] || nack_now[entry]) begin
           retried_q[entry] <= !alloc_now[entry];
@@ -510,16 +540,11 @@ module bft_l1_mshr
         line_q[entry] <= alloc_miss[entry].line;
         req_q[entry]  <= alloc_miss[entry].req;
       end
-      if (set_tx[entry]) begin
-        tx_epoch_q[entry] <= set_tx_epoch[entry];
-      end
       if (set_drain[entry]) begin
-        drain_tx_q[entry]    <= drain_tx;
-        drain_epoch_q[entry] <= drain_epoch;
+        drain_tx_q[entry] <= drain_tx;
       end
       if (sent_now) begin
-        sent_tx_q[entry]    <= live_tx[entry];
-        sent_epoch_q[entry] <= tx_state_i.epoch;
+        sent_tx_q[entry] <= live_tx[entry];
       end
     end
   end
@@ -535,7 +560,6 @@ module bft_l1_mshr
   l1_mshr_idx_t [Slots-1:0]    slot_entry_q;
   logic [WordIdxWidth-1:0]     slot_word_q  [Slots];
   logic                        slot_tx_q    [Slots];
-  epoch_t                      slot_epoch_q [Slots];
   word_t                       slot_data_q  [Slots];
   byte_mask_t                  slot_mask_q  [Slots];
 
@@ -618,12 +642,18 @@ module bft_l1_mshr
         slot_valid_q[slot] <= 1'b1;
         slot_ready_q[slot] <= 1'b0;
         slot_dead_q[slot]  <= slot_miss[slot].tx &&
-                              !current(slot_miss[slot].epoch, tx_live, tx_state_i.epoch);
-      end else if (slot_answer[slot]) begin
-        slot_valid_q[slot] <= 1'b0;
-        slot_ready_q[slot] <= 1'b0;
-      end else if (slot_valid_q[slot] && released) begin
-        slot_ready_q[slot] <= 1'b1;
+                              (!current(slot_miss[slot].epoch, tx_live, tx_state_i.epoch) ||
+                               tx_end);
+      end else begin
+        if (slot_answer[slot]) begin
+          slot_valid_q[slot] <= 1'b0;
+          slot_ready_q[slot] <= 1'b0;
+        end else if (slot_valid_q[slot] && released) begin
+          slot_ready_q[slot] <= 1'b1;
+        end
+        if (tx_end && slot_tx_q[slot]) begin
+          slot_dead_q[slot] <= 1'b1;
+        end
       end
     end
 
@@ -633,7 +663,6 @@ module bft_l1_mshr
         slot_entry_q[slot] <= slot_target[slot];
         slot_word_q[slot]  <= slot_miss[slot].word;
         slot_tx_q[slot]    <= slot_miss[slot].tx;
-        slot_epoch_q[slot] <= slot_miss[slot].epoch;
         slot_data_q[slot]  <= slot_miss[slot].fwd_data;
         slot_mask_q[slot]  <= slot_miss[slot].fwd_mask;
       end else if (slot_beat[slot]) begin
@@ -654,9 +683,6 @@ module bft_l1_mshr
   ld_rsp_t                    ans_q [NumLoadPorts];
   logic    [NumLoadPorts-1:0] ans_live_q;
   logic    [NumLoadPorts-1:0] ans_ended_q;
-  logic                       tx_end;
-
-  assign tx_end = ac_gang_i.abort_clear || ac_gang_i.commit_clear;
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_answer
     logic [LoadIds-1:0] cand;
@@ -706,14 +732,13 @@ module bft_l1_mshr
       end
     end
 
-    // A transactional load of an ended epoch is answered ABORTED with zero data. One
-    // taken while no transaction was live stays ABORTED even if a new transaction has
-    // since begun under the same epoch number.
+    // A transactional load of an ended transaction is answered ABORTED with zero data.
+    // One taken while no transaction was live stays ABORTED even if a new transaction
+    // has since begun under the same epoch number.
     always_ff @(posedge clk_i) begin
       if (load) begin
         ans_q[port].id <= load_id_t'(pick_id);
-        if (slot_dead_q[pick] ||
-            (slot_tx_q[pick] && !current(slot_epoch_q[pick], tx_live, tx_state_i.epoch))) begin
+        if (slot_dead_q[pick] || (slot_tx_q[pick] && !tx_live)) begin
           ans_q[port].status <= LdAborted;
           ans_q[port].data   <= '0;
         end else begin
@@ -731,8 +756,7 @@ module bft_l1_mshr
         ans_live_q[port]  <= 1'b0;
         ans_ended_q[port] <= 1'b0;
       end else if (load) begin
-        ans_live_q[port]  <= slot_tx_q[pick] && !slot_dead_q[pick] &&
-                             current(slot_epoch_q[pick], tx_live, tx_state_i.epoch);
+        ans_live_q[port]  <= slot_tx_q[pick] && !slot_dead_q[pick] && tx_live;
         ans_ended_q[port] <= 1'b0;
       end else if (ans_valid_q[port] && tx_end) begin
         ans_ended_q[port] <= 1'b1;
@@ -754,8 +778,9 @@ module bft_l1_mshr
   logic fills_pending;
 
   // The commit and abort status leaves out the gang pulse, which the engine derives
-  // from it in the same cycle. A fill stops counting in the cycle its install is
-  // reported, as the entry holds nothing of it after that edge.
+  // from it in the same cycle. A request of an ended transaction stops counting once
+  // the L2 or the fabric has answered it. Its fill or Nack may still be on its way,
+  // but it sets no bit.
   always_comb begin
     wake             = 1'b0;
     tx_pending       = 1'b0;
@@ -764,19 +789,14 @@ module bft_l1_mshr
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       wake |= release_now[entry] && has_drain_q[entry];
       tx_pending |= working[entry] &&
-                    ((tx_load_q[entry] &&
-                      current(tx_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)) ||
-                     (has_drain_q[entry] && drain_tx_q[entry] &&
-                      current(drain_epoch_q[entry], tx_state_i.active, tx_state_i.epoch)));
-      fills_pending |= ((state_q[entry] == EntrySent) ||
-                        ((state_q[entry] == EntryFill) && !done_now[entry])) &&
-                       sent_tx_q[entry] && (sent_epoch_q[entry] != tx_state_i.epoch);
-      l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] &&
-                                current(tx_epoch_q[entry], tx_live, tx_state_i.epoch);
+                    (tx_load_q[entry] || (has_drain_q[entry] && drain_live_q[entry]));
+      fills_pending |= (state_q[entry] == EntrySent) &&
+                       !answered_q[entry] && !answered_now[entry] &&
+                       sent_tx_q[entry] && !sent_live_q[entry];
+      l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] && tx_live;
     end
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] && !slot_dead_q[slot] &&
-                    current(slot_epoch_q[slot], tx_state_i.active, tx_state_i.epoch);
+      tx_pending |= slot_valid_q[slot] && slot_tx_q[slot] && !slot_dead_q[slot];
     end
   end
 

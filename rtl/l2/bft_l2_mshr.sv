@@ -52,6 +52,10 @@ module bft_l2_mshr
   output nack_info_t      l2m_cru_nack_o,
   output logic            l2m_cru_nack_pending_o,
 
+  // L1 request answered by the fabric
+  output logic            l2m_l1m_answered_valid_o,
+  output l1_mshr_idx_t    l2m_l1m_answered_o,
+
   // Status
   output logic            l2m_ac_tx_pending_o
 );
@@ -530,6 +534,26 @@ module bft_l2_mshr
   assign dat_first     = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && !dat_hdr.beat));
   assign dat_last      = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && dat_hdr.beat));
   assign dat_idx       = req_encode(req_dat_hit);
+
+  // Last flit of the answer to an L1 request, for the fill count of ended epochs
+  logic         answered_valid_q;
+  l1_mshr_idx_t answered_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_valid_q <= 1'b0;
+    end else begin
+      answered_valid_q <= dat_last && (req_dat_hit != '0) &&
+                          (req_entry_q[dat_idx].origin == OriginL1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    answered_idx_q <= req_entry_q[dat_idx].l1_idx;
+  end
+
+  assign l2m_l1m_answered_valid_o = answered_valid_q;
+  assign l2m_l1m_answered_o       = answered_idx_q;
 
   // ===========================================================================
   // Fill line buffer

@@ -51,6 +51,10 @@ module bft_l2_pipe
   output logic                        l2_l1m_nack_valid_o,
   output l1_mshr_idx_t                l2_l1m_nack_o,
 
+  // L1 MSHR request answered from the L2
+  output logic                        l2_l1m_hit_valid_o,
+  output l1_mshr_idx_t                l2_l1m_hit_o,
+
   // L2 MSHRs
   output logic                        l2p_l2m_alloc_valid_o,
   input  logic                        l2m_l2p_alloc_ready_i,
@@ -616,6 +620,25 @@ module bft_l2_pipe
 
   assign l2_l1m_nack_valid_o = nack_l1;
   assign l2_l1m_nack_o       = l2m_l2p_fill_i.l1_idx;
+
+  // L1 request answered from the L2 without a fabric request
+  logic         hit_valid_q;
+  l1_mshr_idx_t hit_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_valid_q <= 1'b0;
+    end else begin
+      hit_valid_q <= fq_alloc && (p2_op_q == OpReq);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hit_idx_q <= p2_req.idx;
+  end
+
+  assign l2_l1m_hit_valid_o = hit_valid_q;
+  assign l2_l1m_hit_o       = hit_idx_q;
 
   assign l2_l1_push_rsp_valid_o    = p2_valid_q && (p2_op_q == OpPush);
   assign l2_l1_push_rsp_o.line     = p2_line_q;

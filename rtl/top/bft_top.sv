@@ -186,6 +186,10 @@ module bft_top
   fill_t        l2_l1_fill;
   logic         l2_l1m_nack_valid;
   l1_mshr_idx_t l2_l1m_nack;
+  logic         l2_l1m_hit_valid;
+  l1_mshr_idx_t l2_l1m_hit;
+  logic         l2m_l1m_answered_valid;
+  l1_mshr_idx_t l2m_l1m_answered;
 
   // L1 probe port
   logic            snp_l1_look_valid;
@@ -444,6 +448,10 @@ module bft_top
     .l1_l1m_fill_done_i       (l1_l1m_fill_done),
     .l2m_l1m_nack_valid_i     (l2_l1m_nack_valid),
     .l2m_l1m_nack_i           (l2_l1m_nack),
+    .l2_l1m_hit_valid_i       (l2_l1m_hit_valid),
+    .l2_l1m_hit_i             (l2_l1m_hit),
+    .l2m_l1m_answered_valid_i (l2m_l1m_answered_valid),
+    .l2m_l1m_answered_i       (l2m_l1m_answered),
     .l1m_bo_step_o            (l1m_bo_step),
     .bo_l1m_delay_i           (bo_l1m_delay),
     .l1m_l1_ans_valid_o       (l1m_l1_ans_valid),
@@ -509,6 +517,8 @@ module bft_top
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
+    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
+    .l2_l1m_hit_o              (l2_l1m_hit),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
@@ -577,6 +587,8 @@ module bft_top
     .cru_l2m_nack_ready_i      (cru_l2m_nack_ready),
     .l2m_cru_nack_o            (l2m_cru_nack),
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
+    .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
+    .l2m_l1m_answered_o        (l2m_l1m_answered),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
   );
 

@@ -49,6 +49,8 @@ module tb_l1_mshr;
   fill_done_t                    fill_done;
   logic                          nack_valid;
   l1_mshr_idx_t                  nack_idx;
+  logic                          answered_valid;
+  l1_mshr_idx_t                  answered_idx;
   backoff_step_t                 bo_step;
   backoff_t                      delay;
   logic     [NumLoadPorts-1:0]   ans_valid;
@@ -79,6 +81,10 @@ module tb_l1_mshr;
     .l1_l1m_fill_done_i       (fill_done),
     .l2m_l1m_nack_valid_i     (nack_valid),
     .l2m_l1m_nack_i           (nack_idx),
+    .l2_l1m_hit_valid_i       (1'b0),
+    .l2_l1m_hit_i             ('0),
+    .l2m_l1m_answered_valid_i (answered_valid),
+    .l2m_l1m_answered_i       (answered_idx),
     .l1m_bo_step_o            (bo_step),
     .bo_l1m_delay_i           (delay),
     .l1m_l1_ans_valid_o       (ans_valid),
@@ -182,6 +188,7 @@ module tb_l1_mshr;
 
   bit          drain_busy;
   bit          drain_acked;
+  bit          drain_ended;
   miss_t       drain_miss;
   int unsigned drains_done;
 
@@ -261,11 +268,13 @@ module tb_l1_mshr;
     int unsigned due;
     int unsigned beats;
     int unsigned sent_cycle;
+    bit          answered;
   } outstanding_t;
 
   outstanding_t outstanding [$];
   l1_mshr_idx_t done_queue [$];
   bit           entry_out [L1MshrEntries];
+  bit           entry_answered [L1MshrEntries];
   line_addr_t   entry_line [L1MshrEntries];
   bit           entry_nacked [L1MshrEntries];
   req_kind_e    entry_req [L1MshrEntries];
@@ -292,6 +301,7 @@ module tb_l1_mshr;
     bit          beat_sent;
     fill_fire       = 1'b0;
     nack_valid      = 1'b0;
+    answered_valid    = 1'b0;
     fill_done_valid = 1'b0;
     beat_sent       = 0;
 
@@ -303,9 +313,20 @@ module tb_l1_mshr;
       fill_done.way       = '0;
     end
 
-    // One beat or one Nack each per cycle, oldest due first
+    // One beat or one Nack each per cycle, oldest due first. The answer of a
+    // request is reported at least one cycle before its first beat or its Nack.
     for (int index = 0; index < outstanding.size(); index++) begin
       if (outstanding[index].due > cycle) continue;
+      if (!outstanding[index].answered) begin
+        if (!answered_valid && chance(70)) begin
+          answered_valid = 1'b1;
+          answered_idx   = outstanding[index].req.idx;
+          outstanding[index].answered = 1;
+          outstanding[index].due    = cycle + 1 + ($urandom % 3);
+          break;
+        end
+        continue;
+      end
       if ((outstanding[index].beats == 0) && outstanding[index].req.tx && !nack_valid &&
           chance(nack_pct)) begin
         nack_valid = 1'b1;
@@ -367,7 +388,7 @@ module tb_l1_mshr;
       end
     end
     if (drain_busy && drain_acked && (drain_miss.line == line)) begin
-      if (drain_miss.tx ? live_now(drain_miss.epoch, with_gang) : !tx_only) return 1;
+      if (drain_miss.tx ? (!drain_ended && live_now(drain_miss.epoch, with_gang)) : !tx_only) return 1;
     end
     return 0;
   endfunction
@@ -383,7 +404,7 @@ module tb_l1_mshr;
         end
       end
     end
-    if (drain_busy && drain_acked && drain_miss.tx && tx_state.active &&
+    if (drain_busy && drain_acked && drain_miss.tx && !drain_ended && tx_state.active &&
         (drain_miss.epoch == tx_state.epoch)) begin
       return 1;
     end
@@ -434,11 +455,12 @@ module tb_l1_mshr;
         pending = req_valid && req.tx && (req.epoch != tx_state.epoch);
         foreach (entry_out[entry]) begin
           if (entry_out[entry] && sent_tx[entry] && (sent_epoch[entry] != tx_state.epoch) &&
-              !(fill_done_valid && (fill_done.idx == l1_mshr_idx_t'(entry)))) begin
+              !entry_answered[entry] && !(answered_valid && (answered_idx == l1_mshr_idx_t'(entry)))) begin
             pending = 1;
           end
         end
         if (fills_pending !== pending) fail($sformatf("fills_pending %0b", fills_pending));
+        if (answered_valid) entry_answered[answered_idx] = 1;
       end
 
       // Drain merge: a drain that meets a working entry of its line that asks for write
@@ -502,7 +524,8 @@ module tb_l1_mshr;
         sent_tx[req.idx]      = req.tx;
         sent_epoch[req.idx]   = req.epoch;
         outstanding.push_back('{req: req, due: cycle + 1 + ($urandom % fill_delay),
-                                beats: 0, sent_cycle: cycle});
+                                beats: 0, sent_cycle: cycle, answered: 0});
+        entry_answered[req.idx] = 0;
       end else if (retry) begin
         fail("retry pulse without a request");
       end
@@ -633,7 +656,14 @@ module tb_l1_mshr;
           end
         end
       end
-      if (miss_valid[2] && miss_ack[2]) drain_acked = 1;
+      // A transactional drain taken outside a live transaction, or in the cycle
+      // of its end, never counts as live
+      if (miss_valid[2] && miss_ack[2]) begin
+        drain_acked = 1;
+        drain_ended = !(tx_state.active && !gang.abort_clear && !gang.commit_clear);
+      end else if (drain_busy && drain_acked && (gang.abort_clear || gang.commit_clear)) begin
+        drain_ended = 1;
+      end
 
       if (wake) begin
         wake_cycle = cycle;
@@ -690,6 +720,8 @@ module tb_l1_mshr;
     fill_done       = '0;
     nack_valid      = 1'b0;
     nack_idx        = '0;
+    answered_valid    = 1'b0;
+    answered_idx      = '0;
     foreach (step_delay[step]) step_delay[step] = '0;
     ans_ready       = '0;
   endtask

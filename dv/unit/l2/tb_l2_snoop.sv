@@ -73,6 +73,8 @@ module tb_l2_snoop;
   own_req_t        sb_l2_own;
   logic            l2_sb_own_done_valid;
   line_addr_t      l2_sb_own_done;
+  logic            l2_l1m_hit_valid;
+  l1_mshr_idx_t    l2_l1m_hit;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -172,6 +174,8 @@ module tb_l2_snoop;
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
+    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
+    .l2_l1m_hit_o              (l2_l1m_hit),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),

@@ -115,6 +115,8 @@ module tb_l2_mshr;
     .cru_l2m_nack_ready_i      (cru_ready),
     .l2m_cru_nack_o            (cru_nack),
     .l2m_cru_nack_pending_o    (nack_pending),
+    .l2m_l1m_answered_valid_o  (answered_valid),
+    .l2m_l1m_answered_o        (answered_idx),
     .l2m_ac_tx_pending_o       (tx_pending)
   );
 
@@ -168,6 +170,20 @@ module tb_l2_mshr;
   } done_t;
 
   req_model_t reqs [line_addr_t];
+
+  // Answer of an L1 request, reported a cycle after its last DAT flit
+  logic         answered_valid;
+  l1_mshr_idx_t answered_idx;
+  bit           answered_due;
+  l1_mshr_idx_t answered_due_idx;
+  int unsigned  answered_seen;
+
+  function automatic void answer_done(line_addr_t line);
+    if (reqs.exists(line) && (reqs[line].alloc.origin == OriginL1)) begin
+      answered_due     = 1'b1;
+      answered_due_idx = reqs[line].alloc.l1_idx;
+    end
+  endfunction
   wb_model_t  wbs [line_addr_t];
   answer_t    answers [$];
   done_t      dones [$];
@@ -502,6 +518,7 @@ module tb_l2_mshr;
     if (dat_flit.hdr.msg == MsgData && dat_flit.hdr.beat) begin
       dat_busy   = 1'b0;
       dat_second = 1'b0;
+      answer_done(line);
       return;
     end
 
@@ -523,6 +540,7 @@ module tb_l2_mshr;
       dat_second = 1'b1;
     end else begin
       dat_busy = 1'b0;
+      answer_done(line);
     end
     if (dat_flit.hdr.msg == MsgNack) begin
       if ((reqs[line].alloc.origin == OriginL1) && reqs[line].alloc.tx && tx_state.active
@@ -927,6 +945,15 @@ module tb_l2_mshr;
     ack_take   = compack_valid && compack_ready;
     cru_take   = cru_valid && cru_ready;
 
+    // Answer reports of the DAT flits of the cycle before
+    if (init_done && ((answered_valid !== answered_due) ||
+                      (answered_due && (answered_idx !== answered_due_idx)))) begin
+      fail($sformatf("answer report %0b entry %0d, expected %0b entry %0d", answered_valid,
+                     answered_idx, answered_due, answered_due_idx));
+    end
+    if (answered_valid) answered_seen++;
+    answered_due = 1'b0;
+
     // Reset and initialization windows accept nothing
     if (!init_done) begin
       look_data_due = 1'b0;
@@ -1266,6 +1293,7 @@ module tb_l2_mshr;
     if (handoff_gap_max <= 8) begin
       fail("no Nack hand-off waited over 8 cycles after its report was taken");
     end
+    $display("answer reports %0d", answered_seen);
     if (errors != 0) begin
       $fatal(1, "%0d checks failed", errors);
     end

@@ -69,6 +69,8 @@ module tb_l2_sys;
   own_req_t        sb_l2_own;
   logic            l2_sb_own_done_valid;
   line_addr_t      l2_sb_own_done;
+  logic            l2_l1m_hit_valid;
+  l1_mshr_idx_t    l2_l1m_hit;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -134,6 +136,8 @@ module tb_l2_sys;
   logic            cru_l2m_nack_ready;
   nack_info_t      l2m_cru_nack;
   logic            l2m_cru_nack_pending;
+  logic            l2m_l1m_answered_valid;
+  l1_mshr_idx_t    l2m_l1m_answered;
   logic            l2m_ac_tx_pending;
 
   logic                                snp_l2p_pass_valid;
@@ -181,6 +185,8 @@ module tb_l2_sys;
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
+    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
+    .l2_l1m_hit_o              (l2_l1m_hit),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
@@ -246,6 +252,8 @@ module tb_l2_sys;
     .cru_l2m_nack_ready_i      (cru_l2m_nack_ready),
     .l2m_cru_nack_o            (l2m_cru_nack),
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
+    .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
+    .l2m_l1m_answered_o        (l2m_l1m_answered),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
   );
 
