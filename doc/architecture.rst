@@ -295,6 +295,13 @@ stores reflects a store from the cycle after its acceptance.
 A transactional store accepted outside a transaction is dropped and counted.
 At an abort every transactional entry is dropped at once.
 
+The store buffer compares no stored epoch for work that waits. A live
+transactional entry always belongs to the running transaction, because an
+abort marks every transactional entry dead and a commit waits until none is
+live. A dead entry that is sent again after a failed drain carries a dead
+flag, and D1 drops it by that flag however many epochs it has waited. The
+stored epoch is read only for drains and ownership requests of live entries.
+
 5. L2 Cache
 ===========
 

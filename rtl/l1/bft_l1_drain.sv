@@ -187,7 +187,9 @@ module bft_l1_drain
   // Entry still held by the store buffer (head <= ptr < tail)
   assign squash_live = ((squash_ptr_q - sb_l1_head_i) < (sb_l1_tail_i - sb_l1_head_i));
 
-  assign tx_current = tx_active_i && (d1_req_q.epoch == tx_epoch_i);
+  // A dead entry resent by the store buffer may have waited long enough for its
+  // epoch value to come round again, so its dead flag decides
+  assign tx_current = tx_active_i && (d1_req_q.epoch == tx_epoch_i) && !d1_req_q.dead;
   assign squash     = (squash_q && squash_live && (d1_req_q.ptr != squash_ptr_q)) || d2_fail;
   assign writable   = hit && ((hit_mesi == MesiE) || (hit_mesi == MesiM));
   assign tx_write   = d1_req_q.tx || (hit_write_set && tx_active_i);

@@ -84,6 +84,7 @@ module bft_store_buffer
   logic       hold_q;
   logic       resend_q;
   logic       held_own_q;
+  logic       held_dead_q;
 
   // Outputs
   logic       own_valid_q;
@@ -262,6 +263,8 @@ module bft_store_buffer
   // The entry on offer stays on offer until taken, even if an abort kills it meanwhile.
   // The L1 then drops it by its epoch. After a failed drain the failed entry is always
   // sent first, dead or not, because the L1 squashes every drain until it sees it again.
+  // A dead entry carries its dead flag, since the resend may come any number of epochs
+  // later.
   assign sb_l1_drain_valid_o = hold_q || resend_q ||
                                (init_done_i && !fail_q && send_occupied &&
                                 !dead_q[send_idx] && !done_q[send_idx]);
@@ -277,11 +280,13 @@ module bft_store_buffer
     sb_l1_drain_o.epoch    = epoch_q[send_idx];
     sb_l1_drain_o.ptr      = send_q;
     sb_l1_drain_o.own_open = hold_q ? held_own_q : own_busy_q[send_idx];
+    sb_l1_drain_o.dead     = hold_q ? held_dead_q : dead_q[send_idx];
   end
 
-  // The open flag is kept as first offered while the drain waits for ready
+  // The flags are kept as first offered while the drain waits for ready
   always_ff @(posedge clk_i) begin
-    held_own_q <= sb_l1_drain_o.own_open;
+    held_own_q  <= sb_l1_drain_o.own_open;
+    held_dead_q <= sb_l1_drain_o.dead;
   end
 
   // Drain answers

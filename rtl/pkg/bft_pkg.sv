@@ -309,6 +309,7 @@ package bft_pkg;
     epoch_t     epoch;
     sb_ptr_t    ptr;
     logic       own_open;
+    logic       dead;
   } drain_req_t;
 
   typedef enum logic [1:0] {

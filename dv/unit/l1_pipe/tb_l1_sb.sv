@@ -544,10 +544,12 @@ module tb_l1_sb;
     return 0;
   endfunction
 
-  // The open-ownership flag may change between sends of one entry
+  // The open-ownership and dead flags may change between sends of one entry
   function automatic bit same_store(drain_req_t first, drain_req_t second);
     first.own_open  = 1'b0;
     second.own_open = 1'b0;
+    first.dead      = 1'b0;
+    second.dead     = 1'b0;
     return first == second;
   endfunction
 

@@ -234,7 +234,8 @@ module tb_store_buffer;
   function automatic drain_status_e drain_answer(drain_req_t req);
     if (squash && (req.ptr != squash_ptr)) return DrainRetry;
     if (squash) squash = 0;
-    if (req.tx && !(tx_state.active && !gang.abort_clear && (req.epoch == tx_state.epoch))) begin
+    if (req.tx && (req.dead ||
+                   !(tx_state.active && !gang.abort_clear && (req.epoch == tx_state.epoch)))) begin
       return DrainDrop;
     end
     if (chance(miss_pct)) return DrainMiss;
@@ -496,6 +497,7 @@ module tb_store_buffer;
           fail($sformatf("drain payload of store %0d", seq));
         end
         if (stores[seq].finished) fail($sformatf("finished store %0d sent again", seq));
+        if (drain.dead && !stores[seq].dead) fail($sformatf("live store %0d sent as dead", seq));
         if (miss_open && (drain.ptr == miss_ptr)) fail("missed store resent before the wake");
       end
 
