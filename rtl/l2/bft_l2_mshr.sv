@@ -535,21 +535,33 @@ module bft_l2_mshr
   assign dat_last      = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && dat_hdr.beat));
   assign dat_idx       = req_encode(req_dat_hit);
 
-  // Last flit of the answer to an L1 request, for the fill count of ended epochs
+  // Last flit of the answer to an L1 request, for the fill count of ended epochs.
+  // The index is an AND-OR of the one-hot DAT match, which keeps the encode off
+  // this path.
   logic         answered_valid_q;
   l1_mshr_idx_t answered_idx_q;
+  logic         answered_l1;
+  l1_mshr_idx_t answered_idx;
+
+  always_comb begin
+    answered_l1  = 1'b0;
+    answered_idx = '0;
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      answered_l1  |= req_dat_hit[i] && (req_entry_q[i].origin == OriginL1);
+      answered_idx |= req_dat_hit[i] ? req_entry_q[i].l1_idx : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       answered_valid_q <= 1'b0;
     end else begin
-      answered_valid_q <= dat_last && (req_dat_hit != '0) &&
-                          (req_entry_q[dat_idx].origin == OriginL1);
+      answered_valid_q <= dat_last && answered_l1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    answered_idx_q <= req_entry_q[dat_idx].l1_idx;
+    answered_idx_q <= answered_idx;
   end
 
   assign l2m_l1m_answered_valid_o = answered_valid_q;
