@@ -396,9 +396,9 @@ DAT flit that completes a message in cycle t is offered to the pipeline in
 cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
 cycle t+1, and the pipeline reports an L1 request that it answers from its own
 copy in the cycle after P2. The L1 MSHRs count the fills of an ended
-transaction by these reports (Section 3.6). While the pipeline holds the fill back, its buffer row is read
-again in every cycle, so RAM read data is never used later than the cycle
-after its read. Data, Grant and Nack are handed to the pipeline whole. After
+transaction by these reports (Section 3.6). While the pipeline holds the fill
+back, its buffer row is read again in every cycle, so RAM read data is never
+used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
 snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
 L1 MSHR. It is also passed to the CRU when the request came from the L1, is
@@ -552,9 +552,10 @@ at the next clock edge:
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
 restart permission is given at least 3 cycles after the abort point and in
-the cycle the fill status falls. The status falls in the cycle after the last
-DAT flit of the aborted transaction's fills, however many fills wait in the
-L2 fill queue.
+the cycle the fill status falls. The status falls a cycle after the last DAT
+flit of the aborted transaction's fabric requests, or after the L2 has
+answered its last L1 request from its own copy, however many fills wait in
+the L2 fill queue.
 
 7.4 Backoff and progress monitor
 --------------------------------
