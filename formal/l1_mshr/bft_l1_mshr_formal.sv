@@ -18,6 +18,10 @@ module bft_l1_mshr_formal
   input  fill_done_t                  fill_done,
   input  logic                        nack_valid,
   input  l1_mshr_idx_t                nack_idx,
+  input  logic                        hit_valid,
+  input  l1_mshr_idx_t                hit_idx,
+  input  logic                        answered_valid,
+  input  l1_mshr_idx_t                answered_idx,
   input  backoff_t                    delay,
   input  logic     [NumLoadPorts-1:0] ans_ready
 );
@@ -95,6 +99,10 @@ module bft_l1_mshr_formal
     .l1_l1m_fill_done_i       (fill_done),
     .l2m_l1m_nack_valid_i     (nack_valid),
     .l2m_l1m_nack_i           (nack_idx),
+    .l2_l1m_hit_valid_i       (hit_valid),
+    .l2_l1m_hit_i             (hit_idx),
+    .l2m_l1m_answered_valid_i (answered_valid),
+    .l2m_l1m_answered_i       (answered_idx),
     .l1m_bo_step_o            (step),
     .bo_l1m_delay_i           (delay),
     .l1m_l1_ans_valid_o       (ans_valid),
