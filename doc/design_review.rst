@@ -345,10 +345,15 @@ it. A failing test is marked as such.
      - The L1 takes beat 0 of the next line in the cycle an install is
        reported, the L1 MSHRs drop a fill from the fill status in that cycle,
        and the abort and commit engine offers the restart in the cycle the
-       status falls. The restart still waits for every fill of the ended
-       epoch.
+       status falls. A request of the ended epoch now leaves the fill status
+       a cycle after the L2 has taken its last DAT flit or answered it from
+       its own copy, so the restart no longer waits for L1 installs. The L1
+       MSHR entries and load slots mark ended work by flags, so a fill
+       installed after the restart sets no bit.
      - ``abort_conflict_tx``, ``abort_fallback_lock``,
-       ``abort_l1_capacity_fill_in_flight``, formal ``abort_commit``
+       ``abort_l1_capacity_fill_in_flight``, ``abort_many_fills`` (restart 1
+       cycle after the last DAT flit with eight fills, 31 before),
+       ``abort_many_fills_victims``, formal ``abort_commit``
        (``restart_after_fills``), top-level ``randinit`` (failing, on
        another fault)
    * - WR-13
