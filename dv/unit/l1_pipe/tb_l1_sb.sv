@@ -32,6 +32,7 @@ module tb_l1_sb;
   bit          fill_exclusive;
   int unsigned fill_delay_min;
   int unsigned push_delay_max;
+  int unsigned push_delay_min = 1;
 
   longint unsigned cycle;
   int unsigned     errors;
@@ -1277,7 +1278,7 @@ module tb_l1_sb;
           push_pending = 1;
           push_line    = push.line;
           push_cancel  = push_lost;
-          push_wait    = $urandom_range(1, push_delay_max);
+          push_wait    = $urandom_range(push_delay_min, push_delay_max);
         end
       end else if (push_valid && !push_pending && (push_delay_max <= 6)
                    && !(look_valid && (look.line == push.line))
@@ -2037,6 +2038,8 @@ module tb_l1_sb;
     // A probe cancels a pending push, and the store checks permission again
     store({second, 3'd4}, 64'h5555_0000_0000_0004);
     settle();
+    // The push answer waits long enough for the look and the act to come first
+    push_delay_min = 30;
     push_delay_max = 40;
     start_tx();
     store({second, 3'd5}, 64'h7777_0000_0000_0005, '1, 1'b1);
@@ -2044,6 +2047,7 @@ module tb_l1_sb;
     probe(second, ProbeDowngrade, look_answer, act_answer);
     if (!act_answer.dirty) fail("downgrade of an M line returned no data");
     settle();
+    push_delay_min = 1;
     push_delay_max = 6;
     if (pushes_cancelled == 0) fail("push not cancelled");
     if (!model_write_set(second)) fail("store after a cancelled push did not set W");
