@@ -140,6 +140,10 @@ The drain takes one store per cycle from the store buffer in three stages:
 D0 reads the tag copy, D1 checks permission, D2 writes the bank with the byte
 mask and sets M, and W for a transactional store of the current transaction.
 A line in S gives a miss with Upgrade, a line absent gives a miss with GetX.
+A store whose ownership request is still open in the L2 is answered retry
+instead of miss. Its miss would only wait in the L2 behind that request while
+holding one of the 16 miss entries, which the load misses need to keep all 32
+L2 request entries busy.
 Every drain is answered in order with done, miss, retry or drop. A drain that
 missed is resent after the L1 MSHRs wake the store buffer.
 
@@ -239,8 +243,16 @@ outstanding, whether any fill of an ended transaction is still due, and
 whether the transaction is stalled. The first two leave out the gang pulse of
 the same cycle, which would otherwise close a combinational loop through the
 abort and commit engine. The fill count of an ended epoch starts in the cycle
-after the abort pulse, and a fill leaves it in the cycle its install is
-reported.
+after the abort pulse. A request leaves it in the cycle after the L2 has
+answered it from its own copy or has taken the last DAT flit of its fabric
+answer, which the L2 reports with the entry index. The install of such a fill
+can therefore come after the restart. It sets no bit, because the
+transactional work of an entry is marked ended by flags at the gang pulse.
+
+The entries and load slots compare no stored epoch. A transactional load or
+drain counts as live only if it was taken while its transaction was live, and
+its live flag is cleared at the commit or abort pulse. Work of an earlier
+transaction that waits across 256 epochs therefore never counts as current.
 
 A load answer waits in a register until the L1 pipeline takes it and is held
 unchanged meanwhile. When the transaction of a transactional load answered
@@ -269,6 +281,15 @@ epoch, so the L2 never counts a request of an ended transaction as pending
 work of the next one. The request only fetches write permission early, and no
 store depends on it.
 
+An entry whose request has left stays marked open until the L2 reports the end
+of a request for its line. The L2 reports a request it drops at its update
+stage and one whose fill or Nack it has passed on, a cycle later, with the
+line. A drain of an open entry is answered retry by the L1, and the store
+buffer resends it only once the entry is no longer open, unless an abort has
+made it dead. The open flag travels with the drain and is held while the
+drain waits for ready. A report for a line that another entry asks for again
+may close that entry early, which costs only a miss.
+
 After a miss or retry answer for entry p the store buffer resends p first,
 even if an abort has made it dead in the meantime. It resends only once every
 drain in flight has been answered and every miss has had its wake. A wake
@@ -277,6 +298,13 @@ stores reflects a store from the cycle after its acceptance.
 
 A transactional store accepted outside a transaction is dropped and counted.
 At an abort every transactional entry is dropped at once.
+
+The store buffer compares no stored epoch for work that waits. A live
+transactional entry always belongs to the running transaction, because an
+abort marks every transactional entry dead and a commit waits until none is
+live. A dead entry that is sent again after a failed drain carries a dead
+flag, and D1 drops it by that flag however many epochs it has waited. The
+stored epoch is read only for drains and ownership requests of live entries.
 
 5. L2 Cache
 ===========
@@ -369,9 +397,12 @@ pick reads a registered flag rather than the writeback phase.
 DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
-cycle t+2. While the pipeline holds the fill back, its buffer row is read
-again in every cycle, so RAM read data is never used later than the cycle
-after its read. Data, Grant and Nack are handed to the pipeline whole. After
+cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
+cycle t+1, and the pipeline reports an L1 request that it answers from its own
+copy in the cycle after P2. The L1 MSHRs count the fills of an ended
+transaction by these reports (Section 3.6). While the pipeline holds the fill
+back, its buffer row is read again in every cycle, so RAM read data is never
+used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
 snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
 L1 MSHR. It is also passed to the CRU when the request came from the L1, is
@@ -525,7 +556,10 @@ at the next clock edge:
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
 restart permission is given at least 3 cycles after the abort point and in
-the cycle the fill status falls.
+the cycle the fill status falls. The status falls a cycle after the last DAT
+flit of the aborted transaction's fabric requests, or after the L2 has
+answered its last L1 request from its own copy, however many fills wait in
+the L2 fill queue.
 
 7.4 Backoff and progress monitor
 --------------------------------
@@ -586,8 +620,8 @@ L1 pseudo-LRU                          L1 pipeline    896       flops
 L1 load queues (2 x 4 entries)         L1 pipeline    520       flops
 L1 fill line                           L1 pipeline    512       flops
 L1 MSHR load slot data (32 x 64)       L1 MSHRs       2,048     flops
-L1 MSHR slot masks, epochs, words      L1 MSHRs       640       flops
-L1 MSHR entry fields (16 entries)      L1 MSHRs       818       flops
+L1 MSHR slot masks, words              L1 MSHRs       384       flops
+L1 MSHR entry fields (16 entries)      L1 MSHRs       482       flops
 Store buffer addresses (16 x 45)       store buffer   720       flops
 Store buffer data (16 x 64)            store buffer   1,024     flops
 Store buffer masks, epochs, flags      store buffer   272       flops

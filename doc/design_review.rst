@@ -118,12 +118,14 @@ it. A failing test is marked as such.
      - high
      - The store buffer sends ownership requests straight to the L2 and
        writebacks have their own 8 entries, so 16 load or drain misses and 16
-       ownership requests fill the 32 entries.
-     - ``dr8_outstanding_loads_first`` passes with 32 fabric requests
-       outstanding (16 GetS, 16 GetX). ``dr8_outstanding_peak``, which starts
-       the loads and stores together, fails with 31, because the first
-       store's drain miss takes one of the 16 L1 miss entries.
-       ``l2s_directed`` fills the 32 entries at the L2 side.
+       ownership requests fill the 32 entries. A store whose ownership
+       request is still open is answered retry instead of miss and waits in
+       the store buffer until the L2 reports the request ended, so it takes
+       no miss entry that a load needs.
+     - ``dr8_outstanding_peak`` (loads and stores started together) and
+       ``dr8_outstanding_loads_first`` pass with 32 fabric requests
+       outstanding (16 GetS, 16 GetX). ``l2s_directed`` fills the 32 entries
+       at the L2 side.
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the
@@ -343,10 +345,15 @@ it. A failing test is marked as such.
      - The L1 takes beat 0 of the next line in the cycle an install is
        reported, the L1 MSHRs drop a fill from the fill status in that cycle,
        and the abort and commit engine offers the restart in the cycle the
-       status falls. The restart still waits for every fill of the ended
-       epoch.
+       status falls. A request of the ended epoch now leaves the fill status
+       a cycle after the L2 has taken its last DAT flit or answered it from
+       its own copy, so the restart no longer waits for L1 installs. The L1
+       MSHR entries and load slots mark ended work by flags, so a fill
+       installed after the restart sets no bit.
      - ``abort_conflict_tx``, ``abort_fallback_lock``,
-       ``abort_l1_capacity_fill_in_flight``, formal ``abort_commit``
+       ``abort_l1_capacity_fill_in_flight``, ``abort_many_fills`` (restart 1
+       cycle after the last DAT flit with eight fills, 31 before),
+       ``abort_many_fills_victims``, formal ``abort_commit``
        (``restart_after_fills``), top-level ``randinit`` (failing, on
        another fault)
    * - WR-13

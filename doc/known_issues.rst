@@ -10,7 +10,6 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
 - ``hot_counter_rw@verilator``: not rerun after the L1 drain fix of WR-14 (design review), because the 16-subsystem Verilator build did not finish on the loaded machine. Before it, core 1 read the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the symptom of WR-14 (a release store kept out of the L1 by readers of its line), which was diagnosed in ``zipf_mix`` under the simulator. The test passes under the simulator on this revision
 - ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
@@ -36,10 +35,9 @@ built".
 The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
-- the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
+- the snoop handler still compares 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on its snoop entries not waiting across 256 epochs. It was not checked (found by reading, not run). The L1 MSHRs and the store buffer mark ended work by flags instead
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run met 2.5 ns by 8.5 ps at full size and 23.7 ps at layout size, both into the store buffer forwarding register (from the probe lock head and from the load request port), and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
-- the L1 and store buffer testbench fails with ``+test=random +probes=30 +lines=24 +tx_stores=70`` at seeds 8 and 29 (a clean-copy push taken at once after a probe although the probe took the line), on this revision and on the one before the probe act fix; not diagnosed, and these seeds are not in the test list
-- the restart limit of Section 4.5 of the Interface Specification holds only while few fills wait ahead of the aborted transaction's last fill: the L1 installs one line every five cycles, more with a victim, and the restart waits for every fill of the ended epoch, so with about three or more other fills queued in the L2 fill queue when the last DAT flit is accepted the restart can come later than 24 cycles after it (found by reading, not run). ``abort_l1_capacity_fill_in_flight``, with three other fills ahead and one victim, measures exactly 24 cycles under the simulator
+- an L1 request of an aborted transaction that the L2 answers from its own copy counts for the restart until the L2 has placed its fill in the four-entry fill queue. With that queue full of fills that each need an L1 victim, the restart could come later than 24 cycles after the abort point (found by reading, not run). A request answered by the fabric stops counting a cycle after its last DAT flit
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

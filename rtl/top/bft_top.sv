@@ -171,6 +171,8 @@ module bft_top
   logic         sb_l2_own_valid;
   logic         l2_sb_own_ready;
   own_req_t     sb_l2_own;
+  logic         l2_sb_own_done_valid;
+  line_addr_t   l2_sb_own_done;
   logic         l1_l2_victim_valid;
   logic         l2_l1_victim_ready;
   victim_t      l1_l2_victim;
@@ -184,6 +186,10 @@ module bft_top
   fill_t        l2_l1_fill;
   logic         l2_l1m_nack_valid;
   l1_mshr_idx_t l2_l1m_nack;
+  logic         l2_l1m_hit_valid;
+  l1_mshr_idx_t l2_l1m_hit;
+  logic         l2m_l1m_answered_valid;
+  l1_mshr_idx_t l2m_l1m_answered;
 
   // L1 probe port
   logic            snp_l1_look_valid;
@@ -361,6 +367,8 @@ module bft_top
     .sb_l2_own_valid_o       (sb_l2_own_valid),
     .l2_sb_own_ready_i       (l2_sb_own_ready),
     .sb_l2_own_o             (sb_l2_own),
+    .l2_sb_own_done_valid_i  (l2_sb_own_done_valid),
+    .l2_sb_own_done_i        (l2_sb_own_done),
     .sb_ac_tx_empty_o        (sb_ac_tx_empty),
     .sb_apb_dropped_o        (sb_apb_dropped)
   );
@@ -440,6 +448,10 @@ module bft_top
     .l1_l1m_fill_done_i       (l1_l1m_fill_done),
     .l2m_l1m_nack_valid_i     (l2_l1m_nack_valid),
     .l2m_l1m_nack_i           (l2_l1m_nack),
+    .l2_l1m_hit_valid_i       (l2_l1m_hit_valid),
+    .l2_l1m_hit_i             (l2_l1m_hit),
+    .l2m_l1m_answered_valid_i (l2m_l1m_answered_valid),
+    .l2m_l1m_answered_i       (l2m_l1m_answered),
     .l1m_bo_step_o            (l1m_bo_step),
     .bo_l1m_delay_i           (bo_l1m_delay),
     .l1m_l1_ans_valid_o       (l1m_l1_ans_valid),
@@ -490,6 +502,8 @@ module bft_top
     .sb_l2_own_valid_i         (sb_l2_own_valid),
     .l2_sb_own_ready_o         (l2_sb_own_ready),
     .sb_l2_own_i               (sb_l2_own),
+    .l2_sb_own_done_valid_o    (l2_sb_own_done_valid),
+    .l2_sb_own_done_o          (l2_sb_own_done),
     .l1_l2_victim_valid_i      (l1_l2_victim_valid),
     .l2_l1_victim_ready_o      (l2_l1_victim_ready),
     .l1_l2_victim_i            (l1_l2_victim),
@@ -503,6 +517,8 @@ module bft_top
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
+    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
+    .l2_l1m_hit_o              (l2_l1m_hit),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
@@ -571,6 +587,8 @@ module bft_top
     .cru_l2m_nack_ready_i      (cru_l2m_nack_ready),
     .l2m_cru_nack_o            (l2m_cru_nack),
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
+    .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
+    .l2m_l1m_answered_o        (l2m_l1m_answered),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
   );
 
