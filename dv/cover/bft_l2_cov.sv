@@ -79,11 +79,12 @@ bind bft_snoop_rsp bft_l2_cov u_bft_snoop_rsp_cov (
   .race_hit       ({
     // SR-5
     snp_fab_rsp_valid_o && fab_snp_rsp_ready_i && !hold_q && !second_q
-        && (dataless_pick == '0) && (data_urgent != '0) && ((data_ready & ~urgent_i) != '0),
+        && ((choice[SnpEntries-1:0] & urgent_i & answer_data_i) != '0)
+        && ((data_ready & ~urgent_i) != '0),
     // SR-4 to DR-10
     4'b0,
     snp_fab_rsp_valid_o && fab_snp_rsp_ready_i && !hold_q && !second_q
-        && ((dataless_pick[SnpEntries-1:0] & nack_i) != '0) && (data_ready != '0),
+        && ((choice[SnpEntries-1:0] & nack_i) != '0) && (data_ready != '0),
     // DR-8 to DR-1
     8'b0
   })

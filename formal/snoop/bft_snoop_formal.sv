@@ -70,6 +70,7 @@ module bft_snoop_formal
   probe_act_t                  act;
   logic                        act_rsp_valid_q;
   probe_act_rsp_t              act_rsp_q;
+  beat_t                       act_beat_q;
   logic                        decide_valid;
   decide_req_t                 decide;
   decide_rsp_t                 decision;
@@ -117,6 +118,7 @@ module bft_snoop_formal
     .snp_l1_act_o            (act),
     .l1_snp_act_valid_i      (act_rsp_valid_q),
     .l1_snp_act_i            (act_rsp_q),
+    .l1_snp_act_beat_i       (act_beat_q),
     .snp_cru_decide_valid_o  (decide_valid),
     .cru_snp_decide_ready_i  (1'b1),
     .snp_cru_decide_o        (decide),
@@ -211,6 +213,7 @@ module bft_snoop_formal
         act_line_q[look.tag] <= look.line;
         look_rsp_q           <= '0;
         look_rsp_q.tag       <= look.tag;
+        look_rsp_q.lock      <= probe_lock_t'(look.tag);
         if ((look.line == LineX) && x_present_q) begin
           look_rsp_q.hit       <= 1'b1;
           look_rsp_q.state     <= x_state_q;
@@ -226,7 +229,9 @@ module bft_snoop_formal
                                                                           : x_locks_q - 1'b1;
       end
 
-      // Act against the state of this cycle; speculative data is marked in bit 0
+      // Act against the state of this cycle; speculative data is marked in
+      // bit 0 of both beats, and beat 1 follows a dirty answer
+      act_beat_q <= act_rsp_q.data;
       if (act_valid && act_ready) begin
         act_rsp_q     <= '0;
         act_rsp_q.tag <= act.tag;

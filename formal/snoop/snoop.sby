@@ -16,7 +16,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top bft_snoop_formal bft_pkg.sv bft_l2_pkg.sv bft_fifo.sv bft_fp_arb.sv bft_rr_arb.sv bft_snoop_rsp.sv bft_snoop.sv bft_snoop_formal.sv
+read_slang --top bft_snoop_formal bft_pkg.sv bft_l2_pkg.sv bft_fp_arb.sv bft_rr_arb.sv bft_snoop_rsp.sv bft_snoop.sv bft_snoop_formal.sv
 prep -top bft_snoop_formal
 memory_map
 opt -fast
@@ -24,7 +24,6 @@ opt -fast
 [files]
 rtl/pkg/bft_pkg.sv
 rtl/pkg/bft_l2_pkg.sv
-rtl/lib/bft_fifo.sv
 rtl/lib/bft_fp_arb.sv
 rtl/lib/bft_rr_arb.sv
 rtl/l2/bft_snoop_rsp.sv

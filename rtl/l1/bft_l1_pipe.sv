@@ -77,6 +77,7 @@ module bft_l1_pipe
   input  probe_act_t                    snp_l1_act_i,
   output logic                          l1_snp_act_valid_o,
   output probe_act_rsp_t                l1_snp_act_o,
+  output beat_t                         l1_snp_act_beat_o,
 
   // Every way of a set holds a write-set line
   output logic                          l1_ac_capacity_o
@@ -766,6 +767,7 @@ module bft_l1_pipe
     .snp_l1_act_i        (snp_l1_act_i),
     .l1_snp_act_valid_o  (l1_snp_act_valid_o),
     .l1_snp_act_o        (l1_snp_act_o),
+    .l1_snp_act_beat_o   (l1_snp_act_beat_o),
     .tag_busy_i          (look_hold),
     .tag_rd_en_o         (probe_tag_rd_en),
     .tag_rd_set_o        (probe_tag_rd_set),

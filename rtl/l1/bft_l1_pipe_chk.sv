@@ -88,9 +88,6 @@ module bft_l1_pipe_chk
     snp_l1_look_valid_i && !l1_snp_look_ready_o |=>
       snp_l1_look_valid_i && $stable(snp_l1_look_i));
 
-  act_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
-    snp_l1_act_valid_i && !l1_snp_act_ready_o |=> snp_l1_act_valid_i && $stable(snp_l1_act_i));
-
   drain_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
     sb_l1_drain_valid_i && !l1_sb_drain_ready_o |=>
       sb_l1_drain_valid_i && $stable(sb_l1_drain_i));
@@ -260,49 +257,53 @@ module bft_l1_pipe_chk
     l1_ac_capacity_o |-> (write_set_q[fill_set] == '1));
 
   // ===========================================================================
-  // Probe lock order
+  // Probe locks
   // ===========================================================================
 
-  localparam int unsigned NumLocks = 4;
-
-  probe_tag_t [NumLocks-1:0] look_tag_q;
-  logic [1:0]                look_rd_q;
-  logic [1:0]                look_wr_q;
-  logic [2:0]                look_count_q;
-  logic                      look_answer_due_q;
-  logic                      look_fire;
-  logic                      act_fire;
+  probe_tag_t [ProbeLocks-1:0] lock_tag_q;
+  logic [ProbeLocks-1:0]       lock_held_q;
+  logic                        look_answer_due_q;
+  logic                        read_end_due_q;
+  logic                        look_fire;
+  logic                        act_fire;
 
   assign look_fire = snp_l1_look_valid_i && l1_snp_look_ready_o;
   assign act_fire  = snp_l1_act_valid_i && l1_snp_act_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      look_rd_q         <= '0;
-      look_wr_q         <= '0;
-      look_count_q      <= '0;
+      lock_held_q       <= '0;
       look_answer_due_q <= 1'b0;
+      read_end_due_q    <= 1'b0;
     end else begin
       look_answer_due_q <= look_fire;
-      if (look_fire) begin
-        look_tag_q[look_wr_q] <= snp_l1_look_i.tag;
-        look_wr_q             <= look_wr_q + 1'b1;
+      read_end_due_q    <= l1_snp_act_valid_o && l1_snp_act_o.dirty;
+      for (int lock = 0; lock < ProbeLocks; lock++) begin
+        if (l1_snp_look_valid_o && (l1_snp_look_o.lock == probe_lock_t'(lock))) begin
+          lock_held_q[lock] <= 1'b1;
+          lock_tag_q[lock]  <= l1_snp_look_o.tag;
+        end else if (act_fire && (snp_l1_act_i.lock == probe_lock_t'(lock))) begin
+          lock_held_q[lock] <= 1'b0;
+        end
       end
-      if (act_fire) begin
-        look_rd_q <= look_rd_q + 1'b1;
-      end
-      look_count_q <= look_count_q + 3'(look_fire) - 3'(act_fire);
     end
   end
 
   look_answer_next_cycle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l1_snp_look_valid_o == look_answer_due_q);
 
-  locks_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    look_count_q <= 3'(NumLocks));
+  look_takes_free_lock : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_snp_look_valid_o |-> !lock_held_q[l1_snp_look_o.lock]);
 
-  act_in_look_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    act_fire |-> (look_count_q != '0) && (snp_l1_act_i.tag == look_tag_q[look_rd_q]));
+  // The snoop handler acts only on an answered look, naming its lock
+  act_names_its_lock : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    act_fire |-> lock_held_q[snp_l1_act_i.lock]
+                 && (lock_tag_q[snp_l1_act_i.lock] == snp_l1_act_i.tag));
+
+  // A dirty answer's beat 1 follows on its own output, so the next answer
+  // may come in that cycle, never in the cycle of the read's end
+  dirty_answer_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_end_due_q |-> !(l1_snp_act_valid_o && l1_snp_act_o.dirty));
 
   act_data_only_dirty : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l1_snp_act_valid_o && !l1_snp_act_o.dirty |-> (l1_snp_act_o.data == '0));

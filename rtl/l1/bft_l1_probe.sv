@@ -9,7 +9,7 @@ module bft_l1_probe
   parameter int unsigned L1Sets = L1SetsFull,
   localparam int unsigned SetWidth = (L1Sets > 1) ? $clog2(L1Sets) : 1,
   localparam int unsigned TagWidth = LineAddrWidth - SetWidth,
-  localparam int unsigned NumLocks = 4
+  localparam int unsigned NumLocks = ProbeLocks
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -22,12 +22,13 @@ module bft_l1_probe
   output logic                            l1_snp_look_valid_o,
   output probe_look_rsp_t                 l1_snp_look_o,
 
-  // Act on the oldest lock
+  // Act on the named lock
   input  logic                            snp_l1_act_valid_i,
   output logic                            l1_snp_act_ready_o,
   input  probe_act_t                      snp_l1_act_i,
   output logic                            l1_snp_act_valid_o,
   output probe_act_rsp_t                  l1_snp_act_o,
+  output beat_t                           l1_snp_act_beat_o,
 
   // Probe tag copy, shared with the fill look-up
   input  logic                            tag_busy_i,
@@ -35,7 +36,7 @@ module bft_l1_probe
   output logic [SetWidth-1:0]             tag_rd_set_o,
   input  logic [L1Ways-1:0][TagWidth-1:0] tag_rd_data_i,
 
-  // Line state of the looked line (look) and of the oldest lock (act)
+  // Line state of the looked line (look) and of the acting lock (act)
   output logic [SetWidth-1:0]             look_set_o,
   output line_addr_t                      look_line_o,
   input  set_state_t                      look_state_i,
@@ -68,10 +69,6 @@ module bft_l1_probe
   input  line_data_t                      line_rd_data_i
 );
 
-  localparam int unsigned LockPtrWidth = $clog2(NumLocks);
-
-  typedef logic [LockPtrWidth-1:0] lock_ptr_t;
-
   typedef struct packed {
     line_addr_t line;
     logic       resolved;
@@ -85,23 +82,41 @@ module bft_l1_probe
 
   logic [NumLocks-1:0]     valid_q;
   lock_t [NumLocks-1:0]    lock_q;
-  lock_ptr_t               head_q;
-  lock_ptr_t               tail_q;
-  logic [LockPtrWidth:0]   count_q;
 
+  logic [NumLocks-1:0]     free_lock;
+  probe_lock_t             new_lock;
   logic                    look_fire;
   logic                    act_fire;
-  lock_t                   head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The checker watches that the named lock is resolved
+  lock_t                   acting;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                    look_valid_q;
-  lock_ptr_t               look_ptr_q;
+  probe_lock_t             look_lock_q;
   probe_tag_t              look_tag_q;
   line_addr_t              look_line_q;
 
-  assign head = lock_q[head_q];
+  // Locks free in any order, so a look takes the lowest free one
+  bft_fp_arb #(
+    .Num (NumLocks)
+  ) u_lock_arb (
+    .req_i (~valid_q),
+    .gnt_o (free_lock)
+  );
 
-  assign l1_snp_look_ready_o = init_done_i && (count_q != (LockPtrWidth + 1)'(NumLocks))
-                               && !tag_busy_i;
+  always_comb begin
+    new_lock = '0;
+    for (int lock = NumLocks - 1; lock >= 0; lock--) begin
+      if (free_lock[lock]) begin
+        new_lock = probe_lock_t'(lock);
+      end
+    end
+  end
+
+  assign acting = lock_q[snp_l1_act_i.lock];
+
+  assign l1_snp_look_ready_o = init_done_i && (valid_q != '1) && !tag_busy_i;
   assign look_fire           = snp_l1_look_valid_i && l1_snp_look_ready_o;
   assign look_fire_o         = look_fire;
   assign tag_rd_en_o         = look_fire;
@@ -132,6 +147,7 @@ module bft_l1_probe
 
   assign l1_snp_look_valid_o     = look_valid_q;
   assign l1_snp_look_o.tag       = look_tag_q;
+  assign l1_snp_look_o.lock      = look_lock_q;
   assign l1_snp_look_o.hit       = hit;
   assign l1_snp_look_o.way       = hit_way;
   assign l1_snp_look_o.state     = hit ? look_state_i[hit_way].state : MesiI;
@@ -142,9 +158,10 @@ module bft_l1_probe
   // Act
   // ===========================================================================
 
-  logic           rsp_pending_q;
   logic           act_rsp_valid_q;
-  probe_act_rsp_t act_rsp_q;
+  probe_tag_t     act_rsp_tag_q;
+  probe_tag_t     read_tag_q;
+  beat_t          beat_q;
   mesi_e          act_mesi;
   logic           act_hit;
   logic           act_dirty;
@@ -152,24 +169,31 @@ module bft_l1_probe
   // The act holds to the looked line. Once the L2 takes that line as a victim
   // the act finds it absent, so it never reaches a line that a fill installs
   // in the same way.
-  assign act_set_o = head.line[SetWidth-1:0];
-  assign act_mesi  = act_state_i[head.way].state;
-  assign act_hit   = head.hit && !(gone_valid_i && (gone_set_i == act_set_o)
-                                   && (gone_way_i == head.way));
+  assign act_set_o = acting.line[SetWidth-1:0];
+  assign act_mesi  = act_state_i[acting.way].state;
+  assign act_hit   = acting.hit && !(gone_valid_i && (gone_set_i == act_set_o)
+                                     && (gone_way_i == acting.way));
   assign act_dirty = act_hit && (act_mesi == MesiM) && snp_l1_act_i.read_data;
 
-  assign l1_snp_act_ready_o = init_done_i && valid_q[head_q] && head.resolved
-                              && !rsp_pending_q && line_rd_idle_i;
+  // An act waits out the second cycle of any line read, so an act without
+  // data is never answered in the cycle in which a line read ends
+  assign l1_snp_act_ready_o = init_done_i && line_rd_idle_i;
   assign act_fire           = snp_l1_act_valid_i && l1_snp_act_ready_o;
 
   assign act_apply_o   = act_fire && act_hit;
-  assign act_way_o     = head.way;
+  assign act_way_o     = acting.way;
   assign act_action_o  = snp_l1_act_i.action;
   assign line_rd_req_o = act_fire && act_dirty;
-  assign line_rd_way_o = head.way;
+  assign line_rd_way_o = acting.way;
 
-  assign l1_snp_act_valid_o = act_rsp_valid_q;
-  assign l1_snp_act_o       = act_rsp_q;
+  // Dirty answer: beat 0 in the cycle the read ends, beat 1 the cycle after
+  assign l1_snp_act_valid_o = act_rsp_valid_q || line_rd_done_i;
+  assign l1_snp_act_o       = '{
+    tag:   line_rd_done_i ? read_tag_q : act_rsp_tag_q,
+    dirty: line_rd_done_i,
+    data:  line_rd_done_i ? line_rd_data_i[BeatWidth-1:0] : '0
+  };
+  assign l1_snp_act_beat_o  = beat_q;
 
   // ===========================================================================
   // Registers
@@ -178,44 +202,28 @@ module bft_l1_probe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q         <= '0;
-      head_q          <= '0;
-      tail_q          <= '0;
-      count_q         <= '0;
       look_valid_q    <= 1'b0;
-      rsp_pending_q   <= 1'b0;
       act_rsp_valid_q <= 1'b0;
     end else begin
-      look_valid_q <= look_fire;
-
-      if (look_fire) begin
-        valid_q[tail_q] <= 1'b1;
-        tail_q          <= tail_q + 1'b1;
+      look_valid_q    <= look_fire;
+      act_rsp_valid_q <= act_fire && !act_dirty;
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        if (look_fire && free_lock[lock]) begin
+          valid_q[lock] <= 1'b1;
+        end else if (act_fire && (snp_l1_act_i.lock == probe_lock_t'(lock))) begin
+          valid_q[lock] <= 1'b0;
+        end
       end
-      if (act_fire) begin
-        valid_q[head_q] <= 1'b0;
-        head_q          <= head_q + 1'b1;
-      end
-      if (look_fire != act_fire) begin
-        count_q <= look_fire ? count_q + 1'b1 : count_q - 1'b1;
-      end
-
-      if (act_fire && act_dirty) begin
-        rsp_pending_q <= 1'b1;
-      end else if (line_rd_done_i) begin
-        rsp_pending_q <= 1'b0;
-      end
-
-      act_rsp_valid_q <= (act_fire && !act_dirty) || (rsp_pending_q && line_rd_done_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (look_fire) begin
-      lock_q[tail_q].line     <= snp_l1_look_i.line;
-      lock_q[tail_q].resolved <= 1'b0;
-      look_ptr_q              <= tail_q;
-      look_tag_q              <= snp_l1_look_i.tag;
-      look_line_q             <= snp_l1_look_i.line;
+      lock_q[new_lock].line     <= snp_l1_look_i.line;
+      lock_q[new_lock].resolved <= 1'b0;
+      look_lock_q               <= new_lock;
+      look_tag_q                <= snp_l1_look_i.tag;
+      look_line_q               <= snp_l1_look_i.line;
     end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (gone_valid_i && lock_q[lock].resolved && (lock_q[lock].way == gone_way_i)
@@ -224,17 +232,18 @@ module bft_l1_probe
       end
     end
     if (look_valid_q) begin
-      lock_q[look_ptr_q].resolved <= 1'b1;
-      lock_q[look_ptr_q].hit      <= hit;
-      lock_q[look_ptr_q].way      <= hit_way;
+      lock_q[look_lock_q].resolved <= 1'b1;
+      lock_q[look_lock_q].hit      <= hit;
+      lock_q[look_lock_q].way      <= hit_way;
     end
-    if (act_fire) begin
-      act_rsp_q.tag   <= snp_l1_act_i.tag;
-      act_rsp_q.dirty <= act_dirty;
-      act_rsp_q.data  <= '0;
+    if (act_fire && !act_dirty) begin
+      act_rsp_tag_q <= snp_l1_act_i.tag;
     end
-    if (rsp_pending_q && line_rd_done_i) begin
-      act_rsp_q.data <= line_rd_data_i;
+    if (act_fire && act_dirty) begin
+      read_tag_q <= snp_l1_act_i.tag;
+    end
+    if (line_rd_done_i) begin
+      beat_q <= line_rd_data_i[LineWidth-1:BeatWidth];
     end
   end
 

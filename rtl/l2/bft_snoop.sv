@@ -40,6 +40,7 @@ module bft_snoop
   output probe_act_t                  snp_l1_act_o,
   input  logic                        l1_snp_act_valid_i,
   input  probe_act_rsp_t              l1_snp_act_i,
+  input  beat_t                       l1_snp_act_beat_i,
 
   // Conflict decision
   output logic                        snp_cru_decide_valid_o,
@@ -120,6 +121,7 @@ module bft_snoop
   logic [SnpEntries-1:0]  nack_q;
   logic [SnpEntries-1:0]  conflict_q;
   logic [SnpEntries-1:0]  capacity_q;
+  logic [SnpEntries-1:0]  act_sent_q;
   logic [SnpEntries-1:0]  act_done_q;
   logic [SnpEntries-1:0]  dirty_q;
   logic [SnpEntries-1:0]  wb_hit_q;
@@ -131,6 +133,7 @@ module bft_snoop
   logic [SnpEntries-1:0]  answered_q;
   logic [1:0]             beats_q [SnpEntries];
   level_t                 nack_level_q [SnpEntries];
+  probe_lock_t            lock_q [SnpEntries];
   epoch_t                 abort_epoch_q [SnpEntries];
   logic [SnpDataSlots-1:0] slot_busy_q;
   beat_t                  slot_data_q [SnpDataSlots][BeatsPerLine];
@@ -320,39 +323,6 @@ module bft_snoop
   end
 
   // ===========================================================================
-  // S2: L1 look answer, acts in look order
-  // ===========================================================================
-
-  localparam int unsigned OrderCountWidth = $clog2(SnpEntries + 1);
-
-  // The order queue holds one slot per entry, so it never fills; the checker
-  // watches its ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       act_order_ready;
-  logic [OrderCountWidth-1:0] act_order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       act_head_valid;
-  snp_idx_t                   act_head_idx;
-  logic                       act_fire;
-
-  // Acts follow the order of the looks
-  bft_fifo #(
-    .Width (SnpIdxWidth),
-    .Depth (SnpEntries)
-  ) u_act_order (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (lookup_fire != '0),
-    .in_ready_o  (act_order_ready),
-    .in_data_i   (lookup_idx),
-    .out_valid_o (act_head_valid),
-    .out_ready_i (act_fire),
-    .out_data_o  (act_head_idx),
-    .count_o     (act_order_count)
-  );
-
-  // ===========================================================================
   // S3: conflict check and decision
   // ===========================================================================
 
@@ -414,12 +384,26 @@ module bft_snoop
   assign plain_decide = decide_ready & ~(conflict & ~is_evict);
 
   // ===========================================================================
-  // S4: act on the L1 in look order, answer, update the L2
+  // S4: act on the L1, conflicting forwards first, answer, update the L2
   // ===========================================================================
 
   logic [SnpEntries-1:0] proceed;
-  logic                  act_ok;
-  probe_action_e         act_action;
+  logic [SnpEntries-1:0] decide_now;
+  logic [SnpEntries-1:0] act_wanted;
+  logic [SnpEntries-1:0] act_urgent;
+  logic [SnpEntries-1:0] act_pick_urgent;
+  logic [SnpEntries-1:0] act_pick_plain;
+  logic [SnpEntries-1:0] act_pick;
+  logic [SnpEntries-1:0] act_nack;
+  logic [SnpEntries-1:0] act_capacity;
+  probe_act_t            act_next;
+  logic                  act_next_modified;
+  logic                  act_fire;
+  logic                  act_valid_q;
+  probe_act_t            act_q;
+  logic                  act_urgent_q;
+  logic                  act_modified_q;
+  logic [1:0]            urgent_read_q;
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
@@ -428,22 +412,80 @@ module bft_snoop
     end
   end
 
+  // The act is picked a cycle ahead, so the L1 state is reached from flops.
+  // An abort decided now has ended its transaction by the next cycle, so a
+  // decision taken now counts.
+  assign decide_now = cru_decide | plain_decide;
+
   always_comb begin
-    act_action = ProbeNone;
-    if (l1_hit_q[act_head_idx] && !nack_q[act_head_idx] && !capacity_q[act_head_idx]) begin
-      act_action = (req_q[act_head_idx].kind == KindFwdGetS) ? ProbeDowngrade : ProbeInv;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      act_wanted[entry]   = valid_q[entry] && !act_sent_q[entry]
+                         && (decided_q[entry] || decide_now[entry])
+                         && !(act_fire && (act_q.tag == snp_idx_t'(entry)));
+      act_urgent[entry]   = act_wanted[entry] && (conflict_q[entry] || cru_decide[entry]);
+      act_nack[entry]     = cru_decide[entry] ? cru_snp_decide_i.nack : nack_q[entry];
+      act_capacity[entry] = plain_decide[entry] ? conflict[entry] : capacity_q[entry];
     end
   end
 
-  assign act_ok             = act_head_valid && proceed[act_head_idx];
-  assign snp_l1_act_valid_o = act_ok;
-  assign snp_l1_act_o       = '{
-    tag:       act_head_idx,
-    action:    act_action,
-    read_data: (req_q[act_head_idx].kind != KindInv) && !nack_q[act_head_idx]
-               && !capacity_q[act_head_idx]
-  };
-  assign act_fire           = act_ok && l1_snp_act_ready_i;
+  bft_fp_arb #(
+    .Num (SnpEntries)
+  ) u_act_urgent_arb (
+    .req_i (act_urgent),
+    .gnt_o (act_pick_urgent)
+  );
+
+  bft_rr_arb #(
+    .Num (SnpEntries)
+  ) u_act_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (act_wanted),
+    .advance_i (act_fire),
+    .gnt_o     (act_pick_plain)
+  );
+
+  assign act_pick = (act_urgent != '0) ? act_pick_urgent : act_pick_plain;
+
+  always_comb begin
+    act_next          = '0;
+    act_next_modified = 1'b0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      if (act_pick[entry]) begin
+        act_next.tag       = snp_idx_t'(entry);
+        act_next.lock      = lock_q[entry];
+        act_next.read_data = (req_q[entry].kind != KindInv) && !act_nack[entry]
+                          && !act_capacity[entry];
+        if (l1_hit_q[entry] && !act_nack[entry] && !act_capacity[entry]) begin
+          act_next.action = (req_q[entry].kind == KindFwdGetS) ? ProbeDowngrade : ProbeInv;
+        end
+        act_next_modified = l1_modified_q[entry];
+      end
+    end
+  end
+
+  assign snp_l1_act_valid_o = act_valid_q;
+  assign snp_l1_act_o       = act_q;
+  assign act_fire           = act_valid_q && l1_snp_act_ready_i;
+
+  // The L1 data of a conflicting forward arrives two cycles after its act,
+  // and RSP starts no other data answer in that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_valid_q   <= 1'b0;
+      urgent_read_q <= '0;
+    end else begin
+      act_valid_q   <= act_pick != '0;
+      urgent_read_q <= {urgent_read_q[0],
+                        act_fire && act_urgent_q && act_modified_q && act_q.read_data};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    act_q          <= act_next;
+    act_urgent_q   <= act_urgent != '0;
+    act_modified_q <= act_next_modified;
+  end
 
   // ===========================================================================
   // L2 MSHR and writeback look-up, in the cycle the L2 result arrives
@@ -491,6 +533,7 @@ module bft_snoop
     .answer_i                (answer_q),
     .answer_data_i           (answer_data_q),
     .urgent_i                (conflict_q),
+    .urgent_soon_i           (urgent_read_q[1]),
     .nack_i                  (nack_q),
     .nack_level_i            (entry_nack_level),
     .dirty_i                 (entry_dirty),
@@ -522,7 +565,10 @@ module bft_snoop
   logic [SnpEntries-1:0] raise_dataless;
   logic [SnpEntries-1:0] raise_data;
   logic [SnpEntries-1:0] act_arrive;
+  logic [SnpEntries-1:0] act_end;
   logic [1:0]            beats_now [SnpEntries];
+  logic                  beat_next_q;
+  snp_idx_t              beat_idx_q;
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
@@ -536,11 +582,14 @@ module bft_snoop
                          | {l2p_snp_beat_valid_i[1] && (l2p_snp_beat_i[1].idx == snp_idx_t'(entry)),
                             l2p_snp_beat_valid_i[0] && (l2p_snp_beat_i[0].idx == snp_idx_t'(entry))};
       act_arrive[entry]   = l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry));
-      // An L1 copy that is not modified adds no data, so the answer may leave
-      // before the act. Neither does a copy with W set once the decision has
-      // aborted its transaction, because the abort discards it and the L2
-      // copy is answered. The line stays locked against loads and drains
-      // until the act.
+      act_end[entry]      = (act_arrive[entry] && !l1_snp_act_i.dirty)
+                         || (beat_next_q && (beat_idx_q == snp_idx_t'(entry)));
+      // The answer may leave with beat 0 of the L1 data, because beat 1 is in
+      // its slot a cycle later. An L1 copy that is not modified adds no data,
+      // so the answer may leave before the act. Neither does a copy with W set
+      // once the decision has aborted its transaction, because the abort
+      // discards it and the L2 copy is answered. The line stays locked against
+      // loads and drains until the act.
       raise_data[entry]   = proceed[entry] && !answered_q[entry] && is_forward[entry]
                          && holds_data[entry]
                          && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry]
@@ -565,6 +614,7 @@ module bft_snoop
       nack_q        <= '0;
       conflict_q    <= '0;
       capacity_q    <= '0;
+      act_sent_q    <= '0;
       act_done_q    <= '0;
       dirty_q       <= '0;
       wb_hit_q      <= '0;
@@ -574,11 +624,13 @@ module bft_snoop
       answer_q      <= '0;
       answer_data_q <= '0;
       answered_q    <= '0;
+      beat_next_q   <= 1'b0;
       for (int entry = 0; entry < SnpEntries; entry++) begin
         after_q[entry] <= '0;
         beats_q[entry] <= '0;
       end
     end else begin
+      beat_next_q <= l1_snp_act_valid_i && l1_snp_act_i.dirty;
       for (int entry = 0; entry < SnpEntries; entry++) begin
         // Allocation, ordered behind every live entry of the same line
         if (new_entry[entry]) begin
@@ -593,6 +645,7 @@ module bft_snoop
           nack_q[entry]        <= 1'b0;
           conflict_q[entry]    <= 1'b0;
           capacity_q[entry]    <= 1'b0;
+          act_sent_q[entry]    <= 1'b0;
           act_done_q[entry]    <= 1'b0;
           dirty_q[entry]       <= 1'b0;
           wb_hit_q[entry]      <= 1'b0;
@@ -665,11 +718,17 @@ module bft_snoop
           abort_wait_q[entry] <= 1'b0;
         end
 
-        // L1 act answered: the data answer and the L2 update can go
-        if (l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry))) begin
+        // L1 act answered: the data answer can go, and the L2 update once
+        // the last beat of dirty data is in
+        if (act_fire && (act_q.tag == snp_idx_t'(entry))) begin
+          act_sent_q[entry] <= 1'b1;
+        end
+        if (act_arrive[entry]) begin
           act_done_q[entry] <= 1'b1;
           dirty_q[entry]    <= l1_snp_act_i.dirty;
-          if (needs_update[entry] || (l1_snp_act_i.dirty && (req_q[entry].kind == KindFwdGetS))) begin
+        end
+        if (act_end[entry]) begin
+          if (needs_update[entry] || (dirty_q[entry] && (req_q[entry].kind == KindFwdGetS))) begin
             update_q[entry] <= 1'b1;
           end else begin
             locked_q[entry] <= 1'b0;
@@ -707,6 +766,7 @@ module bft_snoop
         };
       end
       if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
+        lock_q[entry]        <= l1_snp_look_i.lock;
         l1_hit_q[entry]      <= l1_snp_look_i.hit;
         l1_read_q[entry]     <= l1_snp_look_i.read_set;
         l1_write_q[entry]    <= l1_snp_look_i.write_set;
@@ -727,11 +787,13 @@ module bft_snoop
   logic [SnpDataSlots-1:0] slot_free;
   snp_slot_t               look_slot;
   snp_slot_t               act_slot;
+  snp_slot_t               beat_slot;
   logic                    look_wb_q;
   snp_slot_t               look_wb_slot_q;
 
   assign look_slot = req_q[l2p_snp_look_i.idx].slot;
   assign act_slot  = req_q[l1_snp_act_i.tag].slot;
+  assign beat_slot = req_q[beat_idx_q].slot;
 
   always_comb begin
     slot_take = '0;
@@ -762,14 +824,15 @@ module bft_snoop
     if (snp_l2m_look_valid_o) begin
       look_wb_slot_q <= look_slot;
     end
+    beat_idx_q <= l1_snp_act_i.tag;
   end
 
   // L1 data replaces the L2 copy when the L1 held the line modified
   always_ff @(posedge clk_i) begin
-    if (l2p_snp_beat_valid_i[0]) begin
+    if (l2p_snp_beat_valid_i[0] && !dirty_q[l2p_snp_beat_i[0].idx]) begin
       slot_data_q[req_q[l2p_snp_beat_i[0].idx].slot][0] <= l2p_snp_beat_i[0].data;
     end
-    if (l2p_snp_beat_valid_i[1]) begin
+    if (l2p_snp_beat_valid_i[1] && !dirty_q[l2p_snp_beat_i[1].idx]) begin
       slot_data_q[req_q[l2p_snp_beat_i[1].idx].slot][1] <= l2p_snp_beat_i[1].data;
     end
     if (look_wb_q) begin
@@ -777,8 +840,10 @@ module bft_snoop
       slot_data_q[look_wb_slot_q][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
     end
     if (l1_snp_act_valid_i && l1_snp_act_i.dirty && (req_q[l1_snp_act_i.tag].kind != KindInv)) begin
-      slot_data_q[act_slot][0] <= l1_snp_act_i.data[BeatWidth-1:0];
-      slot_data_q[act_slot][1] <= l1_snp_act_i.data[LineWidth-1:BeatWidth];
+      slot_data_q[act_slot][0] <= l1_snp_act_i.data;
+    end
+    if (beat_next_q && (req_q[beat_idx_q].kind != KindInv)) begin
+      slot_data_q[beat_slot][1] <= l1_snp_act_beat_i;
     end
   end
 

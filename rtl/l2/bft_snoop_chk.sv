@@ -31,13 +31,15 @@ module bft_snoop_chk
   input line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
 
   input logic                        l2p_snp_pass_ready_i,
-  input logic                        act_order_ready,
+  input logic [SnpEntries-1:0]       valid_q,
+  input logic [SnpEntries-1:0]       proceed,
+  input logic [SnpEntries-1:0]       act_sent_q,
+  input logic [SnpEntries-1:0]       locked_q,
   input logic [SnpEntries-1:0]       l1_hit_q,
   input logic [SnpEntries-1:0]       l1_write_q,
   input epoch_t [SnpEntries-1:0]     epoch_q,
   input snp_idx_t                    choice_idx,
-  input logic                        choice_compack,
-  input snp_idx_t                    act_head_idx
+  input logic                        choice_compack
 );
 
   // ===========================================================================
@@ -55,11 +57,11 @@ module bft_snoop_chk
     snp_l1_look_valid_o && !l1_snp_look_ready_i
     |=> snp_l1_look_valid_o && $stable(snp_l1_look_o));
 
-  act_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snp_l1_act_valid_o && !l1_snp_act_ready_i |=> snp_l1_act_valid_o && $stable(snp_l1_act_o));
-
-  act_order_never_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    act_order_ready);
+  // An act offer may change while it waits, but only to another entry that
+  // has been decided, has proceeded and still holds its L1 lock
+  act_of_decided_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_act_valid_o |-> valid_q[snp_l1_act_o.tag] && proceed[snp_l1_act_o.tag]
+                           && !act_sent_q[snp_l1_act_o.tag] && locked_q[snp_l1_act_o.tag]);
 
   // The L1 look and the lookup pass move together
   look_with_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -162,7 +164,7 @@ module bft_snoop_chk
     && (snp_fab_rsp_o.hdr.msg inside {MsgAck, MsgAckData}) |-> !write_live(choice_idx));
 
   no_speculative_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snp_l1_act_valid_o && snp_l1_act_o.read_data |-> !write_live(act_head_idx));
+    snp_l1_act_valid_o && snp_l1_act_o.read_data |-> !write_live(snp_l1_act_o.tag));
 
 endmodule
 

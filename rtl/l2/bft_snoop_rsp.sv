@@ -14,6 +14,7 @@ module bft_snoop_rsp
   input  logic [SnpEntries-1:0]                      answer_i,
   input  logic [SnpEntries-1:0]                      answer_data_i,
   input  logic [SnpEntries-1:0]                      urgent_i,
+  input  logic                                       urgent_soon_i,
   input  logic [SnpEntries-1:0]                      nack_i,
   input  level_t [SnpEntries-1:0]                    nack_level_i,
   input  logic [SnpEntries-1:0]                      dirty_i,
@@ -41,15 +42,15 @@ module bft_snoop_rsp
   logic     choice_compack;
 
   // ===========================================================================
-  // Choice: dataless answers first at each message boundary, then conflicting
-  // data answers, then the other data answers
+  // Choice: conflicting answers first at each message boundary, then dataless
+  // answers, then the other data answers
   // ===========================================================================
 
   logic [RspSources-1:0] dataless_ready;
   logic [RspSources-1:0] dataless_pick;
   logic [SnpEntries-1:0] data_ready;
-  logic [SnpEntries-1:0] data_urgent;
-  logic [SnpEntries-1:0] data_pick_urgent;
+  logic [SnpEntries-1:0] urgent_ready;
+  logic [SnpEntries-1:0] pick_urgent;
   logic [SnpEntries-1:0] data_pick_plain;
   logic                  second_q;
   logic                  hold_q;
@@ -64,7 +65,7 @@ module bft_snoop_rsp
       data_ready[entry]     = answer_i[entry] && answer_data_i[entry];
     end
     dataless_ready[SnpEntries] = l2m_snp_compack_valid_i;
-    data_urgent                = data_ready & urgent_i;
+    urgent_ready               = answer_i & urgent_i;
   end
 
   bft_rr_arb #(
@@ -80,8 +81,8 @@ module bft_snoop_rsp
   bft_fp_arb #(
     .Num (SnpEntries)
   ) u_urgent_arb (
-    .req_i (data_urgent),
-    .gnt_o (data_pick_urgent)
+    .req_i (urgent_ready),
+    .gnt_o (pick_urgent)
   );
 
   bft_rr_arb #(
@@ -94,15 +95,19 @@ module bft_snoop_rsp
     .gnt_o     (data_pick_plain)
   );
 
+  // No other data answer starts in the cycle before a conflicting answer is
+  // due, because its second beat would hold that answer back a cycle
   always_comb begin
     if (hold_q || second_q) begin
       choice = held_q;
+    end else if (urgent_ready != '0) begin
+      choice = {1'b0, pick_urgent};
     end else if (dataless_pick != '0) begin
       choice = dataless_pick;
-    end else if (data_urgent != '0) begin
-      choice = {1'b0, data_pick_urgent};
-    end else begin
+    end else if (!urgent_soon_i) begin
       choice = {1'b0, data_pick_plain};
+    end else begin
+      choice = '0;
     end
   end
 

@@ -405,11 +405,14 @@ package bft_pkg;
   } own_req_t;
 
   // ---------------------------------------------------------------------------
-  // L1 probe port: lookup locks the line, act applies and unlocks, both in order
+  // L1 probe port: lookup locks the line, act names its lock, applies and unlocks
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned ProbeTagWidth = 3;
-  typedef logic [ProbeTagWidth-1:0] probe_tag_t;
+  localparam int unsigned ProbeTagWidth  = 3;
+  localparam int unsigned ProbeLocks     = 4;
+  localparam int unsigned ProbeLockWidth = $clog2(ProbeLocks);
+  typedef logic [ProbeTagWidth-1:0]  probe_tag_t;
+  typedef logic [ProbeLockWidth-1:0] probe_lock_t;
 
   typedef enum logic [1:0] {
     ProbeNone      = 2'd0,
@@ -423,24 +426,27 @@ package bft_pkg;
   } probe_look_t;
 
   typedef struct packed {
-    probe_tag_t tag;
-    logic       hit;
-    l1_way_t    way;
-    mesi_e      state;
-    logic       read_set;
-    logic       write_set;
+    probe_tag_t  tag;
+    probe_lock_t lock;
+    logic        hit;
+    l1_way_t     way;
+    mesi_e       state;
+    logic        read_set;
+    logic        write_set;
   } probe_look_rsp_t;
 
   typedef struct packed {
     probe_tag_t    tag;
+    probe_lock_t   lock;
     probe_action_e action;
     logic          read_data;
   } probe_act_t;
 
+  // A dirty answer carries beat 0, and beat 1 follows in the next cycle
   typedef struct packed {
     probe_tag_t tag;
     logic       dirty;
-    line_data_t data;
+    beat_t      data;
   } probe_act_rsp_t;
 
   // ===========================================================================

@@ -196,6 +196,7 @@ module bft_top
   probe_act_t      snp_l1_act;
   logic            l1_snp_act_valid;
   probe_act_rsp_t  l1_snp_act;
+  beat_t           l1_snp_act_beat;
 
   // L2 pipeline and L2 MSHRs
   logic          l2p_l2m_alloc_valid;
@@ -419,6 +420,7 @@ module bft_top
     .snp_l1_act_i             (snp_l1_act),
     .l1_snp_act_valid_o       (l1_snp_act_valid),
     .l1_snp_act_o             (l1_snp_act),
+    .l1_snp_act_beat_o        (l1_snp_act_beat),
     .l1_ac_capacity_o         (l1_ac_capacity)
   );
 
@@ -596,6 +598,7 @@ module bft_top
     .snp_l1_act_o            (snp_l1_act),
     .l1_snp_act_valid_i      (l1_snp_act_valid),
     .l1_snp_act_i            (l1_snp_act),
+    .l1_snp_act_beat_i       (l1_snp_act_beat),
     .snp_cru_decide_valid_o  (snp_cru_decide_valid),
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),

@@ -110,6 +110,7 @@ module tb_l1_sb;
   probe_act_t                          act;
   logic                                act_rsp_valid;
   probe_act_rsp_t                      act_rsp;
+  beat_t                               act_beat;
 
   logic                                capacity;
 
@@ -167,6 +168,7 @@ module tb_l1_sb;
     .snp_l1_act_i             (act),
     .l1_snp_act_valid_o       (act_rsp_valid),
     .l1_snp_act_o             (act_rsp),
+    .l1_snp_act_beat_o        (act_beat),
     .l1_ac_capacity_o         (capacity)
   );
 
@@ -1304,7 +1306,8 @@ module tb_l1_sb;
   task automatic probe(input line_addr_t line, input probe_action_e action,
                        output probe_look_rsp_t look_answer, output probe_act_rsp_t act_answer,
                        input int unsigned gap = 0, input bit conflicts = 1);
-    bit check_look;
+    bit         check_look;
+    line_data_t act_data;
     probe_busy = 1;
     look.tag   <= probe_tag;
     look.line  <= line;
@@ -1346,6 +1349,7 @@ module tb_l1_sb;
       while (tx_active) @(posedge clk);
     end
     act.tag       <= probe_tag;
+    act.lock      <= look_answer.lock;
     act.action    <= action;
     act.read_data <= 1'b1;
     act_valid     <= 1'b1;
@@ -1383,12 +1387,17 @@ module tb_l1_sb;
     while (!act_rsp_valid) @(posedge clk);
     act_answer = act_rsp;
     if (act_answer.tag != probe_tag) fail("act answer with the wrong tag");
+    act_data = '0;
+    if (act_answer.dirty) begin
+      @(posedge clk);
+      act_data = {act_beat, act_answer.data};
+    end
     probe_tag = probe_tag + 1'b1;
     if (act_answer.dirty) begin
-      if (act_answer.data != written_line(line)) begin
+      if (act_data != written_line(line)) begin
         fail($sformatf("probe of %h returned stale data", line));
       end
-      if (action != ProbeNone) l2_copy[line] = act_answer.data;
+      if (action != ProbeNone) l2_copy[line] = act_data;
     end
     probes_done++;
     probe_busy = 0;

@@ -118,6 +118,8 @@ module tb_l2_sys;
   probe_act_t      snp_l1_act;
   logic            l1_snp_act_valid;
   probe_act_rsp_t  l1_snp_act;
+  beat_t           l1_snp_act_beat;
+  beat_t           act_beat_next;
   logic            snp_cru_decide_valid;
   logic            cru_snp_decide_ready;
   decide_req_t     snp_cru_decide;
@@ -267,6 +269,7 @@ module tb_l2_sys;
     .snp_l1_act_o            (snp_l1_act),
     .l1_snp_act_valid_i      (l1_snp_act_valid),
     .l1_snp_act_i            (l1_snp_act),
+    .l1_snp_act_beat_i       (l1_snp_act_beat),
     .snp_cru_decide_valid_o  (snp_cru_decide_valid),
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
@@ -1395,6 +1398,7 @@ module tb_l2_sys;
       // -----------------------------------------------------------------------
       l1_snp_look_valid <= 1'b0;
       l1_snp_act_valid  <= 1'b0;
+      l1_snp_act_beat   <= act_beat_next;
       if (look_fire) begin
         probe_look_rsp_t rsp;
         line_addr_t      line;
@@ -1469,8 +1473,9 @@ module tb_l2_sys;
         rsp.tag = snp_l1_act.tag;
         if (l1.exists(line) && (l1[line].state != MesiI)) begin
           if (snp_l1_act.read_data && (l1[line].state == MesiM)) begin
-            rsp.dirty = 1'b1;
-            rsp.data  = l1[line].data;
+            rsp.dirty     = 1'b1;
+            rsp.data      = l1[line].data[BeatWidth-1:0];
+            act_beat_next = l1[line].data[LineWidth-1:BeatWidth];
             if (l1[line].write_set && tx_active) begin
               fail($sformatf("speculative data of line %h handed out", line));
             end
