@@ -186,13 +186,19 @@ offered to the L2 keeps its payload, and the L2 orders the two.
 --------------
 
 The snoop handler uses the probe port for snoops and for L2 evictions. A look
-locks the line and returns, one cycle later, hit, way, state, R and W. R
-includes transactional loads of the line in stages L0 and L1. While a line is
-locked, loads of it wait in their queues and drains of it wait before D1, and
-a drain already past D1 finishes before the look reads the state. An act, in
-look order, applies no change, an invalidation or a downgrade to the state at
-act time, returns the data when the line is M, and unlocks. Up to four lines
-can be locked at once.
+takes the lowest free one of four line locks and returns, one cycle later,
+hit, way, state, R, W and the number of its lock. R includes transactional
+loads of the line in stages L0 and L1. While a line is locked, loads of it
+wait in their queues and drains of it wait before D1, and a drain already
+past D1 finishes before the look reads the state. An act names its lock, so
+acts may come in any order. It applies no change, an invalidation or a
+downgrade to the state at act time and frees the lock. An act is not taken in
+the second cycle of a line read.
+
+An act on an M line that asks for data starts a line read in its own cycle
+and is answered dirty two cycles later with beat 0, and beat 1 follows in the
+next cycle on its own output. Any other act is answered in the next cycle.
+Line reads start at most every other cycle, so the two answers never meet.
 
 The look ready depends on the look payload. It is low while the looked line
 has a fill between its first beat and its install, because the L2 cannot see
@@ -425,7 +431,7 @@ S0    accept
 S1    lookup pass through the L2 pipeline, L1 probe look, MSHR and writeback lookup
 S2    compare with the L1 state, R, W and the tracked bit
 S3    conflict decision by the CRU
-S4    L1 act in look order, answer or data read start, L2 update
+S4    L1 act, conflicting forwards first, answer or data read start, L2 update
 S5    data beat 0
 S6    data beat 1
 ===== ===================================================================================
@@ -433,23 +439,33 @@ S6    data beat 1
 The L1 look and the L2 lookup pass are offered together, and only when both
 are ready. Lookup passes go ahead of update passes at P0, which cannot starve
 because each entry makes one lookup. The conflict decision is made in the
-cycle the L2 result arrives, and the CRU is called only on a conflict. Ack
-and Nack may leave before the L1 act while the L1 line stays locked, and so
-may the AckData of a forward whose L1 copy was not M at the look, or had W
-set when the decision aborted the transaction, because its L2 data is then
-final. AckData carries M when the line is dirty in the L1, M in the L2 or
-dirty in the writeback buffer, and E otherwise.
+cycle the L2 result arrives, and the CRU is called only on a conflict. Ack and
+Nack may leave before the L1 act while the L1 line stays locked, and so may
+the AckData of a forward whose L1 copy was not M at the look, or had W set
+when the decision aborted the transaction, because its L2 data is then final.
+An answer with L1 data may leave in the cycle after its beat 0 arrives,
+because beat 1 is in its slot by then. The L2 update waits for beat 1. AckData
+carries M when the line is dirty in the L1, M in the L2 or dirty in the
+writeback buffer, and E otherwise.
 
-A snoop waits outside the L2 pipeline while its line is in the L1 fill
-queue, was installed by the L1 within the last 2 cycles, or sits in the
-writeback register. The last wait lasts a few cycles, because the register
-is loaded only while a writeback entry is free (Section 5.4). Answers without
-data, and answers of conflicting forwards, pass queued data answers at the
-next message boundary on RSP. The
-handler has 8 snoop entries and 4 data answer slots, and an Inv takes no
-slot. SNP is held while every entry or every slot is in use, and in a cycle
-in which an L2 eviction enters. CompAck from the L2 MSHRs is merged into RSP
-at message boundaries.
+The act is chosen a cycle ahead from the entries decided by then, including
+those deciding in that cycle, and is offered from registers, so the L1 state
+is reached from flops only. A conflicting forward is chosen first, and the
+others in turn. The choice is made again in every cycle, so an offer that the
+L1 does not take may change. An abort decided in a cycle has ended its
+transaction by the next one, when its act is offered.
+
+A snoop waits outside the L2 pipeline while its line is in the L1 fill queue,
+was installed by the L1 within the last 2 cycles, or sits in the writeback
+register. The last wait lasts a few cycles, because the register is loaded
+only while a writeback entry is free (Section 5.4). At each message boundary
+on RSP the answers of conflicting forwards go first, then answers without
+data, then the other data answers. In the cycle before the L1 data of a
+conflicting forward arrives, no other data answer is started, so that the
+conflicting answer finds a boundary. The handler has 8 snoop entries and 4
+data answer slots, and an Inv takes no slot. SNP is held while every entry or
+every slot is in use, and in a cycle in which an L2 eviction enters. CompAck
+from the L2 MSHRs is merged into RSP at message boundaries.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other

@@ -550,10 +550,10 @@ The block obeys the following rules on the fabric.
   flit per cycle. It holds SNP only while all 8 snoop entries are in use,
   while all 4 data answer slots are taken by forwards (an Inv takes no slot),
   or for a cycle in which an L2 eviction takes the snoop path.
-- Answers without data (Ack and Nack) pass queued data answers at message
-  boundaries on RSP, so answers for different lines may leave in another
-  order than their SNP messages arrived. CompAck may be sent between answers
-  in any order.
+- Answers without data (Ack and Nack) pass queued data answers of forwards
+  without a conflict at message boundaries on RSP, so answers for different
+  lines may leave in another order than their SNP messages arrived. CompAck
+  may be sent between answers in any order.
 - A load or drain miss whose request is Nacked is retried after a backoff
   delay (Section 10.3), and the retry carries the level held when it is
   offered. The retry
@@ -873,9 +873,10 @@ Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kep
 Snoop and L1 fill of its line      The snoop waits until the fill has installed in the L1, outside the L2
                                    pipeline, so the L1 eviction that the fill needs goes ahead. Snoops of
                                    other lines are not held.
-Conflict answer and data answers   The answer of a conflicting forward passes queued non-conflicting data
-                                   answers at the next message boundary on RSP, and its data read has the
-                                   same priority, so the 8-cycle target of Section 12 holds.
+Conflict answer and data answers   The answer of a conflicting forward passes queued non-conflicting
+                                   answers, with or without data, at the next message boundary on RSP, and
+                                   its data read has the same priority, so the 8-cycle target of Section 12
+                                   holds.
 Nested BEGIN and abort             A BEGIN or COMMIT in the restart window is answered ABORTED with depth 0
                                    and never starts a new transaction (Section 5.3).
 Load miss and drain miss of a line A drain that meets a GetS miss of its line either waits for it to end or
