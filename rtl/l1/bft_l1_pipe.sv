@@ -86,7 +86,7 @@ module bft_l1_pipe
   localparam int unsigned SetWidth    = (L1Sets > 1) ? $clog2(L1Sets) : 1;
   localparam int unsigned TagWidth    = LineAddrWidth - SetWidth;
   localparam int unsigned RowWidth    = SetWidth + 1;
-  localparam int unsigned NumLocks    = 4;
+  localparam int unsigned NumLocks    = ProbeLocks;
   localparam int unsigned NumTagCopy  = 4;
   localparam int unsigned NumReads    = 6;
   localparam int unsigned BankWidth   = L1Ways * WordWidth;

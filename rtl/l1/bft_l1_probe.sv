@@ -88,7 +88,7 @@ module bft_l1_probe
   logic                    look_fire;
   logic                    act_fire;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The checker watches that the named lock is resolved
+  // Acts name only answered looks, so resolved is not read here
   lock_t                   acting;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -159,8 +159,7 @@ module bft_l1_probe
   // ===========================================================================
 
   logic           act_rsp_valid_q;
-  probe_tag_t     act_rsp_tag_q;
-  probe_tag_t     read_tag_q;
+  probe_tag_t     act_tag_q;
   beat_t          beat_q;
   mesi_e          act_mesi;
   logic           act_hit;
@@ -186,10 +185,11 @@ module bft_l1_probe
   assign line_rd_req_o = act_fire && act_dirty;
   assign line_rd_way_o = acting.way;
 
-  // Dirty answer: beat 0 in the cycle the read ends, beat 1 the cycle after
+  // Dirty answer: beat 0 in the cycle the read ends, beat 1 the cycle after.
+  // No act is taken in between, so the tag register still holds its tag.
   assign l1_snp_act_valid_o = act_rsp_valid_q || line_rd_done_i;
   assign l1_snp_act_o       = '{
-    tag:   line_rd_done_i ? read_tag_q : act_rsp_tag_q,
+    tag:   act_tag_q,
     dirty: line_rd_done_i,
     data:  line_rd_done_i ? line_rd_data_i[BeatWidth-1:0] : '0
   };
@@ -236,11 +236,8 @@ module bft_l1_probe
       lock_q[look_lock_q].hit      <= hit;
       lock_q[look_lock_q].way      <= hit_way;
     end
-    if (act_fire && !act_dirty) begin
-      act_rsp_tag_q <= snp_l1_act_i.tag;
-    end
-    if (act_fire && act_dirty) begin
-      read_tag_q <= snp_l1_act_i.tag;
+    if (act_fire) begin
+      act_tag_q <= snp_l1_act_i.tag;
     end
     if (line_rd_done_i) begin
       beat_q <= line_rd_data_i[LineWidth-1:BeatWidth];
