@@ -373,6 +373,8 @@ Tests                                            Case
 ``sr3_snoop_waits_fill``                         SR-3, also with stalls
 ``sr4_nested_begin_abort``                       SR-4
 ``sr5_conflict_data_latency``                    SR-5
+``sr5_conflict_l1_data_latency``                 SR-5 with the answer from the L1, behind eight
+                                                 forwards of lines held M
 ``corner_nack_underflow`` and four more          the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls

@@ -568,6 +568,54 @@
     check_quiet("dr10");
   endtask
 
+  // SR-5 with the aborting forward's answer from the L1: modified lines ahead
+  task automatic sr5_conflict_l1_data_latency();
+    line_addr_t owned [8];
+    line_data_t value [8];
+    line_addr_t target = line_at(141, 5);
+    line_data_t target_value;
+    message_t   answer;
+    int         number;
+    int         accepted;
+    int         latency;
+
+    for (int k = 0; k < 8; k++) begin
+      word_t stored = {16'h5E50, 16'(k), 32'h0000_0001};
+      owned[k] = line_at(128 + k, k);
+      fetch_line(owned[k], "owned line");
+      store(word_at(owned[k], 0), stored, 1'b0);
+      value[k] = with_word(memory_of(owned[k]), 0, stored);
+    end
+    fetch_line(target, "target line");
+    store(word_at(target, 0), 64'h5E50_00FF_0000_0001, 1'b0);
+    target_value = with_word(memory_of(target), 0, 64'h5E50_00FF_0000_0001);
+    drain_wait();
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    load_expect(word_at(target, 1), 1'b1, word_of(target_value, 1), "read set");
+    tick(10);
+
+    for (int k = 0; k < 8; k++) void'(send_snp(MsgFwdGetX, owned[k], HigherId, '0, 1'b0));
+    number = send_snp(MsgFwdGetX, target, HigherId, '0, 1'b0);
+    wait_snp_accepted(number, accepted);
+    expect_rsp(target, answer);
+    latency = answer.cycle - accepted;
+    $display("SR-5: conflicting forward of a modified line answered %0d cycles after its SNP acceptance (limit %0d)",
+             latency, SnoopLimit);
+    if (latency > int'(SnoopLimit)) fail($sformatf("conflicting forward answered after %0d cycles", latency));
+    if (answer.msg != MsgAckData || answer.data != target_value || answer.state != MesiM) begin
+      fail($sformatf("aborting answer %s", msg_text(answer)));
+    end
+    home_after_snoop(answer, MsgFwdGetX);
+    expect_restart(CauseConflictNtx, "non-transactional writer");
+
+    for (int k = 0; k < 8; k++) begin
+      expect_answer(owned[k], MsgAckData, answer, "FwdGetX");
+      if (answer.data != value[k] || answer.state != MesiM) fail($sformatf("FwdGetX answer %0d", k));
+      home_after_snoop(answer, MsgFwdGetX);
+    end
+    check_quiet("sr5");
+  endtask
+
   // ===========================================================================
   // SR-1 store drain and FwdGetX on one line
   // ===========================================================================
@@ -1083,6 +1131,7 @@
       "dr8_outstanding_loads_first": dr8_outstanding_peak(1'b1);
       "dr10_conflict_latency":     dr10_conflict_latency(1'b0);
       "sr5_conflict_data_latency": dr10_conflict_latency(1'b1);
+      "sr5_conflict_l1_data_latency": sr5_conflict_l1_data_latency();
       "sr1_drain_vs_fwdgetx":      sr1_drain_vs_fwdgetx();
       "sr3_snoop_waits_fill":      sr3_snoop_waits_fill();
       "sr4_nested_begin_abort":    sr4_nested_begin_abort();
