@@ -200,16 +200,17 @@ it. A failing test is marked as such.
        limit.
      - medium
      - The answer of a conflicting forward passes queued non-conflicting
-       data answers at the next message boundary, and its data read gets the
-       same priority.
+       answers at the next message boundary, and no other data answer starts
+       in the cycle before its L1 data arrives. Its L1 act goes ahead of the
+       acts of earlier snoops, because an act names its probe lock, and a
+       dirty act is answered by beats, beat 0 two cycles after the act.
      - ``sr5_conflict_data_latency`` passes with the first RSP flit 6 cycles
        after acceptance behind eight data answers, and ``dr10_conflict_latency``
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
-       Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` fail in
-       two seeds, with an aborting forward answered after 12 and 9 cycles.
-       A forward of a W line whose decision aborts no longer waits for the
-       L1 act, which fixed the other three seeds.
+       Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` pass
+       under the simulator, the worst aborting forward answered after 7
+       cycles.
    * - WR-1
      - Eight Puts wait for their PutAcks, and a ninth owned victim is read
        into the L2 writeback register, where it waits for a free writeback

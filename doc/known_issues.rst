@@ -14,9 +14,10 @@ built".
 - ``hot_counter_rw@verilator``: with the run-time C++ now compiled at -O1 the test runs to its end in a few minutes under Verilator, and there core 1 reads the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the same kind of lock-word fault as ``zipf_mix``, whose cause is not found; the test passes under the simulator
 - ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
-- ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models; the late answer of a conflicting forward that needs data is the fault of ``snoop_random_seed4``, and the test passes under the simulator
+- ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models. The cause, the L1 act of a conflicting forward waiting behind the acts of earlier snoops, was removed with the probe act change (acts name their lock and conflicting forwards act first), but the Verilator build of the layout testbench did not finish within the runner's hour on the loaded machine, so the test was not rerun under Verilator. It passes under the simulator, where the conflict model timed the conflicting forwards at 4 cycles at most
+- ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``zipf_mix``: under the simulator (seed 1) core 6 reads the fallback lock word as 0x10 at cycle 9980 where the reference model expects 0 after core 15's release, the failure seen on earlier revisions too, whose cause is not found. An earlier trace showed a core answering an Inv with a Nack at level 33 inside a transaction that began at level 32, which is the best lead. Under Verilator the test fails on the conflict model's bound for ``RETRIES`` instead (core 9 reads 2, the model allows 3 to 29), the weakness listed below
-- timing: ``make synth`` misses 2.5 ns by 39.6 ps at full size (snoop act order read pointer into the L1 line state flops) and by 34.4 ps at layout size (L2 P2 pass register into the L1 MSHR slot data). Both paths were changed by the last fixes of the L1 probe act, the snoop keep rule and the L1 fill install, after an earlier revision met 2.5 ns with 47 ps and 6 ps to spare
+- timing: ``make synth`` misses 2.5 ns by 39.6 ps at full size (snoop act order read pointer into the L1 line state flops) and by 34.4 ps at layout size (L2 P2 pass register into the L1 MSHR slot data). Both paths were changed by the last fixes of the L1 probe act, the snoop keep rule and the L1 fill install, after an earlier revision met 2.5 ns with 47 ps and 6 ps to spare. The act order queue of the full-size path has since been replaced by an act picked a cycle ahead and offered from flops, and ``make synth`` was not run on that revision
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
@@ -37,4 +38,6 @@ no failing test yet. Each is a line and a reason.
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the L1 and store buffer testbench fails with ``+test=random +probes=30 +lines=24 +tx_stores=70`` at seeds 8 and 29 (a clean-copy push taken at once after a probe although the probe took the line), on this revision and on the one before the probe act fix; not diagnosed, and these seeds are not in the test list
 - the restart limit of Section 4.5 of the Interface Specification holds only while few fills wait ahead of the aborted transaction's last fill: the L1 installs one line every five cycles, more with a victim, and the restart waits for every fill of the ended epoch, so with about three or more other fills queued in the L2 fill queue when the last DAT flit is accepted the restart can come later than 24 cycles after it (found by reading, not run). ``abort_l1_capacity_fill_in_flight``, with three other fills ahead and one victim, measures exactly 24 cycles under the simulator
+- the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
+- the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
