@@ -155,7 +155,12 @@ line is in the L1 (used with no fill in its L1 set since, or a write-set line
 outside the read set, which never leaves the L1). The last fill of the line
 must have arrived at least 16 cycles before the forward, because a snoop
 waits for the L1 install of a fill and is then outside the condition of the
-target. Cycles in which RSP is held by backpressure are not counted.
+target. A Nack for a write-set line whose Data or Grant arrived after its
+first transactional store is not timed, unless the line is a certain
+read-set member, because its W bit may come from a missed drain that is
+written while the snoop waits for the L1 fill (Section 9 of the Interface
+Specification), and that fill, which can follow an L2 hit after an
+ownership request, is not seen at the ports. Cycles in which RSP is held by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
@@ -184,7 +189,8 @@ Testbench           Tests                            Checks
                                                      withdrawn aborts
 ``tb_cru_smoke``    ``cru_smoke``                    each receiver case and requester rule, directed
 ``tb_cru``          ``cru_rules_seed1``,             random decisions and Nacks against a model of the
-                    ``cru_rules_seed4``              six cases, the requester rules and the event order
+                    ``cru_rules_seed4``              six cases, the requester rules and the event order,
+                                                     every pair of events offered in one cycle
 ``tb_backoff``      ``backoff_bounds_counters``      retry delay of each growth step within its
                                                      range and uniform over it, steps changed every
                                                      cycle, stall and futile-stall counts
@@ -290,6 +296,8 @@ spaced L2 hits fill the four-entry fill queue and the four-entry request
 buffer and no more. A fill into a full set of clean lines must not take a
 line used since the recent-use bits were last cleared, and a line given back
 by the L1 while another line's fill waits must not be probed at eviction.
+Two sharers Nack one transactional GetX, first at different levels and then
+at one level, so the home ranks the Nackers once by level and once by core ID.
 
 3.2 Top-level tests
 -------------------
@@ -332,9 +340,9 @@ ends with the counters of every subsystem read over APB against them.
 Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, which
 gives each seed both as ``+seed``, the stimulus of the random tests, and as
 the simulator's seed, which sets the delays of the network and the core
-models. The runner sets the simulator's seed to 1 for every test, so a line
-of ``dv/top/tests.list`` fixes ``+seed`` only, which changes the stimulus of
-the random tests and not of the workloads.
+models. The runner gives every test the simulator's seed 1 unless its line of
+``tests.list`` names another with ``sim_seed=N``, so a failing test and seed of
+a sweep is kept as a line with both ``+seed=N`` and ``sim_seed=N``.
 
 One sweep was run, under the simulator only, on seeds 2 and 3 of
 ``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
@@ -353,7 +361,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 53 tests of
+offset between the two racing events over several cycles. The 56 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -377,12 +385,16 @@ Tests                                            Case
                                                  forwards of lines held M
 ``corner_nack_underflow`` and four more          the corner cases of Section 3.4
 ``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
+``reset_every_channel``                          reset with every core and fabric channel valid in
+                                                 the cycle before
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
 ``l2_stale_request_epoch_wrap``                  WR-2
 ``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
                                                  after its transaction aborted, at three gaps
                                                  between the store and the ABORT
 ``l2_grant_after_abort``                         WR-8
+``l1_drain_after_grant``                         WR-14, a reader's FwdGetS 0 to 6 cycles after the
+                                                 CompAck of each request of a missed drain
 ``abort_conflict_tx`` and seven more             restart latency of each abort cause, Section 3.5
 ``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
 ``abort_l1_capacity_fill_in_flight``             the capacity tests with the fills a few cycles
@@ -538,23 +550,51 @@ collected under Verilator's user coverage, and ``make coverage`` reads the
 hit count of every bin from the merged coverage file. Every bin must be hit
 by the regression or be waived with its reason. The groups are listed below.
 
+Over the Verilator runs of the unit and directed tests alone (seed 1), the
+coverage script with ``--filter`` found every one of the 171 bins that are
+not waived hit, with 17 bins waived. ``dr8_outstanding_peak``,
+``snoop_random_seed4`` and ``snoop_random_seed7`` failed as listed in the
+known issues and left no data. The top-level tests were not run with these
+groups, and ``make coverage`` has not been run over the whole suite with them.
+
 ==================== ======================================================== ==========
 Group                Bins                                                     Plan point
 ==================== ======================================================== ==========
+``command_cg``       each row of the command table of Section 4.4 of the      CP-1, CP-2
+                     Interface Specification, the restart window row          (COMMIT and
+                     included                                                 ABORT at
+                                                                              depth 0)
 ``resolution_cg``    receiver case 1, 2, 3, 3b, 4, 5 and 6 crossed with the   CP-4, CP-5
                      policy and with the receiver stalled or running, and
                      crossed with the outcome (Nack or abort)
 ``requester_cg``     each requester rule row, the two underflow rows apart    CP-6
 ``abort_cg``         abort causes 1 to 8                                      CP-3
+``order_cg``         each pair of CRU events ready in one cycle               CP-7
 ``snoop_cg``         FwdGetS, FwdGetX and Inv crossed with the L1 state, and  CP-9
                      crossed with the R and W bits of the line
+``fabric_cg``        each message sent on REQ and RSP and each message        CP-10
+                     received on SNP and DAT
+``reset_cg``         each core and fabric channel busy in the cycle before a  CP-20
+                     reset
 ``event_cg``         level saturated at 63, the five corner cases of Section  CP-2 (BEGIN
                      3.4, depth 15, nesting overflow, all 16 L1 MSHRs, all    at depth 15),
-                     32 L2 MSHRs, all 8 writeback entries, a full store       CP-5, CP-16
-                     buffer and a full load queue
+                     32 L2 MSHRs, all 8 writeback entries, a full store       CP-5, CP-11
+                     buffer and a full load queue, and the events of CP-11    to CP-14,
+                     to CP-14, CP-17 to CP-19, CP-21 and CP-22 listed below   CP-16 to
+                                                                              CP-19, CP-21,
+                                                                              CP-22
 ``race_cg``          the races DR-1 to DR-8, DR-10 and SR-1 to SR-5 of the    CP-8, CP-9
                      design review
 ==================== ======================================================== ==========
+
+A command row is taken when the command is accepted, from the depth and the
+restart window of that cycle, and the two rows of the outermost COMMIT are
+taken when its commit is done. A pair of ``order_cg`` is taken when both of
+its events are valid at the CRU in a cycle in which it runs. A reset is taken
+in its first cycle, from the valid signals of the cycle before, because the
+block's own valid outputs drop as soon as the reset is asserted. Each group is
+one shared instance, so the added cost in the 16-subsystem model is one
+sampling block per bound cover module and no new instance of a group.
 
 The events of ``event_cg`` and ``race_cg`` are taken as below. A case is
 taken from the levels of the receiver and the requester in the cycle of the
@@ -585,10 +625,25 @@ Bin                     Taken when
 ``sr3``                 a snoop waits outside the L2 pipeline for an L1 fill of its line
 ``sr4``                 a BEGIN accepted inside the restart window
 ``sr5``                 a conflicting data answer leaves ahead of a queued plain data answer
+``upgrade_data``        Data arrives for an Upgrade, which the home served as a GetX
+``upgrade_grant_kept``  a Grant reaches the L2 update stage for a line kept after an Inv
+``forward_putm``        a forward finds its line in the writeback buffer after a PutM, so the
+                        PutM then comes from a non-owner
+``forward_pute``        the same after a PutE
+``nackers_level``       the home model takes a second Nack of one round, with a level that
+                        differs from the first one's
+``nackers_core_id``     the same with an equal level, so the core IDs decide the rank
+``snoop_held``          an SNP flit waits because every data answer slot is busy
+``tx_load_outside``     a transactional load is accepted while no transaction is active
+``tx_store_outside``    a transactional store is accepted while no transaction is active
+``plain_store_write``   a plain store drains into a line with W set
+``counter_saturated``   the sum of a counter and its increment carries out
+``counter_clear_hit``   a clearing write meets an event of the same counter
+``apb_unmapped``        an APB access to an aligned address outside the map
+``apb_misaligned``      an APB access with address bits [1:0] not zero
 ======================= ===================================================================
 
-The plan's cover points are listed below. Points without a group are not yet
-collected and are listed in ``doc/known_issues.rst``.
+The plan's cover points are listed below. Every point has a group.
 
 ====== =====================================================================================
 ID     Event
@@ -749,11 +804,12 @@ Unit tests                      14 testbenches with 81 tests, every one passing
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  54 tests. In the last full run every one passes
+Directed tests                  56 tests. In the last full run every one passes
                                 under both simulators except
                                 ``dr8_outstanding_peak``, ``snoop_random_seed4``
                                 and ``snoop_random_seed7``, which are listed in
-                                the known issues
+                                the known issues. ``reset_every_channel``,
+                                added since, passes under both simulators
 Top-level tests                 ``tb_top`` with 21 tests. In the last full run
                                 every one passes under both simulators except
                                 ``zipf_mix`` (both simulators),
@@ -774,5 +830,8 @@ Mutation runs                   table of 30 rows, all run by ``make mutants`` on
 Coverage                        99.9 % of lines and 99.5 % of branches, every
                                 cover bin hit, merged by the coverage script
                                 over every test (the known issues say which run
-                                left the data)
+                                left the data), before the groups of CP-1, CP-7,
+                                CP-10 to CP-14 and CP-17 to CP-22 were added.
+                                Those were hit in every bin by the unit and
+                                directed tests alone, as Section 4.2 says
 =============================== ====================================================
