@@ -11,9 +11,10 @@ runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
 - ``hot_counter_rw@verilator``: not rerun after the L1 drain fix of WR-14 (design review), because the 16-subsystem Verilator build did not finish on the loaded machine. Before it, core 1 read the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the symptom of WR-14 (a release store kept out of the L1 by readers of its line), which was diagnosed in ``zipf_mix`` under the simulator. The test passes under the simulator on this revision
-- ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
-- ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
-- ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models; the late answer of a conflicting forward that needs data is the fault of ``snoop_random_seed4``, and the test passes under the simulator
+- ``snoop_random_seed4@verilator``: not rerun under Verilator after the probe act change (acts name their lock, conflicting forwards act first, dirty answers by beat), because the Verilator builds did not finish within the runner's hour on the loaded machine. Under the simulator the test passes, with the worst conflicting forward answered after 7 cycles where it took 12 before
+- ``snoop_random_seed7@verilator``: not rerun under Verilator after the probe act change, for the reason given for ``snoop_random_seed4``. Under the simulator the test passes, with the worst conflicting forward answered after 7 cycles where it took 9 before
+- ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models. The cause, the L1 act of a conflicting forward waiting behind the acts of earlier snoops, was removed with the probe act change (acts name their lock and conflicting forwards act first), but the Verilator build of the layout testbench did not finish within the runner's hour on the loaded machine, so the test was not rerun under Verilator. It passes under the simulator, where the conflict model timed the conflicting forwards at 4 cycles at most
+- ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
 - ``bank_transfer_seed3@verilator``: not run under Verilator. Under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Which revision showed the 10-cycle Nack, and whether it was a forward waiting for the L1 fill of a missed drain, was not traced
 - ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
@@ -37,7 +38,10 @@ no failing test yet. Each is a line and a reason.
 
 - the snoop handler still compares 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on its snoop entries not waiting across 256 epochs. It was not checked (found by reading, not run). The L1 MSHRs and the store buffer mark ended work by flags instead
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
+- the timing of the probe act change (act picked a cycle ahead and naming its lock, dirty answer by beats) was not measured: ``make synth`` was not run after it
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run met 2.5 ns by 8.5 ps at full size and 23.7 ps at layout size, both into the store buffer forwarding register (from the probe lock head and from the load request port), and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - an L1 request of an aborted transaction that the L2 answers from its own copy counts for the restart until the L2 has placed its fill in the four-entry fill queue. With that queue full of fills that each need an L1 victim, the restart could come later than 24 cycles after the abort point (found by reading, not run). A request answered by the fabric stops counting a cycle after its last DAT flit
+- the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
+- the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
