@@ -140,6 +140,10 @@ The drain takes one store per cycle from the store buffer in three stages:
 D0 reads the tag copy, D1 checks permission, D2 writes the bank with the byte
 mask and sets M, and W for a transactional store of the current transaction.
 A line in S gives a miss with Upgrade, a line absent gives a miss with GetX.
+A store whose ownership request is still open in the L2 is answered retry
+instead of miss. Its miss would only wait in the L2 behind that request while
+holding one of the 16 miss entries, which the load misses need to keep all 32
+L2 request entries busy.
 Every drain is answered in order with done, miss, retry or drop. A drain that
 missed is resent after the L1 MSHRs wake the store buffer.
 
@@ -186,17 +190,27 @@ offered to the L2 keeps its payload, and the L2 orders the two.
 --------------
 
 The snoop handler uses the probe port for snoops and for L2 evictions. A look
-locks the line and returns, one cycle later, hit, way, state, R and W. R
-includes transactional loads of the line in stages L0 and L1. While a line is
-locked, loads of it wait in their queues and drains of it wait before D1, and
-a drain already past D1 finishes before the look reads the state. An act, in
-look order, applies no change, an invalidation or a downgrade to the state at
-act time, returns the data when the line is M, and unlocks. Up to four lines
-can be locked at once.
+takes the lowest free one of four line locks and returns, one cycle later,
+hit, way, state, R, W and the number of its lock. R includes transactional
+loads of the line in stages L0 and L1. While a line is locked, loads of it
+wait in their queues and drains of it wait before D1, and a drain already
+past D1 finishes before the look reads the state. An act names its lock, so
+acts may come in any order. It applies no change, an invalidation or a
+downgrade to the state at act time and frees the lock. An act is not taken in
+the second cycle of a line read.
+
+An act on an M line that asks for data starts a line read in its own cycle
+and is answered dirty two cycles later with beat 0, and beat 1 follows in the
+next cycle on its own output. Any other act is answered in the next cycle.
+Line reads start at most every other cycle, so the two answers never meet.
 
 The look ready depends on the look payload. It is low while the looked line
 has a fill between its first beat and its install, because the L2 cannot see
-the install. The ready outputs of the L1 rely on ``init_done`` being low
+the install. It also stays low for the line of a missed drain from the install
+of its fill until the resent drain has passed D1, for at most 16 cycles. The
+home may send a snoop right after the CompAck, and without the hold that
+snoop takes the line before the woken drain reaches D1, so loads of other
+cores could keep a store out of the L1. The ready outputs of the L1 rely on ``init_done`` being low
 during reset and are not reset on their own.
 
 3.6 L1 MSHRs
@@ -235,8 +249,16 @@ outstanding, whether any fill of an ended transaction is still due, and
 whether the transaction is stalled. The first two leave out the gang pulse of
 the same cycle, which would otherwise close a combinational loop through the
 abort and commit engine. The fill count of an ended epoch starts in the cycle
-after the abort pulse, and a fill leaves it in the cycle its install is
-reported.
+after the abort pulse. A request leaves it in the cycle after the L2 has
+answered it from its own copy or has taken the last DAT flit of its fabric
+answer, which the L2 reports with the entry index. The install of such a fill
+can therefore come after the restart. It sets no bit, because the
+transactional work of an entry is marked ended by flags at the gang pulse.
+
+The entries and load slots compare no stored epoch. A transactional load or
+drain counts as live only if it was taken while its transaction was live, and
+its live flag is cleared at the commit or abort pulse. Work of an earlier
+transaction that waits across 256 epochs therefore never counts as current.
 
 A load answer waits in a register until the L1 pipeline takes it and is held
 unchanged meanwhile. When the transaction of a transactional load answered
@@ -265,6 +287,15 @@ epoch, so the L2 never counts a request of an ended transaction as pending
 work of the next one. The request only fetches write permission early, and no
 store depends on it.
 
+An entry whose request has left stays marked open until the L2 reports the end
+of a request for its line. The L2 reports a request it drops at its update
+stage and one whose fill or Nack it has passed on, a cycle later, with the
+line. A drain of an open entry is answered retry by the L1, and the store
+buffer resends it only once the entry is no longer open, unless an abort has
+made it dead. The open flag travels with the drain and is held while the
+drain waits for ready. A report for a line that another entry asks for again
+may close that entry early, which costs only a miss.
+
 After a miss or retry answer for entry p the store buffer resends p first,
 even if an abort has made it dead in the meantime. It resends only once every
 drain in flight has been answered and every miss has had its wake. A wake
@@ -273,6 +304,13 @@ stores reflects a store from the cycle after its acceptance.
 
 A transactional store accepted outside a transaction is dropped and counted.
 At an abort every transactional entry is dropped at once.
+
+The store buffer compares no stored epoch for work that waits. A live
+transactional entry always belongs to the running transaction, because an
+abort marks every transactional entry dead and a commit waits until none is
+live. A dead entry that is sent again after a failed drain carries a dead
+flag, and D1 drops it by that flag however many epochs it has waited. The
+stored epoch is read only for drains and ownership requests of live entries.
 
 5. L2 Cache
 ===========
@@ -365,9 +403,12 @@ pick reads a registered flag rather than the writeback phase.
 DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
-cycle t+2. While the pipeline holds the fill back, its buffer row is read
-again in every cycle, so RAM read data is never used later than the cycle
-after its read. Data, Grant and Nack are handed to the pipeline whole. After
+cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
+cycle t+1, and the pipeline reports an L1 request that it answers from its own
+copy in the cycle after P2. The L1 MSHRs count the fills of an ended
+transaction by these reports (Section 3.6). While the pipeline holds the fill
+back, its buffer row is read again in every cycle, so RAM read data is never
+used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
 snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
 L1 MSHR. It is also passed to the CRU when the request came from the L1, is
@@ -425,7 +466,7 @@ S0    accept
 S1    lookup pass through the L2 pipeline, L1 probe look, MSHR and writeback lookup
 S2    compare with the L1 state, R, W and the tracked bit
 S3    conflict decision by the CRU
-S4    L1 act in look order, answer or data read start, L2 update
+S4    L1 act, conflicting forwards first, answer or data read start, L2 update
 S5    data beat 0
 S6    data beat 1
 ===== ===================================================================================
@@ -433,23 +474,33 @@ S6    data beat 1
 The L1 look and the L2 lookup pass are offered together, and only when both
 are ready. Lookup passes go ahead of update passes at P0, which cannot starve
 because each entry makes one lookup. The conflict decision is made in the
-cycle the L2 result arrives, and the CRU is called only on a conflict. Ack
-and Nack may leave before the L1 act while the L1 line stays locked, and so
-may the AckData of a forward whose L1 copy was not M at the look, or had W
-set when the decision aborted the transaction, because its L2 data is then
-final. AckData carries M when the line is dirty in the L1, M in the L2 or
-dirty in the writeback buffer, and E otherwise.
+cycle the L2 result arrives, and the CRU is called only on a conflict. Ack and
+Nack may leave before the L1 act while the L1 line stays locked, and so may
+the AckData of a forward whose L1 copy was not M at the look, or had W set
+when the decision aborted the transaction, because its L2 data is then final.
+An answer with L1 data may leave in the cycle after its beat 0 arrives,
+because beat 1 is in its slot by then. The L2 update waits for beat 1. AckData
+carries M when the line is dirty in the L1, M in the L2 or dirty in the
+writeback buffer, and E otherwise.
 
-A snoop waits outside the L2 pipeline while its line is in the L1 fill
-queue, was installed by the L1 within the last 2 cycles, or sits in the
-writeback register. The last wait lasts a few cycles, because the register
-is loaded only while a writeback entry is free (Section 5.4). Answers without
-data, and answers of conflicting forwards, pass queued data answers at the
-next message boundary on RSP. The
-handler has 8 snoop entries and 4 data answer slots, and an Inv takes no
-slot. SNP is held while every entry or every slot is in use, and in a cycle
-in which an L2 eviction enters. CompAck from the L2 MSHRs is merged into RSP
-at message boundaries.
+The act is chosen a cycle ahead from the entries decided by then, including
+those deciding in that cycle, and is offered from registers, so the L1 state
+is reached from flops only. A conflicting forward is chosen first, and the
+others in turn. The choice is made again in every cycle, so an offer that the
+L1 does not take may change. An abort decided in a cycle has ended its
+transaction by the next one, when its act is offered.
+
+A snoop waits outside the L2 pipeline while its line is in the L1 fill queue,
+was installed by the L1 within the last 2 cycles, or sits in the writeback
+register. The last wait lasts a few cycles, because the register is loaded
+only while a writeback entry is free (Section 5.4). At each message boundary
+on RSP the answers of conflicting forwards go first, then answers without
+data, then the other data answers. In the cycle before the L1 data of a
+conflicting forward arrives, no other data answer is started, so that the
+conflicting answer finds a boundary. The handler has 8 snoop entries and 4
+data answer slots, and an Inv takes no slot. SNP is held while every entry or
+every slot is in use, and in a cycle in which an L2 eviction enters. CompAck
+from the L2 MSHRs is merged into RSP at message boundaries.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other
@@ -521,7 +572,10 @@ at the next clock edge:
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
 restart permission is given at least 3 cycles after the abort point and in
-the cycle the fill status falls.
+the cycle the fill status falls. The status falls a cycle after the last DAT
+flit of the aborted transaction's fabric requests, or after the L2 has
+answered its last L1 request from its own copy, however many fills wait in
+the L2 fill queue.
 
 7.4 Backoff and progress monitor
 --------------------------------
@@ -582,8 +636,8 @@ L1 pseudo-LRU                          L1 pipeline    896       flops
 L1 load queues (2 x 4 entries)         L1 pipeline    520       flops
 L1 fill line                           L1 pipeline    512       flops
 L1 MSHR load slot data (32 x 64)       L1 MSHRs       2,048     flops
-L1 MSHR slot masks, epochs, words      L1 MSHRs       640       flops
-L1 MSHR entry fields (16 entries)      L1 MSHRs       818       flops
+L1 MSHR slot masks, words              L1 MSHRs       384       flops
+L1 MSHR entry fields (16 entries)      L1 MSHRs       482       flops
 Store buffer addresses (16 x 45)       store buffer   720       flops
 Store buffer data (16 x 64)            store buffer   1,024     flops
 Store buffer masks, epochs, flags      store buffer   272       flops

@@ -118,12 +118,14 @@ it. A failing test is marked as such.
      - high
      - The store buffer sends ownership requests straight to the L2 and
        writebacks have their own 8 entries, so 16 load or drain misses and 16
-       ownership requests fill the 32 entries.
-     - ``dr8_outstanding_loads_first`` passes with 32 fabric requests
-       outstanding (16 GetS, 16 GetX). ``dr8_outstanding_peak``, which starts
-       the loads and stores together, fails with 31, because the first
-       store's drain miss takes one of the 16 L1 miss entries.
-       ``l2s_directed`` fills the 32 entries at the L2 side.
+       ownership requests fill the 32 entries. A store whose ownership
+       request is still open is answered retry instead of miss and waits in
+       the store buffer until the L2 reports the request ended, so it takes
+       no miss entry that a load needs.
+     - ``dr8_outstanding_peak`` (loads and stores started together) and
+       ``dr8_outstanding_loads_first`` pass with 32 fabric requests
+       outstanding (16 GetS, 16 GetX). ``l2s_directed`` fills the 32 entries
+       at the L2 side.
    * - DR-9
      - Tracked bits in flops are 16,384 bits at full size, four times the
        flop array limit, and in a RAM they cannot be cleared within the
@@ -200,16 +202,17 @@ it. A failing test is marked as such.
        limit.
      - medium
      - The answer of a conflicting forward passes queued non-conflicting
-       data answers at the next message boundary, and its data read gets the
-       same priority.
+       answers at the next message boundary, and no other data answer starts
+       in the cycle before its L1 data arrives. Its L1 act goes ahead of the
+       acts of earlier snoops, because an act names its probe lock, and a
+       dirty act is answered by beats, beat 0 two cycles after the act.
      - ``sr5_conflict_data_latency`` passes with the first RSP flit 6 cycles
        after acceptance behind eight data answers, and ``dr10_conflict_latency``
        with 5. ``l2_directed`` covers the same case at unit level. The
        top-level ``snoop_latency`` test measures only conflicts answered with a
-       Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` fail in
-       two seeds, with an aborting forward answered after 12 and 9 cycles.
-       A forward of a W line whose decision aborts no longer waits for the
-       L1 act, which fixed the other three seeds.
+       Nack. The random streams ``snoop_random_seed1`` to ``_seed8`` pass
+       under the simulator, the worst aborting forward answered after 7
+       cycles.
    * - WR-1
      - Eight Puts wait for their PutAcks, and a ninth owned victim is read
        into the L2 writeback register, where it waits for a free writeback
@@ -343,10 +346,15 @@ it. A failing test is marked as such.
      - The L1 takes beat 0 of the next line in the cycle an install is
        reported, the L1 MSHRs drop a fill from the fill status in that cycle,
        and the abort and commit engine offers the restart in the cycle the
-       status falls. The restart still waits for every fill of the ended
-       epoch.
+       status falls. A request of the ended epoch now leaves the fill status
+       a cycle after the L2 has taken its last DAT flit or answered it from
+       its own copy, so the restart no longer waits for L1 installs. The L1
+       MSHR entries and load slots mark ended work by flags, so a fill
+       installed after the restart sets no bit.
      - ``abort_conflict_tx``, ``abort_fallback_lock``,
-       ``abort_l1_capacity_fill_in_flight``, formal ``abort_commit``
+       ``abort_l1_capacity_fill_in_flight``, ``abort_many_fills`` (restart 1
+       cycle after the last DAT flit with eight fills, 31 before),
+       ``abort_many_fills_victims``, formal ``abort_commit``
        (``restart_after_fills``), top-level ``randinit`` (failing, on
        another fault)
    * - WR-13
@@ -361,6 +369,21 @@ it. A failing test is marked as such.
        flagged answer on as ``LdAborted`` with zero data.
      - ``abort_l2_capacity_fill_in_flight`` (under Verilator), the answer
        check of every ``tb_l1_mshr`` test
+   * - WR-14
+     - A plain store misses on a line that other cores keep reading. The
+       home sends the FwdGetS of the next reader as soon as the CompAck of
+       the store's Upgrade arrives, and the snoop locks the line in the L1
+       probe in the cycle the woken drain is at D0. The drain is retried, the
+       line goes back to S, and the store misses again, round after round.
+       A released fallback lock stays in the store buffer while other cores
+       read it, as in ``zipf_mix`` under the simulator, whose final check gave
+       up on the lock word after 64 loads.
+     - high
+     - Probe looks of a missed drain's line wait from the install of its fill
+       until the resent drain has passed D1, for at most 16 cycles.
+     - ``l1_drain_after_grant`` (the store never lands before the fix at
+       offsets 0 to 5), top-level ``zipf_mix`` and ``hot_counter_rw`` under
+       the simulator
 
 3. L2 Races
 ===========

@@ -550,10 +550,10 @@ The block obeys the following rules on the fabric.
   flit per cycle. It holds SNP only while all 8 snoop entries are in use,
   while all 4 data answer slots are taken by forwards (an Inv takes no slot),
   or for a cycle in which an L2 eviction takes the snoop path.
-- Answers without data (Ack and Nack) pass queued data answers at message
-  boundaries on RSP, so answers for different lines may leave in another
-  order than their SNP messages arrived. CompAck may be sent between answers
-  in any order.
+- Answers without data (Ack and Nack) pass queued data answers of forwards
+  without a conflict at message boundaries on RSP, so answers for different
+  lines may leave in another order than their SNP messages arrived. CompAck
+  may be sent between answers in any order.
 - A load or drain miss whose request is Nacked is retried after a backoff
   delay (Section 10.3), and the retry carries the level held when it is
   offered. The retry
@@ -846,6 +846,10 @@ Probe and load                     A probe (snoop or L2 eviction) locks the line
 Probe and store drain              A drain past its permission check writes before the probe reads the
                                    state, so the probe sees the store. A drain before its check waits and
                                    checks again after the probe. No store is lost.
+Drain miss and snoop after fill    A probe of the line waits from the L1 install of the Data or Grant of a
+                                   missed drain until that drain has passed its permission check, for at
+                                   most 16 cycles, so a snoop sent after the CompAck sees the store. Loads
+                                   of other cores therefore cannot hold a store back.
 Clean-copy push and snoop          The L2 accepts a push only if the line is still owned and in the L1 at
                                    its update stage. A probe cancels a pending push. The store then checks
                                    permission again, so it never writes a line another core holds.
@@ -873,9 +877,10 @@ Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kep
 Snoop and L1 fill of its line      The snoop waits until the fill has installed in the L1, outside the L2
                                    pipeline, so the L1 eviction that the fill needs goes ahead. Snoops of
                                    other lines are not held.
-Conflict answer and data answers   The answer of a conflicting forward passes queued non-conflicting data
-                                   answers at the next message boundary on RSP, and its data read has the
-                                   same priority, so the 8-cycle target of Section 12 holds.
+Conflict answer and data answers   The answer of a conflicting forward passes queued non-conflicting
+                                   answers, with or without data, at the next message boundary on RSP, and
+                                   its data read has the same priority, so the 8-cycle target of Section 12
+                                   holds.
 Nested BEGIN and abort             A BEGIN or COMMIT in the restart window is answered ABORTED with depth 0
                                    and never starts a new transaction (Section 5.3).
 Load miss and drain miss of a line A drain that meets a GetS miss of its line either waits for it to end or
@@ -1057,7 +1062,8 @@ Abort to restart, 24 cycles     later of the abort point and the last DAT flit o
 Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of its answer valid by ``+test=snoop_latency``
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data
-                                answers, and ``fab_rsp_ready_i`` high
+                                answers, and ``fab_rsp_ready_i`` high. A forward that waits for an
+                                L1 fill of its line or a missed drain (Section 9) is not bound.
 Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
                                 one commit in every 4,000-cycle window
 =============================== ================================================================== =========================

@@ -369,8 +369,12 @@
         send_nack(line, NackerId, lvl(40));
         wait_dat_idle();
         nacked = dat_last_cycle;
-        issue_load(1, word_at(line, 1), 1'b0, id);
+        // The store waits in the store buffer until its ownership request has ended, so
+        // its drain miss leaves after the Nack. The load is issued once that request is
+        // seen and joins it. Issued earlier, it could send a GetS first, which the
+        // interface also allows.
         expect_req(line, m);
+        issue_load(1, word_at(line, 1), 1'b0, id);
         if (m.msg != MsgGetX) fail($sformatf("retry after a Nack of a lost Upgrade is %s", m.msg.name()));
 
         // A Nacked drain miss takes L_init - 1 and waits for the backoff. A
@@ -566,6 +570,54 @@
     end
     if (!needs_data) command_expect(CmdCommit, CmdOk, 0, "commit");
     check_quiet("dr10");
+  endtask
+
+  // SR-5 with the aborting forward's answer from the L1: modified lines ahead
+  task automatic sr5_conflict_l1_data_latency();
+    line_addr_t owned [8];
+    line_data_t value [8];
+    line_addr_t target = line_at(141, 5);
+    line_data_t target_value;
+    message_t   answer;
+    int         number;
+    int         accepted;
+    int         latency;
+
+    for (int k = 0; k < 8; k++) begin
+      word_t stored = {16'h5E50, 16'(k), 32'h0000_0001};
+      owned[k] = line_at(128 + k, k);
+      fetch_line(owned[k], "owned line");
+      store(word_at(owned[k], 0), stored, 1'b0);
+      value[k] = with_word(memory_of(owned[k]), 0, stored);
+    end
+    fetch_line(target, "target line");
+    store(word_at(target, 0), 64'h5E50_00FF_0000_0001, 1'b0);
+    target_value = with_word(memory_of(target), 0, 64'h5E50_00FF_0000_0001);
+    drain_wait();
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    load_expect(word_at(target, 1), 1'b1, word_of(target_value, 1), "read set");
+    tick(10);
+
+    for (int k = 0; k < 8; k++) void'(send_snp(MsgFwdGetX, owned[k], HigherId, '0, 1'b0));
+    number = send_snp(MsgFwdGetX, target, HigherId, '0, 1'b0);
+    wait_snp_accepted(number, accepted);
+    expect_rsp(target, answer);
+    latency = answer.cycle - accepted;
+    $display("SR-5: conflicting forward of a modified line answered %0d cycles after its SNP acceptance (limit %0d)",
+             latency, SnoopLimit);
+    if (latency > int'(SnoopLimit)) fail($sformatf("conflicting forward answered after %0d cycles", latency));
+    if (answer.msg != MsgAckData || answer.data != target_value || answer.state != MesiM) begin
+      fail($sformatf("aborting answer %s", msg_text(answer)));
+    end
+    home_after_snoop(answer, MsgFwdGetX);
+    expect_restart(CauseConflictNtx, "non-transactional writer");
+
+    for (int k = 0; k < 8; k++) begin
+      expect_answer(owned[k], MsgAckData, answer, "FwdGetX");
+      if (answer.data != value[k] || answer.state != MesiM) fail($sformatf("FwdGetX answer %0d", k));
+      home_after_snoop(answer, MsgFwdGetX);
+    end
+    check_quiet("sr5");
   endtask
 
   // ===========================================================================
@@ -979,6 +1031,52 @@
     check_quiet("reset");
   endtask
 
+  // Every core and fabric channel valid in the cycle before the reset. REQ and
+  // RSP are held, the others are offered two cycles ahead of the reset edge.
+  task automatic reset_every_channel();
+    line_addr_t filled_line = line_at(320, 1);
+    line_addr_t held_line   = line_at(321, 2);
+    line_addr_t probe_line  = line_at(322, 3);
+    message_t   m;
+    int         id;
+    int         waited = 0;
+
+    scripted[filled_line] = 1'b1;
+    issue_load(0, word_at(filled_line, 0), 1'b0, id);
+    expect_req(filled_line, m);
+
+    rsp_stall_percent = 100;
+    void'(send_snp(MsgInv, probe_line, HigherId, '0, 1'b0));
+    while (!rsp_valid && waited++ < ReqTimeout) tick();
+    req_hold = 1'b1;
+    issue_load(1, word_at(held_line, 0), 1'b0, id);
+    waited = 0;
+    while (!req_valid && waited++ < ReqTimeout) tick();
+    if (!rsp_valid || !req_valid) fail("REQ or RSP not held valid");
+
+    @(negedge clk);
+    ld_q[0].push_back('{addr: word_at(line_at(323, 0), 0), id: 4'd9, tx: 1'b0});
+    st_q.push_back('{addr: word_at(line_at(324, 1), 0), mask: '1, data: 64'h5151, tx: 1'b0});
+    cmd_q.push_back('{op: CmdBegin, code: '0});
+    void'(send_snp(MsgInv, line_at(325, 2), HigherId, '0, 1'b0));
+    send_data(filled_line, MesiE, memory_of(filled_line));
+    tick(2);
+    reset_block();
+    rsp_stall_percent = 0;
+    req_hold          = 1'b0;
+    if (busy_before_reset != '1) begin
+      fail($sformatf("channels valid before the reset %b, every one expected", busy_before_reset));
+    end
+
+    wait_ready();
+    command_expect(CmdBegin, CmdOk, 1, "begin after reset");
+    load_expect(word_at(held_line, 0), 1'b1, word_of(memory_of(held_line), 0), "load after reset");
+    store(word_at(held_line, 1), 64'h7171, 1'b1);
+    command_expect(CmdCommit, CmdOk, 0, "commit after reset");
+    load_expect(word_at(held_line, 1), 1'b0, 64'h7171, "committed store");
+    check_quiet("reset");
+  endtask
+
   task automatic reset_first_access();
     int accepted_load [2] = '{-1, -1};
     int accepted_store = -1;
@@ -1068,6 +1166,8 @@
       "abort_nack_order":          abort_case(CauseNackOrder);
       "abort_nesting":             abort_case(CauseNesting);
       "abort_explicit":            abort_case(CauseExplicit);
+      "abort_many_fills":          abort_many_fills();
+      "abort_many_fills_victims":  abort_many_fills(1'b1);
       "snoop_random":              snoop_random();
       "dr1_committed_increment":   dr1_committed_increment();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
@@ -1083,6 +1183,7 @@
       "dr8_outstanding_loads_first": dr8_outstanding_peak(1'b1);
       "dr10_conflict_latency":     dr10_conflict_latency(1'b0);
       "sr5_conflict_data_latency": dr10_conflict_latency(1'b1);
+      "sr5_conflict_l1_data_latency": sr5_conflict_l1_data_latency();
       "sr1_drain_vs_fwdgetx":      sr1_drain_vs_fwdgetx();
       "sr3_snoop_waits_fill":      sr3_snoop_waits_fill();
       "sr4_nested_begin_abort":    sr4_nested_begin_abort();
@@ -1093,11 +1194,13 @@
       "corner_l2_evict_rset":      corner_l2_evict_rset();
       "reset_mid_traffic":         reset_mid_traffic();
       "reset_first_access":        reset_first_access();
+      "reset_every_channel":       reset_every_channel();
       "l2_snoop_meets_putm":       l2_snoop_meets_writeback(1'b1);
       "l2_snoop_meets_pute":       l2_snoop_meets_writeback(1'b0);
       "l2_stale_request_epoch_wrap": l2_stale_request_epoch_wrap();
       "l2_grant_after_abort":        l2_grant_after_abort();
       "l1_own_after_abort":        l1_own_after_abort();
+      "l1_drain_after_grant":      l1_drain_after_grant();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -77,6 +77,7 @@ module bft_l1_pipe
   input  probe_act_t                    snp_l1_act_i,
   output logic                          l1_snp_act_valid_o,
   output probe_act_rsp_t                l1_snp_act_o,
+  output beat_t                         l1_snp_act_beat_o,
 
   // Every way of a set holds a write-set line
   output logic                          l1_ac_capacity_o
@@ -85,7 +86,7 @@ module bft_l1_pipe
   localparam int unsigned SetWidth    = (L1Sets > 1) ? $clog2(L1Sets) : 1;
   localparam int unsigned TagWidth    = LineAddrWidth - SetWidth;
   localparam int unsigned RowWidth    = SetWidth + 1;
-  localparam int unsigned NumLocks    = 4;
+  localparam int unsigned NumLocks    = ProbeLocks;
   localparam int unsigned NumTagCopy  = 4;
   localparam int unsigned NumReads    = 6;
   localparam int unsigned BankWidth   = L1Ways * WordWidth;
@@ -199,6 +200,8 @@ module bft_l1_pipe
   set_t        push_set;
   l1_way_t     push_way;
   logic        clean_valid;
+  logic        drain_look_hold;
+  line_addr_t  drain_look_line;
 
   // Probe
   logic        probe_tag_rd_en;
@@ -714,6 +717,10 @@ module bft_l1_pipe
     .push_busy_o             (push_busy),
     .push_set_o              (push_set),
     .push_way_o              (push_way),
+    .install_valid_i         (install_valid),
+    .install_line_i          (fill_line),
+    .look_hold_o             (drain_look_hold),
+    .look_hold_line_o        (drain_look_line),
     .act_valid_i             (act_apply),
     .act_set_i               (act_set),
     .act_way_i               (act_way),
@@ -738,7 +745,8 @@ module bft_l1_pipe
 
   // The L2 hands a fill over with its beats and cannot see the install, so a look of the
   // line waits here until the install is done. This ready looks at the payload.
-  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line));
+  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line))
+                     || (drain_look_hold && (snp_l1_look_i.line == drain_look_line));
 
   // Transactional loads of the looked line still in L0 or L1 count as read
   always_comb begin
@@ -766,6 +774,7 @@ module bft_l1_pipe
     .snp_l1_act_i        (snp_l1_act_i),
     .l1_snp_act_valid_o  (l1_snp_act_valid_o),
     .l1_snp_act_o        (l1_snp_act_o),
+    .l1_snp_act_beat_o   (l1_snp_act_beat_o),
     .tag_busy_i          (look_hold),
     .tag_rd_en_o         (probe_tag_rd_en),
     .tag_rd_set_o        (probe_tag_rd_set),

@@ -27,6 +27,8 @@ module bft_l2_pipe
   input  logic                        sb_l2_own_valid_i,
   output logic                        l2_sb_own_ready_o,
   input  own_req_t                    sb_l2_own_i,
+  output logic                        l2_sb_own_done_valid_o,
+  output line_addr_t                  l2_sb_own_done_o,
 
   // L1 victims
   input  logic                        l1_l2_victim_valid_i,
@@ -48,6 +50,10 @@ module bft_l2_pipe
   // Nack for an L1 MSHR entry
   output logic                        l2_l1m_nack_valid_o,
   output l1_mshr_idx_t                l2_l1m_nack_o,
+
+  // L1 MSHR request answered from the L2
+  output logic                        l2_l1m_hit_valid_o,
+  output l1_mshr_idx_t                l2_l1m_hit_o,
 
   // L2 MSHRs
   output logic                        l2p_l2m_alloc_valid_o,
@@ -592,8 +598,47 @@ module bft_l2_pipe
   assign l2p_l2m_fill_done_valid_o = fill_done;
   assign l2p_l2m_fill_done_o       = l2m_l2p_fill_i.idx;
 
+  // Ownership request ended, by a drop at P2 or by the fill done of its entry
+  logic       own_done_valid_q;
+  line_addr_t own_done_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_done_valid_q <= 1'b0;
+    end else begin
+      own_done_valid_q <= (l2_sb_own_ready_o && !want_alloc) ||
+                          (fill_done && (l2m_l2p_fill_i.origin == OriginOwn));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    own_done_line_q <= p2_line_q;
+  end
+
+  assign l2_sb_own_done_valid_o = own_done_valid_q;
+  assign l2_sb_own_done_o       = own_done_line_q;
+
   assign l2_l1m_nack_valid_o = nack_l1;
   assign l2_l1m_nack_o       = l2m_l2p_fill_i.l1_idx;
+
+  // L1 request answered from the L2 without a fabric request
+  logic         hit_valid_q;
+  l1_mshr_idx_t hit_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_valid_q <= 1'b0;
+    end else begin
+      hit_valid_q <= fq_alloc && (p2_op_q == OpReq);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hit_idx_q <= p2_req.idx;
+  end
+
+  assign l2_l1m_hit_valid_o = hit_valid_q;
+  assign l2_l1m_hit_o       = hit_idx_q;
 
   assign l2_l1_push_rsp_valid_o    = p2_valid_q && (p2_op_q == OpPush);
   assign l2_l1_push_rsp_o.line     = p2_line_q;

@@ -32,6 +32,7 @@ module tb_l1_sb;
   bit          fill_exclusive;
   int unsigned fill_delay_min;
   int unsigned push_delay_max;
+  int unsigned push_delay_min = 1;
 
   longint unsigned cycle;
   int unsigned     errors;
@@ -72,6 +73,8 @@ module tb_l1_sb;
   logic                                own_valid;
   logic                                own_ready;
   own_req_t                            own;
+  logic                                own_done_valid;
+  line_addr_t                          own_done;
   logic                                sb_tx_empty;
   logic                                sb_dropped;
 
@@ -110,6 +113,7 @@ module tb_l1_sb;
   probe_act_t                          act;
   logic                                act_rsp_valid;
   probe_act_rsp_t                      act_rsp;
+  beat_t                               act_beat;
 
   logic                                capacity;
 
@@ -167,6 +171,7 @@ module tb_l1_sb;
     .snp_l1_act_i             (act),
     .l1_snp_act_valid_o       (act_rsp_valid),
     .l1_snp_act_o             (act_rsp),
+    .l1_snp_act_beat_o        (act_beat),
     .l1_ac_capacity_o         (capacity)
   );
 
@@ -193,6 +198,8 @@ module tb_l1_sb;
     .sb_l2_own_valid_o       (own_valid),
     .l2_sb_own_ready_i       (own_ready),
     .sb_l2_own_o             (own),
+    .l2_sb_own_done_valid_i  (own_done_valid),
+    .l2_sb_own_done_i        (own_done),
     .sb_ac_tx_empty_o        (sb_tx_empty),
     .sb_apb_dropped_o        (sb_dropped)
   );
@@ -540,6 +547,15 @@ module tb_l1_sb;
     return 0;
   endfunction
 
+  // The open-ownership and dead flags may change between sends of one entry
+  function automatic bit same_store(drain_req_t first, drain_req_t second);
+    first.own_open  = 1'b0;
+    second.own_open = 1'b0;
+    first.dead      = 1'b0;
+    second.dead     = 1'b0;
+    return first == second;
+  endfunction
+
   // Store acceptance, drain answers and gang operations, in that order within an edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -576,7 +592,7 @@ module tb_l1_sb;
       if (drain_valid && drain_ready) begin
         int index;
         index = ptr_map.exists(drain.ptr) ? ptr_map[drain.ptr] : -1;
-        if (ptr_map.exists(drain.ptr) && (ptr_req[drain.ptr] == drain)) begin
+        if (ptr_map.exists(drain.ptr) && same_store(ptr_req[drain.ptr], drain)) begin
           if (index >= 0) shadow[index].in_flight++;
         end else if ((index >= 0) && (shadow[index].state == EntryLive)) begin
           fail($sformatf("resent drain ptr %0d changed its payload", drain.ptr));
@@ -709,17 +725,32 @@ module tb_l1_sb;
     end
   end
 
-  // Dropped-store pulses and ownership requests
+  // Dropped-store pulses and ownership requests. Every accepted request ends
+  // after a random time, one end report per cycle.
+  line_addr_t own_open_line [$];
+  longint     own_open_due  [$];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_ready <= 1'b0;
+      own_ready      <= 1'b0;
+      own_done_valid <= 1'b0;
+      own_open_line.delete();
+      own_open_due.delete();
     end else begin
       if (sb_dropped) dropped_seen++;
+      own_done_valid <= 1'b0;
+      if ((own_open_due.size() != 0) && (own_open_due[0] <= longint'(cycle))) begin
+        own_done_valid <= 1'b1;
+        own_done       <= own_open_line.pop_front();
+        void'(own_open_due.pop_front());
+      end
       if (own_valid && own_ready) begin
         own_seen++;
         if (!store_line.exists(own.line)) begin
           fail($sformatf("ownership request for %h, a line no store wrote", own.line));
         end
+        own_open_line.push_back(own.line);
+        own_open_due.push_back(longint'(cycle) + 1 + longint'(chance() % 20));
       end
       own_ready <= (chance() >= stall_pct);
     end
@@ -1197,6 +1228,14 @@ module tb_l1_sb;
   bit          push_same_cycle;
   bit          push_force_at_once;
   bit          push_lost;
+  bit          push_touched;
+
+  // The L1 model still holds the line in M
+  function automatic bit model_owned(line_addr_t line);
+    int way;
+    way = model_find(line);
+    return (way >= 0) && (l1_model[set_of(line)][way].state == MesiM);
+  endfunction
 
   // A taken push leaves the L1 copy clean against the L2
   function automatic void push_clean(line_addr_t line);
@@ -1215,6 +1254,7 @@ module tb_l1_sb;
       push_rsp       <= '0;
       push_pending    = 0;
       push_same_cycle = 0;
+      push_touched    = 0;
     end else begin
       push_ready     <= (chance() >= stall_pct) && !push_force_at_once;
       push_rsp_valid <= 1'b0;
@@ -1232,20 +1272,23 @@ module tb_l1_sb;
         if (push_same_cycle) begin
           if (push_lost) fail($sformatf("push of %h taken at once after a probe", push.line));
           l2_copy[push.line] = push.data;
-          push_clean(push.line);
+          if (!push_touched) push_clean(push.line);
+          push_touched = 0;
           push_same_cycle = 0;
           pushes_answered_at_once++;
         end else begin
           push_pending = 1;
           push_line    = push.line;
           push_cancel  = push_lost;
-          push_wait    = $urandom_range(1, push_delay_max);
+          push_wait    = $urandom_range(push_delay_min, push_delay_max);
         end
       end else if (push_valid && !push_pending && (push_delay_max <= 6)
                    && !(look_valid && (look.line == push.line))
                    && !(locked && (locked_line == push.line))
+                   && model_owned(push.line)
                    && (push_force_at_once || (chance() < 30))) begin
-        // Take the push and answer it in the same cycle
+        // Take the push and answer it in the same cycle. A push offered before a
+        // probe act is still offered after it, and is then refused the usual way.
         push_ready        <= 1'b1;
         push_rsp_valid    <= 1'b1;
         push_rsp.line     <= push.line;
@@ -1260,11 +1303,12 @@ module tb_l1_sb;
           push_rsp.accepted <= !push_cancel;
           if (!push_cancel) begin
             l2_copy[push_line] = committed_line(push_line);
-            push_clean(push_line);
+            if (!push_touched) push_clean(push_line);
           end else begin
             pushes_cancelled++;
           end
           push_pending = 0;
+          push_touched = 0;
         end
       end
     end
@@ -1304,7 +1348,8 @@ module tb_l1_sb;
   task automatic probe(input line_addr_t line, input probe_action_e action,
                        output probe_look_rsp_t look_answer, output probe_act_rsp_t act_answer,
                        input int unsigned gap = 0, input bit conflicts = 1);
-    bit check_look;
+    bit         check_look;
+    line_data_t act_data;
     probe_busy = 1;
     look.tag   <= probe_tag;
     look.line  <= line;
@@ -1346,6 +1391,7 @@ module tb_l1_sb;
       while (tx_active) @(posedge clk);
     end
     act.tag       <= probe_tag;
+    act.lock      <= look_answer.lock;
     act.action    <= action;
     act.read_data <= 1'b1;
     act_valid     <= 1'b1;
@@ -1376,6 +1422,12 @@ module tb_l1_sb;
       end
       model_touch(line);
       if (push_pending && (push_line == line) && (action != ProbeNone)) push_cancel = 1;
+      // Any act on the line while its push is in flight, from its start in the
+      // drain, leaves the line M after an accepted push (the design's own rule,
+      // seen through the drain's push state)
+      if ((way >= 0) && u_pipe.u_drain.push_busy_o && (u_pipe.u_drain.push_line_q == line)) begin
+        push_touched = 1;
+      end
     end
     locked = 0;
 
@@ -1383,12 +1435,17 @@ module tb_l1_sb;
     while (!act_rsp_valid) @(posedge clk);
     act_answer = act_rsp;
     if (act_answer.tag != probe_tag) fail("act answer with the wrong tag");
+    act_data = '0;
+    if (act_answer.dirty) begin
+      @(posedge clk);
+      act_data = {act_beat, act_answer.data};
+    end
     probe_tag = probe_tag + 1'b1;
     if (act_answer.dirty) begin
-      if (act_answer.data != written_line(line)) begin
+      if (act_data != written_line(line)) begin
         fail($sformatf("probe of %h returned stale data", line));
       end
-      if (action != ProbeNone) l2_copy[line] = act_answer.data;
+      if (action != ProbeNone) l2_copy[line] = act_data;
     end
     probes_done++;
     probe_busy = 0;
@@ -1990,6 +2047,8 @@ module tb_l1_sb;
     // A probe cancels a pending push, and the store checks permission again
     store({second, 3'd4}, 64'h5555_0000_0000_0004);
     settle();
+    // The push answer waits long enough for the look and the act to come first
+    push_delay_min = 30;
     push_delay_max = 40;
     start_tx();
     store({second, 3'd5}, 64'h7777_0000_0000_0005, '1, 1'b1);
@@ -1997,6 +2056,7 @@ module tb_l1_sb;
     probe(second, ProbeDowngrade, look_answer, act_answer);
     if (!act_answer.dirty) fail("downgrade of an M line returned no data");
     settle();
+    push_delay_min = 1;
     push_delay_max = 6;
     if (pushes_cancelled == 0) fail("push not cancelled");
     if (!model_write_set(second)) fail("store after a cancelled push did not set W");

@@ -71,6 +71,10 @@ module tb_l2_snoop;
   logic            sb_l2_own_valid;
   logic            l2_sb_own_ready;
   own_req_t        sb_l2_own;
+  logic            l2_sb_own_done_valid;
+  line_addr_t      l2_sb_own_done;
+  logic            l2_l1m_hit_valid;
+  l1_mshr_idx_t    l2_l1m_hit;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -115,6 +119,8 @@ module tb_l2_snoop;
   probe_act_t      snp_l1_act;
   logic            l1_snp_act_valid;
   probe_act_rsp_t  l1_snp_act;
+  beat_t           l1_snp_act_beat;
+  beat_t           act_beat_next;
   logic            snp_cru_decide_valid;
   logic            cru_snp_decide_ready;
   decide_req_t     snp_cru_decide;
@@ -155,6 +161,8 @@ module tb_l2_snoop;
     .sb_l2_own_valid_i         (sb_l2_own_valid),
     .l2_sb_own_ready_o         (l2_sb_own_ready),
     .sb_l2_own_i               (sb_l2_own),
+    .l2_sb_own_done_valid_o    (l2_sb_own_done_valid),
+    .l2_sb_own_done_o          (l2_sb_own_done),
     .l1_l2_victim_valid_i      (l1_l2_victim_valid),
     .l2_l1_victim_ready_o      (l2_l1_victim_ready),
     .l1_l2_victim_i            (l1_l2_victim),
@@ -168,6 +176,8 @@ module tb_l2_snoop;
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
+    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
+    .l2_l1m_hit_o              (l2_l1m_hit),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
@@ -220,6 +230,7 @@ module tb_l2_snoop;
     .snp_l1_act_o            (snp_l1_act),
     .l1_snp_act_valid_i      (l1_snp_act_valid),
     .l1_snp_act_i            (l1_snp_act),
+    .l1_snp_act_beat_i       (l1_snp_act_beat),
     .snp_cru_decide_valid_o  (snp_cru_decide_valid),
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
@@ -607,6 +618,27 @@ module tb_l2_snoop;
     end
   end
 
+  // Every accepted ownership request is reported ended exactly once
+  int unsigned own_open_count [line_addr_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_open_count.delete();
+    end else begin
+      if (l2_sb_own_done_valid) begin
+        if (!own_open_count.exists(l2_sb_own_done) || (own_open_count[l2_sb_own_done] == 0)) begin
+          fail($sformatf("ownership end for %h without an open request", l2_sb_own_done));
+        end else begin
+          own_open_count[l2_sb_own_done]--;
+        end
+      end
+      if (sb_l2_own_valid && l2_sb_own_ready) begin
+        own_open_count[sb_l2_own.line] = own_open_count.exists(sb_l2_own.line) ?
+                                         own_open_count[sb_l2_own.line] + 1 : 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
@@ -929,6 +961,7 @@ module tb_l2_snoop;
       // -----------------------------------------------------------------------
       l1_snp_look_valid <= 1'b0;
       l1_snp_act_valid  <= 1'b0;
+      l1_snp_act_beat   <= act_beat_next;
       if (look_fire) begin
         probe_look_rsp_t rsp;
         line_addr_t      line;
@@ -987,8 +1020,9 @@ module tb_l2_snoop;
         rsp.tag = snp_l1_act.tag;
         if (l1.exists(line)) begin
           if (snp_l1_act.read_data && (l1[line].state == MesiM)) begin
-            rsp.dirty = 1'b1;
-            rsp.data  = l1[line].data;
+            rsp.dirty     = 1'b1;
+            rsp.data      = l1[line].data[BeatWidth-1:0];
+            act_beat_next = l1[line].data[LineWidth-1:BeatWidth];
             if (l1[line].write_set && tx_active) begin
               fail($sformatf("speculative data of line %h handed out", line));
             end
@@ -1967,6 +2001,9 @@ module tb_l2_snoop;
     join_any
     disable fork;
 
+    foreach (own_open_count[line]) begin
+      if (own_open_count[line] != 0) fail($sformatf("ownership request for %h never reported ended", line));
+    end
     $display("fills %0d, L1 Nacks %0d, snoops %0d, answers %0d, writebacks %0d, L1 victims %0d",
              stat_fills, stat_nacks_l1, stat_snoops, stat_answers, stat_wb, stat_victims);
     $display("inclusion probes %0d, capacity aborts %0d", stat_evict_probes, stat_capacity);

@@ -67,6 +67,10 @@ module tb_l2_sys;
   logic            sb_l2_own_valid;
   logic            l2_sb_own_ready;
   own_req_t        sb_l2_own;
+  logic            l2_sb_own_done_valid;
+  line_addr_t      l2_sb_own_done;
+  logic            l2_l1m_hit_valid;
+  l1_mshr_idx_t    l2_l1m_hit;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -118,6 +122,8 @@ module tb_l2_sys;
   probe_act_t      snp_l1_act;
   logic            l1_snp_act_valid;
   probe_act_rsp_t  l1_snp_act;
+  beat_t           l1_snp_act_beat;
+  beat_t           act_beat_next;
   logic            snp_cru_decide_valid;
   logic            cru_snp_decide_ready;
   decide_req_t     snp_cru_decide;
@@ -132,6 +138,8 @@ module tb_l2_sys;
   logic            cru_l2m_nack_ready;
   nack_info_t      l2m_cru_nack;
   logic            l2m_cru_nack_pending;
+  logic            l2m_l1m_answered_valid;
+  l1_mshr_idx_t    l2m_l1m_answered;
   logic            l2m_ac_tx_pending;
 
   logic                                snp_l2p_pass_valid;
@@ -164,6 +172,8 @@ module tb_l2_sys;
     .sb_l2_own_valid_i         (sb_l2_own_valid),
     .l2_sb_own_ready_o         (l2_sb_own_ready),
     .sb_l2_own_i               (sb_l2_own),
+    .l2_sb_own_done_valid_o    (l2_sb_own_done_valid),
+    .l2_sb_own_done_o          (l2_sb_own_done),
     .l1_l2_victim_valid_i      (l1_l2_victim_valid),
     .l2_l1_victim_ready_o      (l2_l1_victim_ready),
     .l1_l2_victim_i            (l1_l2_victim),
@@ -177,6 +187,8 @@ module tb_l2_sys;
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
+    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
+    .l2_l1m_hit_o              (l2_l1m_hit),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
@@ -242,6 +254,8 @@ module tb_l2_sys;
     .cru_l2m_nack_ready_i      (cru_l2m_nack_ready),
     .l2m_cru_nack_o            (l2m_cru_nack),
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
+    .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
+    .l2m_l1m_answered_o        (l2m_l1m_answered),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
   );
 
@@ -267,6 +281,7 @@ module tb_l2_sys;
     .snp_l1_act_o            (snp_l1_act),
     .l1_snp_act_valid_i      (l1_snp_act_valid),
     .l1_snp_act_i            (l1_snp_act),
+    .l1_snp_act_beat_i       (l1_snp_act_beat),
     .snp_cru_decide_valid_o  (snp_cru_decide_valid),
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
@@ -639,6 +654,7 @@ module tb_l2_sys;
   fab_flit_t   agent_req_queue [NumCores][$];
   fab_flit_t   agent_rsp_queue [NumCores][$];
   bit          agent_nack_line [agent_key_t];
+  int unsigned agent_nack_level [agent_key_t];
   longint unsigned agent_done [agent_key_t];
 
   function automatic agent_key_t key_of(int core, line_addr_t line);
@@ -789,8 +805,10 @@ module tb_l2_sys;
       fab_flit_t nack;
       nack           = agent_flit(core, MsgNack, line);
       nack.hdr.level = '{valid: 1'b1, value: 6'($urandom_range(63, 0))};
+      if (agent_nack_level.exists(key)) nack.hdr.level.value = 6'(agent_nack_level[key]);
       agent_rsp_queue[core].push_back(nack);
       agent_nack_line.delete(key);
+      agent_nack_level.delete(key);
       return;
     end
     if (flit.hdr.msg == MsgInv) begin
@@ -898,6 +916,7 @@ module tb_l2_sys;
     agent_held.delete();
     agent_wb.delete();
     agent_nack_line.delete();
+    agent_nack_level.delete();
     agent_done.delete();
     last_fill_kind.delete();
     for (int core = 0; core < NumCores; core++) begin
@@ -946,6 +965,27 @@ module tb_l2_sys;
     l1m_outstanding = 0;
     for (int entry = 0; entry < L1MshrEntries; entry++) begin
       l1m_outstanding += l1m[entry].valid ? 1 : 0;
+    end
+  end
+
+  // Every accepted ownership request is reported ended exactly once
+  int unsigned own_open_count [line_addr_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_open_count.delete();
+    end else begin
+      if (l2_sb_own_done_valid) begin
+        if (!own_open_count.exists(l2_sb_own_done) || (own_open_count[l2_sb_own_done] == 0)) begin
+          fail($sformatf("ownership end for %h without an open request", l2_sb_own_done));
+        end else begin
+          own_open_count[l2_sb_own_done]--;
+        end
+      end
+      if (sb_l2_own_valid && l2_sb_own_ready) begin
+        own_open_count[sb_l2_own.line] = own_open_count.exists(sb_l2_own.line) ?
+                                         own_open_count[sb_l2_own.line] + 1 : 1;
+      end
     end
   end
 
@@ -1395,6 +1435,7 @@ module tb_l2_sys;
       // -----------------------------------------------------------------------
       l1_snp_look_valid <= 1'b0;
       l1_snp_act_valid  <= 1'b0;
+      l1_snp_act_beat   <= act_beat_next;
       if (look_fire) begin
         probe_look_rsp_t rsp;
         line_addr_t      line;
@@ -1469,8 +1510,9 @@ module tb_l2_sys;
         rsp.tag = snp_l1_act.tag;
         if (l1.exists(line) && (l1[line].state != MesiI)) begin
           if (snp_l1_act.read_data && (l1[line].state == MesiM)) begin
-            rsp.dirty = 1'b1;
-            rsp.data  = l1[line].data;
+            rsp.dirty     = 1'b1;
+            rsp.data      = l1[line].data[BeatWidth-1:0];
+            act_beat_next = l1[line].data[LineWidth-1:BeatWidth];
             if (l1[line].write_set && tx_active) begin
               fail($sformatf("speculative data of line %h handed out", line));
             end
@@ -2006,6 +2048,31 @@ module tb_l2_sys;
     end
   endtask
 
+  // Two sharers Nack one GetX, first at different levels, then at one level
+  task automatic test_nack_rank();
+    line_addr_t line;
+    bit         filled;
+    $display("Nack relay with two Nackers, ranked by level and by core ID");
+    for (int round = 0; round < 2; round++) begin
+      line = line_at(7, 90 + round);
+      agent_get(1, MsgGetS, line, 1'b0, 1'b0);
+      wait_agent(1);
+      agent_get(2, MsgGetS, line, 1'b0, 1'b0);
+      wait_agent(2);
+      tx_begin();
+      agent_nack_line[key_of(1, line)]  = 1;
+      agent_nack_level[key_of(1, line)] = 40;
+      agent_nack_line[key_of(2, line)]  = 1;
+      agent_nack_level[key_of(2, line)] = (round == 0) ? 41 : 40;
+      request(line, ReqGetX, 1'b1, filled);
+      expect_that(!filled, "GetX Nacked by both sharers filled the L1");
+      expect_that(last_fill_kind.exists(line) && (last_fill_kind[line] == MsgNack),
+                  "GetX with two Nackers not Nacked");
+      tx_commit();
+      wait_quiet(2000);
+    end
+  endtask
+
   // Fill queue: four fills wait for the L1, four more requests are buffered
   task automatic test_fill_queue();
     int unsigned taken;
@@ -2246,6 +2313,8 @@ module tb_l2_sys;
       test_recent_use();
       fresh();
       test_hint_clear();
+      fresh();
+      test_nack_rank();
       expect_that(race_fwd_wb != 0, "no forward met a writeback");
       expect_that(race_stale_put != 0, "no stale Put acknowledged");
       expect_that(race_inv_wb != 0, "no Inv met a writeback");
@@ -2274,6 +2343,9 @@ module tb_l2_sys;
       end
     join_any
     disable fork;
+    foreach (own_open_count[line]) begin
+      if (own_open_count[line] != 0) fail($sformatf("ownership request for %h never reported ended", line));
+    end
     if (l1_nack_due.size() != 0) fail("L1 Nack hand-offs missing at the end");
     if (cru_nack_due.size() != 0) fail("CRU Nack hand-offs missing at the end");
 
