@@ -17,14 +17,14 @@ built".
 - ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
 - ``bank_transfer_seed3@verilator``: not run under Verilator on this revision. On revision a083384 (RTL as in dbd0a1b) it passed under Verilator, and under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Whether the 10-cycle Nack of a083384 was a forward waiting for the L1 fill of a missed drain was not traced
-- ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
-- ``randinit_seed12``: the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
-- ``random_seed2_sim2@verilator``: under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
-- ``randinit_seed2_sim2@verilator``: the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
-- ``zipf_mix_seed2@verilator``: under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
-- ``random_seed4_sim4``: under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
-- ``zipf_mix_seed3@verilator``: under Verilator subsystem 0 raises a restart with ``CauseNackOrder`` at cycle 769 where the conflict model saw no Nack that could break the rank order; whether the model missed a Nack or the block aborted wrongly was not checked. The test passes under the simulator
-- ``randinit_seed4_sim4``: the failure of ``random_seed4_sim4`` under the simulator, at the same cycles; not run under Verilator
+- ``random_seed12``: on revision a083384 (RTL as in dbd0a1b), under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
+- ``randinit_seed12``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
+- ``random_seed2_sim2@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
+- ``randinit_seed2_sim2@verilator``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
+- ``zipf_mix_seed2@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
+- ``random_seed4_sim4``: on revision a083384 (RTL as in dbd0a1b), under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
+- ``zipf_mix_seed3@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator subsystem 0 raises a restart with ``CauseNackOrder`` at cycle 769 where the conflict model saw no Nack that could break the rank order; whether the model missed a Nack or the block aborted wrongly was not checked. The test passes under the simulator
+- ``randinit_seed4_sim4``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed4_sim4`` under the simulator, at the same cycles; not run under Verilator
 - run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
