@@ -20,6 +20,8 @@ sources, which make coverage checks before it merges the data.
 import argparse
 import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import pathlib
@@ -46,8 +48,16 @@ VERILATOR_BUILD = [
 OPTIMIZED_LISTS = ("dv/top/",)
 OPTIMIZED_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-COVERAGE_BUILD = ["--coverage-line", "--coverage-user"]
+# Line and branch points of testbenches, checkers and macro models are left
+# out of the build, as make coverage does not count them
+COVERAGE_SCOPE = "dv/coverage_scope.vlt"
+COVERAGE_BUILD = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
 CASES = ROOT / "dv" / "tests" / "cases"
+
+# Seconds assumed for a run that has no time recorded in the build folder
+HISTORY = "times.json"
+LONG_RUN = 600.0
+SHORT_RUN = 30.0
 
 
 def expand_file_list(file_list, seen=None):
@@ -79,6 +89,7 @@ def source_digest(test, build_command):
     digest.update(" ".join([test["name"], test["top"], test["random_init"] or ""]
                            + test["plusargs"]).encode())
     sources = [ROOT / test["file_list"]] + expand_file_list(test["file_list"])
+    sources += [ROOT / word for word in build_command if word.endswith(".vlt")]
     sources += sorted(CASES.glob("*")) if CASES.is_dir() else []
     for path in sources:
         digest.update(str(path.relative_to(ROOT)).encode())
@@ -202,6 +213,20 @@ def run_test(test, simulator, binary, build_root, seed, timeout, coverage):
     return passed, log, seconds, cpu, reason
 
 
+def read_history(build_root):
+    """Seconds of each build and run of the last run in this build folder."""
+    path = build_root / HISTORY
+    try:
+        return {key: float(value) for key, value in json.loads(path.read_text()).items()}
+    except (OSError, ValueError, AttributeError):
+        return {}
+
+
+def write_history(build_root, times):
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / HISTORY).write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", choices=["verilator", "simulator", "both"], default="both")
@@ -239,8 +264,7 @@ def main():
                   else f"{reason} ({log.relative_to(ROOT)})")
         print(f"{word} {test['name']} [{simulator}] {detail}", flush=True)
 
-    # One Verilator build per file list and top, the largest first. The runs of
-    # a build start once it is built, beside the simulator runs.
+    # One Verilator build per file list and top
     builds = {}
     if "verilator" in simulators:
         for test in tests:
@@ -250,35 +274,64 @@ def main():
     size = {key: sum(path.stat().st_size for path in expand_file_list(group[0]["file_list"]))
             for key, group in builds.items()}
     per_build = max(2, args.jobs // 2)
+
+    # Work order: builds first, the longest of the last run (or the largest)
+    # first, then runs, the longest first. A run with no time recorded is
+    # ranked by its testbench, the top level being the longest.
+    history = read_history(build_root)
+    times = dict(history)
+
+    def expected(test, simulator):
+        recorded = history.get(f"{test['name']}@{simulator}")
+        if recorded is not None:
+            return recorded
+        return LONG_RUN if test["file_list"].startswith(OPTIMIZED_LISTS) else SHORT_RUN
+
+    queue = []
+    order = itertools.count()
+    for key, group in builds.items():
+        rank = (0, -history.get(f"build:{group[0]['file_list']}:{group[0]['top']}", 0.0), -size[key])
+        heapq.heappush(queue, (rank, next(order), "build", key))
+    if "simulator" in simulators:
+        for test in tests:
+            heapq.heappush(queue, ((1, -expected(test, "simulator"), 0), next(order), "run",
+                                   (test, "simulator", None)))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {}
-        for key in sorted(builds, key=lambda key: -size[key]):
-            future = pool.submit(verilator_build, key, builds[key][0], build_root, per_build,
-                                 args.coverage)
-            pending[future] = ("build", key)
-        if "simulator" in simulators:
-            for test in tests:
-                future = pool.submit(run_test, test, "simulator", None, build_root, args.seed,
-                                     args.timeout, args.coverage)
-                pending[future] = ("run", (test, "simulator"))
-        while pending:
+        while queue or pending:
+            while queue and len(pending) < args.jobs:
+                _, _, kind, what = heapq.heappop(queue)
+                if kind == "build":
+                    future = pool.submit(verilator_build, what, builds[what][0], build_root,
+                                         per_build, args.coverage)
+                else:
+                    test, simulator, binary = what
+                    future = pool.submit(run_test, test, simulator, binary, build_root, args.seed,
+                                         args.timeout, args.coverage)
+                pending[future] = (kind, what)
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, what = pending.pop(future)
                 if kind == "run":
-                    report(*what, *future.result())
+                    test, simulator, _ = what
+                    outcome = future.result()
+                    times[f"{test['name']}@{simulator}"] = round(outcome[2], 1)
+                    report(test, simulator, *outcome)
                     continue
-                ok, binary, log, _ = future.result()
+                ok, binary, log, seconds = future.result()
+                first = builds[what][0]
+                times[f"build:{first['file_list']}:{first['top']}"] = round(seconds, 1)
                 for test in builds[what]:
                     if not ok:
                         report(test, "verilator", False, log, 0.0, 0.0, "build failed")
                         continue
-                    run = pool.submit(run_test, test, "verilator", binary, build_root, args.seed,
-                                      args.timeout, args.coverage)
-                    pending[run] = ("run", (test, "verilator"))
+                    heapq.heappush(queue, ((1, -expected(test, "verilator"), 0), next(order), "run",
+                                           (test, "verilator", binary)))
                 if not ok:
-                    print(f"BUILD FAILED {builds[what][0]['file_list']} ({log})", flush=True)
+                    print(f"BUILD FAILED {first['file_list']} ({log})", flush=True)
+    write_history(build_root, times)
 
     # Summary
     passed = sum(1 for result in results if result[2])
