@@ -93,16 +93,21 @@ synth: tools-check
 # -----------------------------------------------------------------------------
 
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
+FORMAL_RUNS := $(addprefix formal-run/,$(FORMAL_JOBS))
 
+# Each job is single-threaded, so the jobs run side by side
 formal:
 	@command -v sby > /dev/null || { echo "missing tool: sby"; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "no formal jobs found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@$(foreach job,$(FORMAL_JOBS),echo "formal $(job)"; \
-	  sby -f --prefix $(BUILD)/formal/$(basename $(notdir $(job))) $(job) \
-	    > $(BUILD)/formal/$(basename $(notdir $(job))).log 2>&1 \
-	  || { tail -20 $(BUILD)/formal/$(basename $(notdir $(job))).log; exit 1; }; \
-	  grep -h "DONE " $(BUILD)/formal/$(basename $(notdir $(job))).log;)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(FORMAL_RUNS)
+
+.PHONY: $(FORMAL_RUNS)
+$(FORMAL_RUNS): formal-run/%:
+	@log=$(BUILD)/formal/$(basename $(notdir $*)).log; echo "formal $*"; \
+	  sby -f --prefix $(BUILD)/formal/$(basename $(notdir $*)) $* > $$log 2>&1 \
+	  || { tail -20 $$log; exit 1; }; \
+	  grep -h "DONE " $$log
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults of dv/mutants/mutants.tsv
