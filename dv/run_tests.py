@@ -40,13 +40,16 @@ VERILATOR_BUILD = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-O2", "--output-groups", "32",
 ]
-# The 16-subsystem testbench makes about 180 MB of C++ with coverage and runs
-# long: its run-time code is optimized and the constructors, which hold most of
-# the coverage tables, are not. The other testbenches run short, and gcc takes
-# half an hour over the task code of the directed testbench at -O1, so they are
-# compiled unoptimized.
+# The 16-subsystem testbench runs long: its run-time code is optimized and the
+# constructors, which hold most of the coverage tables, are not. Its C++ holds
+# a copy of the logic for each subsystem, because functions inlined into each
+# instance differ by name, so its loops of more than four passes are kept as
+# loops (235 MB of C++ with coverage unrolled, 125 MB kept). The other
+# testbenches run short, and gcc takes half an hour over the task code of the
+# directed testbench at -O1, so they are compiled unoptimized.
 OPTIMIZED_LISTS = ("dv/top/",)
-OPTIMIZED_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+OPTIMIZED_MAKE = ["--unroll-count", "4",
+                  "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 # Line and branch points of testbenches, checkers and macro models are left
 # out of the build, as make coverage does not count them
@@ -176,7 +179,9 @@ def verilator_build(key, test, build_root, jobs, coverage):
     command = build_command(coverage, test["file_list"]) + ["-j", str(jobs), "-Mdir", str(build),
                                          "--top-module", test["top"],
                                          "-f", test["file_list"], "-o", "Vtb"]
-    code, _, seconds, _ = run(command, log, 3600)
+    code, _, seconds, cpu = run(command, log, 3600)
+    if code == 0:
+        print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
     return code == 0, build / "Vtb", log, seconds
 
 
