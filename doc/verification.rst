@@ -488,8 +488,9 @@ simulators.
 ----------------------------
 
 Every Verilator model that ``make test`` builds carries line and branch
-coverage and the cover groups of Section 4.2, and each Verilator run leaves
-its coverage data with the digest of its sources. ``make coverage`` merges
+coverage of the files counted below (Section 9) and the cover groups of
+Section 4.2, and each Verilator run leaves its coverage data with the digest
+of its sources. ``make coverage`` merges
 the data of every unit, directed and top-level test and fails if a test left
 none or if its sources changed since it ran, so no test is run twice. It
 counts the lines and branches of ``rtl/`` except the bound checkers
@@ -781,3 +782,70 @@ Coverage                        99.9 % of lines and 99.5 % of branches, every
                                 over every test (the known issues say which run
                                 left the data)
 =============================== ====================================================
+
+9. Run Time
+===========
+
+The test runner builds one Verilator model for each file list and top, and
+every test of that list runs on it. Builds are started first, the one that
+took longest in the last run in the same build folder first (the largest
+sources first when no time is recorded), and then the runs, the longest first.
+The times of the last run are kept in ``times.json`` of the build folder. A
+run with no time recorded counts as 10 minutes for the top-level testbench and
+30 seconds for any other, so a fresh build folder still starts the long
+top-level runs as soon as their model is built. A build compiles its C++ in
+half the runner's jobs, and in at least two.
+
+The C++ of the 16-subsystem model holds the logic of each subsystem once per
+instance, because Verilator gives the functions it inlines into an instance
+temporaries of that instance, so the code of the 16 instances is not shared.
+Its size is therefore kept down in two ways. Loops of more than four passes
+are not unrolled in the top-level builds (``--unroll-count 4``), and line and
+branch coverage is built only into the files that ``make coverage`` counts,
+as ``dv/coverage_scope.vlt`` turns it off for the testbenches, the bound
+checkers and the macro models. The cover properties of the checkers and the
+cover groups of ``dv/cover`` keep their user coverage. Hierarchical
+Verilation of ``bft_top`` was tried and not used, as Verilator 5.052 kept
+the flat subsystem in the top-level model.
+
+The layout build keeps its coverage. Of its line and branch points, eight in
+the macro views of the RAM wrappers are not elaborated at testbench size
+(``ram_views`` elaborates them), and its runs were not compared hit for hit
+with the testbench-size runs, so dropping its data could lose hits.
+
+Formal jobs run side by side, up to ``JOBS`` at a time, and the prove and
+cover tasks of a job share the make job slots.
+
+The figures below were measured on the shared 8-core machine at a load
+average of 25 to 40 from other work, so wall-clock times are long against
+CPU times. The model build and the runs were made by ``python3
+dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'``
+and the formal jobs by ``make formal JOBS=1``. The figures before the change
+are those of the conversion with the earlier settings and of the last full
+run.
+
+================================== ================= ==================== ======================
+Step                               Before            After                Measured by
+================================== ================= ==================== ======================
+C++ of the ``tb_top.f`` model      235 MB            119 MB               Verilator conversion
+with coverage
+C++ of the ``tb_top_layout.f``     not measured      164 MB               Verilator conversion
+model with coverage
+Task code of ``tb_top``, one file  8.0 MB, 83 s CPU  2.3 MB, 25 s CPU     gcc at -O1, alone
+``tb_top.f`` model build           about 12 minutes  2,132 s wall, about  runner, 2 jobs
+                                   of C++, 4 jobs    1,400 s CPU
+``hot_counter_rw`` under Verilator about 10 minutes  stopped at the 900 s runner, 2 jobs
+                                                     limit after about
+                                                     355 s CPU
+Formal jobs, one after another     not measured      1,355 s wall, 486 s  ``make formal JOBS=1``
+                                                     CPU
+Longest formal task                not measured      819 s wall, 295 s    ``make formal JOBS=1``
+(``l1_mshr_retry`` cover)                            CPU
+================================== ================= ==================== ======================
+
+With the jobs side by side, ``make formal`` takes about as long as its longest
+task. The CPU time that ``hot_counter_rw`` needs with the present settings was
+not measured, because the run was stopped by the runner's limit on the loaded
+machine, so whether keeping loops rolled slows it is not known. On a unit
+testbench (``tb_l2_sys``, not built so by the runner) the same option took the
+C++ build from 166 s to 115 s of CPU and made three runs 6 to 25 % slower.
