@@ -11,18 +11,22 @@ runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
 - ``dr8_outstanding_peak``: 31 fabric requests outstanding at the peak (15 GetS, 16 GetX) where 32 are expected when loads and stores start together. The first store drains at once, misses, and holds one of the 16 L1 miss entries while its request waits in the L2 behind the ownership request of its line, so one load miss is refused. The Interface Specification does not make 31 the peak: the drain could wait in the store buffer until the ownership request of its store has ended, but the L2 does not report that end to the store buffer. With the loads issued first, ``dr8_outstanding_loads_first`` reaches 32
-- ``hot_counter_rw@verilator``: with the run-time C++ now compiled at -O1 the test runs to its end in a few minutes under Verilator, and there core 1 reads the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the same kind of lock-word fault as ``zipf_mix``, whose cause is not found; the test passes under the simulator
+- ``hot_counter_rw@verilator``: not rerun after the L1 drain fix of WR-14 (design review), because the 16-subsystem Verilator build did not finish on the loaded machine. Before it, core 1 read the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the symptom of WR-14 (a release store kept out of the L1 by readers of its line), which was diagnosed in ``zipf_mix`` under the simulator. The test passes under the simulator on this revision
 - ``snoop_random_seed4``: a conflicting forward that aborts this core, for a line held M in the L1 without W, leaves its first RSP flit 12 cycles after SNP acceptance in a stream of one SNP per cycle, against the limit of 8, because its answer needs the L1 act, which waits behind the acts of earlier snoops. The L1 probe takes acts in look order and one act with a line read at a time, so behind two forwards of M lines the answer leaves 12 cycles after its SNP. Its act can go first only with the probe locks freed out of order and the act naming its lock, which was not built. Conflicting forwards answered with a Nack stay within 7 cycles
 - ``snoop_random_seed7``: a conflicting forward that aborts this core leaves its first RSP flit 9 cycles after SNP acceptance, because its lookup waits two cycles behind earlier lookups and its answer then waits for the two beats of a data answer already on RSP
 - ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models; the late answer of a conflicting forward that needs data is the fault of ``snoop_random_seed4``, and the test passes under the simulator
-- ``zipf_mix``: under the simulator (seed 1) core 6 reads the fallback lock word as 0x10 at cycle 9980 where the reference model expects 0 after core 15's release, the failure seen on earlier revisions too, whose cause is not found. An earlier trace showed a core answering an Inv with a Nack at level 33 inside a transaction that began at level 32, which is the best lead. Under Verilator the test failed on the conflict model's low bound for ``RETRIES`` instead (core 9 read 2, the model allowed 3 to 29). That bound counted a new miss of a later transaction as a retry, and was corrected, but the Verilator run was not repeated after the correction
-- ``bank_transfer_seed3``: under the simulator subsystem 8 answers a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, with no other snoop in flight and RSP ready. The line's Grant had come 22 cycles and its CompAck 12 cycles before the SNP. The same late Nack as the undecided forward-latency fault of ``bank_transfer`` seen before; not run under Verilator
+- ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
+- ``bank_transfer_seed3@verilator``: not run under Verilator. Under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Which revision showed the 10-cycle Nack, and whether it was a forward waiting for the L1 fill of a missed drain, was not traced
 - ``random_seed12``: under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``randinit_seed12``: the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
+- ``random_seed2_sim2@verilator``: under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
+- ``randinit_seed2_sim2@verilator``: the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
+- ``zipf_mix_seed2@verilator``: under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
+- ``random_seed4_sim4``: under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings, with about 12 minutes of C++ for each 16-subsystem Verilator model and about 10 minutes for ``hot_counter_rw`` under Verilator. The present settings (Section 9 of the verification plan) were measured only on single builds and runs of this shared 8-core machine, at a load average of 25 to 40: with ``python3 dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'`` the ``tb_top.f`` model (119 MB of C++) was built in 2,132 s (about 1,400 s of CPU), and ``hot_counter_rw`` was stopped by the runner's 900 s limit after about 355 s of CPU, so its run time with loops kept rolled is not known. The build of the ``tb_top_layout.f`` model with them on two cores (``taskset -c 6,7``) had not ended after 22 minutes, so ``layout_smoke`` has not yet run under Verilator with them and no 2-core figure was taken. Neither ``make test`` nor ``.ci/run`` was timed with them, on 8 cores or on 2, and ``hot_counter_rw`` stays a single run of about 10 minutes, which splitting into parts would need testbench support for
-- feature: cover points CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 of the verification plan, and COMMIT and ABORT at depth 0 of CP-2: not yet built as cover groups
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
+- coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 were hit in every bin by the unit and directed tests alone (``dv/cover/coverage.py --filter``), but ``make coverage`` has not been run over the whole suite with them, so the target itself has not been seen to pass
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 
@@ -34,7 +38,7 @@ no failing test yet. Each is a line and a reason.
 
 - the L1 MSHRs, the store buffer and the snoop handler still compare 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on that work not waiting across 256 epochs. For the L1 MSHRs the restart waits for every transactional fill of an ended epoch, which bounds it; the store buffer and the snoop handler were not checked (found by reading, not run)
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
-- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown
+- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run met 2.5 ns by 8.5 ps at full size and 23.7 ps at layout size, both into the store buffer forwarding register (from the probe lock head and from the load request port), and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the L1 and store buffer testbench fails with ``+test=random +probes=30 +lines=24 +tx_stores=70`` at seeds 8 and 29 (a clean-copy push taken at once after a probe although the probe took the line), on this revision and on the one before the probe act fix; not diagnosed, and these seeds are not in the test list
 - the restart limit of Section 4.5 of the Interface Specification holds only while few fills wait ahead of the aborted transaction's last fill: the L1 installs one line every five cycles, more with a victim, and the restart waits for every fill of the ended epoch, so with about three or more other fills queued in the L2 fill queue when the last DAT flit is accepted the restart can come later than 24 cycles after it (found by reading, not run). ``abort_l1_capacity_fill_in_flight``, with three other fills ahead and one victim, measures exactly 24 cycles under the simulator
