@@ -23,7 +23,7 @@ built".
 - ``randinit_seed2_sim2@verilator``: the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
 - ``zipf_mix_seed2@verilator``: under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
 - ``random_seed4_sim4``: under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
-- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings, with about 12 minutes of C++ for each 16-subsystem Verilator model and about 10 minutes for ``hot_counter_rw`` under Verilator. The present settings (Section 9 of the verification plan) were measured only on single builds and runs of this shared 8-core machine, at a load average of 25 to 40: with ``python3 dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'`` the ``tb_top.f`` model (119 MB of C++) was built in 2,132 s (about 1,400 s of CPU), and ``hot_counter_rw`` was stopped by the runner's 900 s limit after about 355 s of CPU, so its run time with loops kept rolled is not known. The build of the ``tb_top_layout.f`` model with them on two cores (``taskset -c 6,7``) had not ended after 22 minutes, so ``layout_smoke`` has not yet run under Verilator with them and no 2-core figure was taken. Neither ``make test`` nor ``.ci/run`` was timed with them, on 8 cores or on 2, and ``hot_counter_rw`` stays a single run of about 10 minutes, which splitting into parts would need testbench support for
+- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings, with about 12 minutes of C++ for each 16-subsystem Verilator model and about 10 minutes for ``hot_counter_rw`` under Verilator. The present settings (Section 9 of the verification plan) were measured only on single builds and runs of this shared 8-core machine, at a load average of 25 to 40: with ``python3 dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'`` the ``tb_top.f`` model (119 MB of C++) was built in 2,132 s (about 1,400 s of CPU), and ``hot_counter_rw`` was stopped there by the runner's 900 s limit after 355 s of CPU; run alone on that model it took 539 s (529 s of CPU) to its known failure at cycle 176142. The build of the ``tb_top_layout.f`` model with them on two cores (``taskset -c 6,7``) had not ended after 22 minutes, so ``layout_smoke`` has not yet run under Verilator with them and no 2-core figure was taken. Neither ``make test`` nor ``.ci/run`` was timed with them, on 8 cores or on 2, and ``hot_counter_rw`` stays a single run of about 10 minutes, which splitting into parts would need testbench support for
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
 - coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 were hit in every bin by the unit and directed tests alone (``dv/cover/coverage.py --filter``), but ``make coverage`` has not been run over the whole suite with them, so the target itself has not been seen to pass

@@ -889,9 +889,8 @@ model with coverage
 Task code of ``tb_top``, one file  8.0 MB, 83 s CPU  2.3 MB, 25 s CPU     gcc at -O1, alone
 ``tb_top.f`` model build           about 12 minutes  2,132 s wall, about  runner, 2 jobs
                                    of C++, 4 jobs    1,400 s CPU
-``hot_counter_rw`` under Verilator about 10 minutes  stopped at the 900 s runner, 2 jobs
-                                                     limit after about
-                                                     355 s CPU
+``hot_counter_rw`` under Verilator about 10 minutes  539 s wall, 529 s    model binary run
+                                                     CPU                  alone
 Formal jobs, one after another     not measured      1,355 s wall, 486 s  ``make formal JOBS=1``
                                                      CPU
 Longest formal task                not measured      819 s wall, 295 s    ``make formal JOBS=1``
@@ -899,8 +898,9 @@ Longest formal task                not measured      819 s wall, 295 s    ``make
 ================================== ================= ==================== ======================
 
 With the jobs side by side, ``make formal`` takes about as long as its longest
-task. The CPU time that ``hot_counter_rw`` needs with the present settings was
-not measured, because the run was stopped by the runner's limit on the loaded
-machine, so whether keeping loops rolled slows it is not known. On a unit
+task. In the runner, beside the build of another model, ``hot_counter_rw`` was
+stopped by the 900 s limit after 355 s of CPU. Run alone on the same model it
+reached the failure listed in the known issues at the same cycle as before
+(176142), so keeping loops rolled did not change its simulation. On a unit
 testbench (``tb_l2_sys``, not built so by the runner) the same option took the
 C++ build from 166 s to 115 s of CPU and made three runs 6 to 25 % slower.
