@@ -25,7 +25,7 @@ built".
 - ``random_seed4_sim4``: on revision a083384 (RTL as in dbd0a1b), under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``zipf_mix_seed3@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator subsystem 0 raises a restart with ``CauseNackOrder`` at cycle 769 where the conflict model saw no Nack that could break the rank order; whether the model missed a Nack or the block aborted wrongly was not checked. The test passes under the simulator
 - ``randinit_seed4_sim4``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed4_sim4`` under the simulator, at the same cycles; not run under Verilator
-- run time: on this 8-core machine the C++ of each 16-subsystem Verilator model with coverage (about 180 MB, compiled at -O1) took about 12 minutes after its conversion, and ``make test`` took about 31 minutes, its last run being ``hot_counter_rw`` under Verilator, about 10 minutes on its own; the time of ``.ci/run`` on a 2-core machine was not measured
+- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings, with about 12 minutes of C++ for each 16-subsystem Verilator model and about 10 minutes for ``hot_counter_rw`` under Verilator. The present settings (Section 9 of the verification plan) were measured only on single builds and runs of this shared 8-core machine, at a load average of 25 to 40: with ``python3 dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'`` the ``tb_top.f`` model (119 MB of C++) was built in 2,132 s (about 1,400 s of CPU), and ``hot_counter_rw`` was stopped there by the runner's 900 s limit after 355 s of CPU; run alone on that model it took 539 s (529 s of CPU) to its known failure at cycle 176142. The build of the ``tb_top_layout.f`` model with them on two cores (``taskset -c 6,7``) had not ended after 22 minutes, so ``layout_smoke`` has not yet run under Verilator with them and no 2-core figure was taken. Neither ``make test`` nor ``.ci/run`` was timed with them, on 8 cores or on 2, and ``hot_counter_rw`` stays a single run of about 10 minutes, which splitting into parts would need testbench support for
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
 - coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 were hit in every bin by the unit and directed tests alone (``dv/cover/coverage.py --filter``), but ``make coverage`` has not been run over the whole suite with them, so the target itself has not been seen to pass
