@@ -17,7 +17,7 @@ built".
 - ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
 - ``bank_transfer_seed3@verilator``: not run under Verilator on this revision. On revision a083384 (RTL as in dbd0a1b) it passed under Verilator, and under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Whether the 10-cycle Nack of a083384 was a forward waiting for the L1 fill of a missed drain was not traced
-- ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, because the forward of line 0x300f accepted one cycle later is held in the L1 probe by the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495) and the Nack of 0x3004 leaves behind it. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined
+- ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined
 - ``random_seed1``: under the simulator, with the timing changed by the L1 drain hold (WR-14), subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) in cycle 1872, 26 cycles after the last DAT flit (cycle 1846), against the 24 cycles of Section 4.5 of the Interface Specification. That flit is the Grant of the aborted transaction's drain miss, whose CompAck left 18 cycles later, behind two snoops of the subsystem, and whose L1 install followed 9 cycles after that; the hold itself started only after the install. It is the restart-latency fault of ``random_seed12``. The same tree without the hold passes; not run under Verilator
 - ``random_seed12``: on revision a083384 (RTL as in dbd0a1b), under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
 - ``randinit_seed12``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
