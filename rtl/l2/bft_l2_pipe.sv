@@ -293,20 +293,27 @@ module bft_l2_pipe
 
   // Hazard and lock checks of every candidate. A request for a line that
   // still sits in the writeback register waits, so its PutM or PutE is sent
-  // on REQ first.
+  // on REQ first. A candidate waits while its set is in P1 or P2. Behind a
+  // snoop pass in P2 only the same line waits, because a pass changes just
+  // its own way and the next lookup of the set takes that write from the
+  // bypass in P1. Other operations can evict or install a line of the set,
+  // which the wait and writeback checks at P0 have not yet seen.
+  logic              p2_snoop;
   logic              req_in_wb;
   logic              own_in_wb;
   logic [NumOps-1:0] cand_same_set;
   logic [NumOps-1:0] cand_line_locked;
   logic [NumOps-1:0] cand_set_locked;
 
+  assign p2_snoop  = p2_op_q == OpSnoop;
   assign req_in_wb = wb_busy_q && (wb_line_q == cand_line[OpReq]);
   assign own_in_wb = wb_busy_q && (wb_line_q == cand_line[OpOwn]);
 
   always_comb begin
     for (int op = 0; op < NumOps; op++) begin
       cand_same_set[op]    = (p1_valid_q && (set_of(p1_line_q) == set_of(cand_line[op])))
-                          || (p2_valid_q && (set_of(p2_line_q) == set_of(cand_line[op])));
+                          || (p2_valid_q && (set_of(p2_line_q) == set_of(cand_line[op]))
+                              && (!p2_snoop || (p2_line_q == cand_line[op])));
       cand_line_locked[op] = 1'b0;
       cand_set_locked[op]  = 1'b0;
       for (int entry = 0; entry < SnpEntries; entry++) begin
@@ -393,8 +400,37 @@ module bft_l2_pipe
   );
 
   // ===========================================================================
+  // Same-set bypass of the P2 write
+  // ===========================================================================
+
+  // The bypass is chosen from P0 and P2 flops, so the P2 decision path only
+  // loads the written set. Snoop passes leave the recent-use bits alone.
+  logic       fwd_tag_q;
+  set_entry_t fwd_tag_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_tag_q <= 1'b0;
+    end else begin
+      fwd_tag_q <= p0_fire && p2_valid_q && p2_snoop && p2_hit_q
+                && (p2_pass_q.op != SnpPassLookup)
+                && (set_of(p0_line) == set_of(p2_line_q));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_we) begin
+      fwd_tag_data_q <= tag_wdata;
+    end
+  end
+
+  // ===========================================================================
   // P1: compare and victim choice
   // ===========================================================================
+
+  set_entry_t p1_entries;
+
+  assign p1_entries = fwd_tag_q ? fwd_tag_data_q : tag_rdata;
 
   logic [L2Ways-1:0] p1_valid_ways;
   logic [L2Ways-1:0] p1_match;
@@ -411,11 +447,11 @@ module bft_l2_pipe
   always_comb begin
     p1_way = '0;
     for (int way = 0; way < L2Ways; way++) begin
-      p1_valid_ways[way] = (tag_rdata[way].state != MesiI) || tag_rdata[way].kept;
-      p1_match[way]      = p1_valid_ways[way] && (tag_rdata[way].tag == tag_of(p1_line_q));
-      p1_hint[way]       = tag_rdata[way].hint;
-      p1_counted[way]    = tag_rdata[way].tracked && p1_current;
-      p1_pinned[way]     = tag_rdata[way].inflight || tag_rdata[way].kept;
+      p1_valid_ways[way] = (p1_entries[way].state != MesiI) || p1_entries[way].kept;
+      p1_match[way]      = p1_valid_ways[way] && (p1_entries[way].tag == tag_of(p1_line_q));
+      p1_hint[way]       = p1_entries[way].hint;
+      p1_counted[way]    = p1_entries[way].tracked && p1_current;
+      p1_pinned[way]     = p1_entries[way].inflight || p1_entries[way].kept;
       if (p1_match[way]) begin
         p1_way = l2_way_t'(way);
       end
@@ -464,7 +500,7 @@ module bft_l2_pipe
       p2_req_idx_q     <= p1_req_idx_q;
       p2_line_q        <= p1_line_q;
       p2_pass_q        <= p1_pass_q;
-      p2_entries_q     <= tag_rdata;
+      p2_entries_q     <= p1_entries;
       p2_recent_q      <= recent_rdata;
       p2_hit_q         <= p1_match != '0;
       p2_way_q         <= p1_way;

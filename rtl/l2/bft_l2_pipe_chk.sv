@@ -45,6 +45,10 @@ module bft_l2_pipe_chk
   input line_mark_t [FillQueueDepth+1:0]     fq_busy,
   input logic        p0_fire,
   input l2_op_e      p0_op,
+  input line_addr_t  p0_line,
+  input l2_op_e      p2_op_q,
+  input logic        tag_we,
+  input logic        fwd_tag_q,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the line and the kind of a pass are checked
   input snp_pass_t   snp_l2p_pass_i
@@ -118,6 +122,14 @@ module bft_l2_pipe_chk
   // Two operations on one set are never in flight between read and write
   one_update_per_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
     p1_valid_q && p2_valid_q |-> p1_line_q[SetWidth-1:0] != p2_line_q[SetWidth-1:0]);
+
+  // Only another line issues beside a snoop pass of its set in P2
+  issue_beside_snoop : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p0_fire && p2_valid_q && (p0_line[SetWidth-1:0] == p2_line_q[SetWidth-1:0])
+    |-> (p2_op_q == OpSnoop) && (p0_line != p2_line_q));
+
+  bypass_after_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_tag_q |-> $past(tag_we));
 
   // A snoop lookup never passes an L1 fill of its line that P2 has decided
   logic fill_of_line;
