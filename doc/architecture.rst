@@ -331,11 +331,18 @@ P3    beat 1 data access
 ===== ==========================================================================
 
 The arbitration order in P0 is snoop lookups first, then fabric fills, L1
-victims and pushes, then L1 misses and ownership requests. Same-set hazards
-are handled by stalling rather than bypass. P0 does not issue an operation
-whose set is in P1 or P2, so at most one operation of a set is in P1 and P2
-at a time. Fills to the L1 leave through a four-entry fill queue outside the
-pipeline, so a stalled L1 fill never stalls the pipeline.
+victims and pushes, then L1 misses and ownership requests. P0 does not issue
+an operation whose set is in P1, so at most one operation of a set is in P1
+and P2 at a time. An operation whose set is in P2 also waits, unless the P2
+operation is a snoop pass and the lines differ. A snoop pass changes only
+the entry of its own way, so the later operation reads the set in P0 as the
+pass writes it in P2, and P1 takes the written set from a bypass register in
+place of the RAM output. The bypass is selected from P0 and P2 registers, so
+only the write data of the P2 decision feeds it. Other P2 operations keep the
+stall because they can evict or install another line of the set, which the
+writeback and lock checks in P0 do not yet see. Fills to the L1 leave
+through a four-entry fill queue outside the pipeline, so a stalled L1 fill
+never stalls the pipeline.
 
 A snoop lookup locks its line in the L2 until the snoop's update pass has
 been issued, and operations on that line wait at P0. A fabric fill waits

@@ -14,7 +14,6 @@ built".
 - ``snoop_random_seed4@verilator``: not rerun under Verilator after the probe act change (acts name their lock, conflicting forwards act first, dirty answers by beat), because the Verilator builds did not finish within the runner's hour on the loaded machine. Under the simulator the test passes, with the worst conflicting forward answered after 7 cycles where it took 12 before
 - ``snoop_random_seed7@verilator``: not rerun under Verilator after the probe act change, for the reason given for ``snoop_random_seed4``. Under the simulator the test passes, with the worst conflicting forward answered after 7 cycles where it took 9 before
 - ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models. The cause, the L1 act of a conflicting forward waiting behind the acts of earlier snoops, was removed with the probe act change (acts name their lock and conflicting forwards act first), but the Verilator build of the layout testbench did not finish within the runner's hour on the loaded machine, so the test was not rerun under Verilator. It passes under the simulator, where the conflict model timed the conflicting forwards at 4 cycles at most
-- ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
 - ``bank_transfer_seed3@verilator``: not run under Verilator on this revision. On revision a083384 (RTL as in dbd0a1b) it passed under Verilator, and under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Whether the 10-cycle Nack of a083384 was a forward waiting for the L1 fill of a missed drain was not traced
 - ``random_seed1``: under the simulator, with the timing changed by the L1 drain hold (WR-14), subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) in cycle 1872, 26 cycles after the last DAT flit (cycle 1846), against the 24 cycles of Section 4.5 of the Interface Specification. That flit is the Grant of the aborted transaction's drain miss, whose CompAck left 18 cycles later, behind two snoops of the subsystem, and whose L1 install followed 9 cycles after that; the hold itself started only after the install. It is the restart-latency fault of ``random_seed12``. The same tree without the hold passes; not run under Verilator
