@@ -532,12 +532,14 @@ module bft_tb_core
       if (lost) return;
     end
 
-    // Fallback: take the lock in a short transaction, then run the body plainly
-    forever begin
+    // Fallback: take the lock in a short transaction, then run the body plainly.
+    // The window grows with each lost acquire, because under requester-wins
+    // acquires of several cores can abort one another for ever.
+    for (int unsigned acquires = 0; ; acquires++) begin
       attempt(body, 1, done, lock_busy, lost);
       if (lost || done) break;
       if (lock_busy) spin_on_lock(lost);
-      else repeat ($urandom_range(16, 0)) tick();
+      else repeat ($urandom_range(16 << ((acquires < 6) ? acquires : 6), 0)) tick();
       if (lost) return;
     end
     begin
