@@ -10,23 +10,10 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``hot_counter_rw@verilator``: not rerun after the L1 drain fix of WR-14 (design review), because the 16-subsystem Verilator build did not finish on the loaded machine. Before it, core 1 read the fallback lock word (0x70000) as 7 at cycle 176142 where the reference model expects 0, the symptom of WR-14 (a release store kept out of the L1 by readers of its line), which was diagnosed in ``zipf_mix`` under the simulator. The test passes under the simulator on this revision
-- ``snoop_random_seed4@verilator``: not rerun under Verilator after the probe act change (acts name their lock, conflicting forwards act first, dirty answers by beat), because the Verilator builds did not finish within the runner's hour on the loaded machine. Under the simulator the test passes, with the worst conflicting forward answered after 7 cycles where it took 12 before
-- ``snoop_random_seed7@verilator``: not rerun under Verilator after the probe act change, for the reason given for ``snoop_random_seed4``. Under the simulator the test passes, with the worst conflicting forward answered after 7 cycles where it took 9 before
-- ``layout_random@verilator``: the conflict model saw a conflicting FwdGetX (core 10, line 0x1008, accepted in cycle 24893) answered with AckData 11 cycles after acceptance, against the limit of 8, in the layout build with the RAM macro models. The cause, the L1 act of a conflicting forward waiting behind the acts of earlier snoops, was removed with the probe act change (acts name their lock and conflicting forwards act first), but the Verilator build of the layout testbench did not finish within the runner's hour on the loaded machine, so the test was not rerun under Verilator. It passes under the simulator, where the conflict model timed the conflicting forwards at 4 cycles at most
+- ``hot_counter_rw``: under the simulator the testbench's cycle watchdog stops the run at cycle 300,001 with 15 commits (``make test``). The run uses requester-wins, and from about cycle 100,000 eleven cores abort one another with ``CauseConflictTx`` on the fallback-lock acquire, a short transaction that every core model retries after at most 16 idle cycles. This is a livelock of the core models under a policy with no progress bound, made visible by the changed timing of this revision. Under Verilator the run had not ended when this list was written
 - ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
-- ``zipf_mix@verilator``: not rerun after the L1 drain fix of WR-14 and the conflict model's retry count, because the 16-subsystem Verilator build did not finish on the loaded machine. Before them the test failed under Verilator on ``RETRIES`` (core 9 read 2, the model allowed 3 to 29), the model fault fixed with the retry count. The test passes under the simulator on this revision
-- ``bank_transfer_seed3@verilator``: not run under Verilator on this revision. On revision a083384 (RTL as in dbd0a1b) it passed under Verilator, and under the simulator subsystem 8 answered a conflicting FwdGetX of a write-set line with a Nack 10 cycles after SNP acceptance, against the limit of 8, the line's Grant having come 22 cycles and its CompAck 12 cycles before the SNP. On the revision with the L1 drain hold (WR-14) and the conflict model's rule for write-set Nacks after a fill the test passes under the simulator, with 16 forwards timed and the worst at 5 cycles. Whether the 10-cycle Nack of a083384 was a forward waiting for the L1 fill of a missed drain was not traced
-- ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined
-- ``random_seed1``: under the simulator, with the timing changed by the L1 drain hold (WR-14), subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) in cycle 1872, 26 cycles after the last DAT flit (cycle 1846), against the 24 cycles of Section 4.5 of the Interface Specification. That flit is the Grant of the aborted transaction's drain miss, whose CompAck left 18 cycles later, behind two snoops of the subsystem, and whose L1 install followed 9 cycles after that; the hold itself started only after the install. It is the restart-latency fault of ``random_seed12``. The same tree without the hold passes; not run under Verilator
-- ``random_seed12``: on revision a083384 (RTL as in dbd0a1b), under the simulator subsystem 6 raises the restart of a lost plain conflict (``CauseConflictNtx``) 26 cycles after its SNP answer, which leaves after the abort point, and 38 cycles after its last DAT flit, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
-- ``randinit_seed12``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed12``, at the same cycles. Its line carries no ``random_init``, so under the simulator the test starts from unknown values rather than random ones and runs as ``random_seed12``; not run under Verilator
-- ``random_seed2_sim2@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator subsystem 13 raises the restart of a lost transactional conflict (``CauseConflictTx``) 42 cycles after its last DAT flit and 53 after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification. It may be the weakness on restarts behind queued fills listed below, which was not checked against a trace. The test passes under the simulator
-- ``randinit_seed2_sim2@verilator``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed2_sim2`` under Verilator, at the same cycles; the test passes under the simulator
-- ``zipf_mix_seed2@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator core 6 reads the fallback lock word as 0x10 at cycle 9151 where the reference model expects 0, the lock-word fault of ``zipf_mix``; the test passes under the simulator
-- ``random_seed4_sim4``: on revision a083384 (RTL as in dbd0a1b), under the simulator subsystem 14 raises the restart of a lost transactional conflict 25 cycles after its last DAT flit, which came 24 cycles after its SNP answer, against the 24 cycles of Section 4.5 of the Interface Specification; not run under Verilator
-- ``zipf_mix_seed3@verilator``: on revision a083384 (RTL as in dbd0a1b), under Verilator subsystem 0 raises a restart with ``CauseNackOrder`` at cycle 769 where the conflict model saw no Nack that could break the rank order; whether the model missed a Nack or the block aborted wrongly was not checked. The test passes under the simulator
-- ``randinit_seed4_sim4``: on revision a083384 (RTL as in dbd0a1b), the failure of ``random_seed4_sim4`` under the simulator, at the same cycles; not run under Verilator
+- ``bank_transfer_seed3@verilator``: under Verilator core 14 answers a conflicting FwdGetS of line 0x3008 (accepted in cycle 313) with a Nack after 11 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
+- ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined. Under Verilator the same test fails the same way (core 0, line 0x3003, a Nack after 10 cycles)
 - run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings, with about 12 minutes of C++ for each 16-subsystem Verilator model and about 10 minutes for ``hot_counter_rw`` under Verilator. The present settings (Section 9 of the verification plan) were measured only on single builds and runs of this shared 8-core machine, at a load average of 25 to 40: with ``python3 dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'`` the ``tb_top.f`` model (119 MB of C++) was built in 2,132 s (about 1,400 s of CPU), and ``hot_counter_rw`` was stopped there by the runner's 900 s limit after 355 s of CPU; run alone on that model it took 539 s (529 s of CPU) to its known failure at cycle 176142. The build of the ``tb_top_layout.f`` model with them on two cores (``taskset -c 6,7``) had not ended after 22 minutes, so ``layout_smoke`` has not yet run under Verilator with them and no 2-core figure was taken. Neither ``make test`` nor ``.ci/run`` was timed with them, on 8 cores or on 2, and ``hot_counter_rw`` stays a single run of about 10 minutes, which splitting into parts would need testbench support for
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
