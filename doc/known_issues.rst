@@ -10,11 +10,11 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``hot_counter_rw``: under the simulator the testbench's cycle watchdog stops the run at cycle 300,001 with 15 commits (``make test``). The run uses requester-wins, and from about cycle 100,000 eleven cores abort one another with ``CauseConflictTx`` on the fallback-lock acquire, a short transaction that every core model retries after at most 16 idle cycles. This is a livelock of the core models under a policy with no progress bound, made visible by the changed timing of this revision. Under Verilator the run had not ended when this list was written
+- ``hot_counter_rw``: under the simulator the testbench's cycle watchdog stops the run at cycle 300,001 with 15 commits (``make test``). The run uses requester-wins, and from about cycle 100,000 eleven cores abort one another with ``CauseConflictTx`` on the fallback-lock acquire, a short transaction that every core model retries after at most 16 idle cycles. This is a livelock of the core models under a policy with no progress bound, made visible by the changed timing of this revision. Under Verilator the runner stopped the run at its 900 s wall-clock limit in the same ``make test``, on a machine loaded by other work, so that simulator gave no result
 - ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``bank_transfer_seed3@verilator``: under Verilator core 14 answers a conflicting FwdGetS of line 0x3008 (accepted in cycle 313) with a Nack after 11 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
 - ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined. Under Verilator the same test fails the same way (core 0, line 0x3003, a Nack after 10 cycles)
-- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings, with about 12 minutes of C++ for each 16-subsystem Verilator model and about 10 minutes for ``hot_counter_rw`` under Verilator. The present settings (Section 9 of the verification plan) were measured only on single builds and runs of this shared 8-core machine, at a load average of 25 to 40: with ``python3 dv/run_tests.py --jobs 2 --sim verilator --filter '^(smoke|hot_counter_rw)$'`` the ``tb_top.f`` model (119 MB of C++) was built in 2,132 s (about 1,400 s of CPU), and ``hot_counter_rw`` was stopped there by the runner's 900 s limit after 355 s of CPU; run alone on that model it took 539 s (529 s of CPU) to its known failure at cycle 176142. The build of the ``tb_top_layout.f`` model with them on two cores (``taskset -c 6,7``) had not ended after 22 minutes, so ``layout_smoke`` has not yet run under Verilator with them and no 2-core figure was taken. Neither ``make test`` nor ``.ci/run`` was timed with them, on 8 cores or on 2, and ``hot_counter_rw`` stays a single run of about 10 minutes, which splitting into parts would need testbench support for
+- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit. The later steps of that run were run on their own (the figures are in the closing summary of the verification plan). The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
 - coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
 - coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 were hit in every bin by the unit and directed tests alone (``dv/cover/coverage.py --filter``), but ``make coverage`` has not been run over the whole suite with them, so the target itself has not been seen to pass
@@ -29,8 +29,7 @@ no failing test yet. Each is a line and a reason.
 
 - the snoop handler still compares 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on its snoop entries not waiting across 256 epochs. It was not checked (found by reading, not run). The L1 MSHRs and the store buffer mark ended work by flags instead
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
-- the timing of the probe act change (act picked a cycle ahead and naming its lock, dirty answer by beats) was not measured: ``make synth`` was not run after it
-- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run met 2.5 ns by 8.5 ps at full size and 23.7 ps at layout size, both into the store buffer forwarding register (from the probe lock head and from the load request port), and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
+- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run, on the final RTL, met 2.5 ns by 79.0 ps at full size (snoop act register into the store buffer forwarding register) and 111.0 ps at layout size, an earlier one by 8.5 ps and 23.7 ps, and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - an L1 request of an aborted transaction that the L2 answers from its own copy counts for the restart until the L2 has placed its fill in the four-entry fill queue. With that queue full of fills that each need an L1 victim, the restart could come later than 24 cycles after the abort point (found by reading, not run). A request answered by the fabric stops counting a cycle after its last DAT flit
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
