@@ -14,10 +14,9 @@ built".
 - ``sr5_conflict_l1_data_latency``: the conflicting FwdGetX of a line held M with R, sent behind eight FwdGetX of lines held M, is answered AckData 9 cycles after SNP acceptance, against the limit of 8. Its act and its answer no longer wait, but its lookup waits two cycles at P0 of the L2 pipeline, because the update pass of an earlier forward to a line of the same L2 set is in P1 and P2 (line 0x855 ahead of 0x8d5, set 5). Passing that hazard needs a bypass of the P2 state write in the L2 pipeline, which was not built
 - ``bank_transfer_seed3@verilator``: under Verilator core 14 answers a conflicting FwdGetS of line 0x3008 (accepted in cycle 313) with a Nack after 11 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
 - ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined. Under Verilator the same test fails the same way (core 0, line 0x3003, a Nack after 10 cycles)
-- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit. The later steps of that run were run on their own (the figures are in the closing summary of the verification plan). The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
-- coverage: ``make coverage`` did not run to its end in this revision's full run, which was stopped after ``make test``. Its script, run over the data that run left (unit and directed tests) and the top-level data of the run before on the same RTL, measured 99.9 % of lines (2,604 of 2,607), 99.5 % of branches (1,109 of 1,115) and 114 of 114 cover bins hit
-- mutants: none open. ``make mutants`` killed all 30 rows on the last RTL, and every unit's rows now run in CI
-- coverage: the cover groups of CP-1, CP-7, CP-10 to CP-14 and CP-17 to CP-22 and the depth-0 rows of CP-2 were hit in every bin by the unit and directed tests alone (``dv/cover/coverage.py --filter``), but ``make coverage`` has not been run over the whole suite with them, so the target itself has not been seen to pass
+- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit. The later steps (``make elab formal mutants coverage``) were then run on their own on the same tree and took 13.5 minutes. The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
+- coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
+- mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 

@@ -545,38 +545,34 @@ other exclusion is a line of ``dv/cover/waivers.txt`` with its reason. The
 target fails below 90 % of the lines or below 90 % of the branches, and
 reports both per unit.
 
-``make coverage`` has not yet been run over the whole suite, because the
-16-subsystem model was not built with coverage in the time given. The figures
-below are those of its script (``dv/cover/coverage.py``) over the Verilator
-runs of the 82 unit and directed tests of ``make test`` (seed 1), without the
-18 top-level tests, on the revision before the later changes to the L2 MSHRs,
-the backoff unit, the register block and the RAM wrappers and before the
-tests added with them. ``dr8_outstanding_peak`` failed as listed in the known
-issues and left no data. Every cover bin that is not waived was hit.
+``make coverage`` was run over the data of the last ``make test`` on the
+final RTL, in which every test left data except the known failures
+``hot_counter_rw`` and ``bank_transfer_seed3`` under Verilator. It passed with
+the figures below and with all 171 cover bins of Section 4.2 hit.
 
 ============== =============== ========== =============== ==========
 Unit           Lines           Line %     Branches        Branch %
 ============== =============== ========== =============== ==========
-abort_commit   101 of 101      100.0      48 of 48        100.0
-apb_regs       75 of 76        98.7       35 of 36        97.2
-backoff        37 of 37        100.0      21 of 21        100.0
+abort_commit   101 of 101      100.0      50 of 50        100.0
+apb_regs       85 of 86        98.8       43 of 45        95.6
+backoff        42 of 42        100.0      21 of 21        100.0
 core_port      90 of 90        100.0      48 of 48        100.0
 cru            114 of 114      100.0      47 of 47        100.0
-l1_mshr        267 of 267      100.0      107 of 107      100.0
-l1_pipe        576 of 578      99.7       242 of 244      99.2
-l2_mshr        232 of 232      100.0      100 of 100      100.0
-l2_pipe        471 of 476      98.9       178 of 183      97.3
-lib            58 of 58        100.0      47 of 47        100.0
-snoop          318 of 318      100.0      116 of 116      100.0
-store_buffer   146 of 146      100.0      59 of 59        100.0
+l1_mshr        303 of 303      100.0      128 of 128      100.0
+l1_pipe        603 of 605      99.7       253 of 255      99.2
+l2_mshr        283 of 283      100.0      125 of 125      100.0
+l2_pipe        490 of 490      100.0      185 of 187      98.9
+lib            67 of 67        100.0      55 of 55        100.0
+snoop          368 of 368      100.0      135 of 135      100.0
+store_buffer   160 of 160      100.0      64 of 64        100.0
 top            12 of 12        100.0      0 of 0          none
-Total          2,497 of 2,505  99.7       1,048 of 1,056  99.2
+Total          2,718 of 2,721  99.9       1,154 of 1,160  99.5
 ============== =============== ========== =============== ==========
 
 The points still missed are an L1 fill that finds its line locked by a probe
 and a fill of a leaving line, the choice of a tracked L2 victim and its
-capacity abort, one snoop update branch of the L2 pipeline, and counter
-saturation in the register block.
+capacity abort, the reset value of the backoff bound when its maximum is below
+its minimum, and counter saturation in the register block.
 
 4.2 Cover groups
 ----------------
@@ -589,12 +585,10 @@ collected under Verilator's user coverage, and ``make coverage`` reads the
 hit count of every bin from the merged coverage file. Every bin must be hit
 by the regression or be waived with its reason. The groups are listed below.
 
-Over the Verilator runs of the unit and directed tests alone (seed 1), the
-coverage script with ``--filter`` found every one of the 171 bins that are
-not waived hit, with 17 bins waived. ``dr8_outstanding_peak``,
-``snoop_random_seed4`` and ``snoop_random_seed7`` failed as listed in the
-known issues and left no data. The top-level tests were not run with these
-groups, and ``make coverage`` has not been run over the whole suite with them.
+``make coverage`` over the last ``make test`` on the final RTL found every one
+of the 171 bins that are not waived hit, with 17 bins waived. Before that run
+the coverage script with ``--filter`` had found them all hit by the Verilator
+runs of the unit and directed tests alone.
 
 ==================== ======================================================== ==========
 Group                Bins                                                     Plan point
@@ -838,41 +832,33 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      14 testbenches with 81 tests, every one passing
-                                under both simulators in the last full run
+Unit tests                      83 tests, every one passing under both
+                                simulators in the last ``make test``
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  56 tests. In the last full run every one passes
-                                under both simulators except
-                                ``dr8_outstanding_peak``, ``snoop_random_seed4``
-                                and ``snoop_random_seed7``, which are listed in
-                                the known issues. ``reset_every_channel``,
-                                added since, passes under both simulators
-Top-level tests                 ``tb_top`` with 21 tests. In the last full run
-                                every one passes under both simulators except
-                                ``zipf_mix`` (both simulators),
-                                ``hot_counter_rw`` and ``layout_random`` (under
-                                Verilator), which are listed in the known
-                                issues. ``throughput`` measured 1.984 loads per
-                                cycle, ``commit_latency`` 2 cycles and
-                                ``contention`` a longest gap of 1,088 cycles
+Directed tests                  59 tests. In the last ``make test`` every one
+                                passes under both simulators except
+                                ``sr5_conflict_l1_data_latency``, which is
+                                listed in the known issues
+Top-level tests                 ``tb_top`` with 30 tests, the fixed seeds of the
+                                sweep included. In the last ``make test`` every
+                                one passes under both simulators except
+                                ``bank_transfer`` (both), ``hot_counter_rw``
+                                (both) and ``bank_transfer_seed3`` (under
+                                Verilator), which are listed in the known issues
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
-Formal proofs                   every job of ``make formal`` passes on the last
-                                revision, the snoop job bounded at depth 18
+Formal proofs                   every job of ``make formal`` passes on the final
+                                RTL, the snoop job bounded at depth 18
 Message model                   both configurations pass (``make model``, run on
-                                the revision before the last L2 fixes)
+                                an earlier revision)
 Pipeline model                  both configurations pass (``make model``, run on
-                                the revision before the last L2 fixes)
+                                an earlier revision, probe acts in look order)
 Mutation runs                   table of 30 rows, all run by ``make mutants`` on
-                                the last revision and all killed
-Coverage                        99.9 % of lines and 99.5 % of branches, every
-                                cover bin hit, merged by the coverage script
-                                over every test (the known issues say which run
-                                left the data), before the groups of CP-1, CP-7,
-                                CP-10 to CP-14 and CP-17 to CP-22 were added.
-                                Those were hit in every bin by the unit and
-                                directed tests alone, as Section 4.2 says
+                                the final RTL and all killed
+Coverage                        ``make coverage`` passes on the final RTL with
+                                99.9 % of lines, 99.5 % of branches and every
+                                cover bin hit (Section 4)
 =============================== ====================================================
 
 9. Run Time
