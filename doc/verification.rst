@@ -726,7 +726,11 @@ Zipf key mix   256 keys whose access frequency follows a Zipf law with exponent 
 
 Every transaction first reads the fallback lock word, so a core that takes the
 lock non-transactionally aborts every running transaction with
-``CauseConflictNtx``.
+``CauseConflictNtx``. A core model takes the lock after four failed attempts,
+in a short transaction, and waits a random time before each new acquire. That
+window starts at 16 cycles and doubles with each lost acquire up to 1,024
+cycles, because under requester-wins the acquires of many cores can otherwise
+abort one another without end (``hot_counter_rw``).
 
 6. Formal Properties
 ====================
@@ -837,16 +841,14 @@ Unit tests                      83 tests, every one passing under both
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  59 tests. In the last ``make test`` every one
-                                passes under both simulators except
-                                ``sr5_conflict_l1_data_latency``, which is
-                                listed in the known issues
+Directed tests                  59 tests. Every one passes under both
+                                simulators on the final RTL
 Top-level tests                 ``tb_top`` with 30 tests, the fixed seeds of the
-                                sweep included. In the last ``make test`` every
-                                one passes under both simulators except
-                                ``bank_transfer`` (both), ``hot_counter_rw``
-                                (both) and ``bank_transfer_seed3`` (under
-                                Verilator), which are listed in the known issues
+                                sweep included. On the final RTL every one
+                                passes under both simulators except
+                                ``bank_transfer`` (both), ``bank_transfer_seed3``
+                                and ``zipf_mix_seed2`` (under Verilator), which
+                                are listed in the known issues
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passes on the final
                                 RTL, the snoop job bounded at depth 18
