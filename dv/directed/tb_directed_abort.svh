@@ -549,3 +549,86 @@
     command_expect(CmdCommit, CmdOk, 0, "commit after the restart");
     check_quiet("many fills");
   endtask
+
+  // ===========================================================================
+  // Restart behind a full fill queue
+  // ===========================================================================
+
+  // Every L1 set is first filled with M lines, so each L1 fill evicts a dirty
+  // victim. Plain loads of L2 lines then fill the L2 fill queue, and loads of
+  // the transaction that hit in the L2 wait behind them for a queue entry when
+  // the ABORT is taken. No DAT flit answers the transaction, so the restart is
+  // bound by the ABORT acceptance alone.
+  task automatic abort_hits_behind_fills();
+    localparam int unsigned Queued = 5;
+    localparam int unsigned Hits   = 4;
+    localparam int unsigned Lines  = Queued + Hits;
+    line_addr_t lines  [Lines];
+    logic       tx     [Lines];
+    int         ids    [Lines];
+    int         event_cycle;
+    int         restart_cycle;
+    int         bound;
+    int         waiting_tx;
+    restart_t   payload;
+    word_t      data;
+    ld_status_e status;
+
+    for (int k = 0; k < Lines; k++) begin
+      lines[k] = line_at(800 + k, k);
+      tx[k]    = (k >= Queued);
+      fetch_line(lines[k], "L2 line");
+    end
+    for (int k = 0; k < 64; k++) store(word_at(line_at(840 + k, k % 16), 0), 64'hD2D2_0000 + k, 1'b0);
+    drain_wait(400);
+    // From here on every load must hit in the L2
+    for (int k = 0; k < Lines; k++) scripted[lines[k]] = 1'b1;
+
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    for (int k = 0; k < Lines; k++) issue_load(k % 2, word_at(lines[k], 1), tx[k], ids[k]);
+    tick(6);
+
+    waiting_tx = 0;
+    for (int e = 0; e < 4; e++) begin
+      if (u_dut.u_l2_pipe.u_req_buf.valid_q[e] && u_dut.u_l2_pipe.u_req_buf.req_q[e].tx) waiting_tx++;
+    end
+    note($sformatf("hits behind fills: fill queue credit %0b, %0d transactional requests waiting",
+                   u_dut.u_l2_pipe.fq_credit, waiting_tx));
+    if (u_dut.u_l2_pipe.fq_credit || waiting_tx == 0) begin
+      fail("hits behind fills: fill queue not full of fills with hits of the transaction behind it");
+    end
+
+    command_expect(CmdAbort, CmdAborted, 0, "abort behind the fill queue", 8'h5A);
+    event_cycle = cmd_accept_cycle;
+    begin
+      int waited = 0;
+      while (restart_q.size() == 0) begin
+        tick();
+        if (++waited > ReqTimeout) hang("hits behind fills: no restart");
+      end
+    end
+    payload       = restart_q.pop_front();
+    restart_cycle = restart_cycle_q.pop_front();
+    if (payload.cause != CauseExplicit || payload.code != 8'h5A) begin
+      fail($sformatf("hits behind fills: restart cause %s code 0x%0h", payload.cause.name(), payload.code));
+    end
+    bound = event_cycle + int'(AbortLimit + EventLimit);
+    note($sformatf("hits behind fills: ABORT accepted %0d, restart valid %0d, %0d cycles (limit %0d)",
+                   event_cycle, restart_cycle, restart_cycle - event_cycle, AbortLimit + EventLimit));
+    if (restart_cycle > bound) fail($sformatf("hits behind fills: restart in cycle %0d, after cycle %0d", restart_cycle, bound));
+
+    for (int k = 0; k < Lines; k++) begin
+      wait_load(k % 2, ids[k], data, status);
+      if (tx[k] && status != LdAborted) fail($sformatf("hits behind fills: transactional load %0d answered LdOk", k));
+      if (!tx[k] && (status != LdOk || data != word_of(memory_of(lines[k]), 1))) begin
+        fail($sformatf("hits behind fills: plain load %0d %s 0x%0h", k, status.name(), data));
+      end
+    end
+
+    command_expect(CmdBegin, CmdOk, 1, "begin after the restart");
+    for (int k = 0; k < Lines; k++) begin
+      load_expect(word_at(lines[k], 2), 1'b1, word_of(memory_of(lines[k]), 2), "read after the restart");
+    end
+    command_expect(CmdCommit, CmdOk, 0, "commit after the restart");
+    check_quiet("hits behind fills");
+  endtask
