@@ -18,8 +18,10 @@ module bft_l1_mshr_formal
   input  fill_done_t                  fill_done,
   input  logic                        nack_valid,
   input  l1_mshr_idx_t                nack_idx,
-  input  logic                        hit_valid,
-  input  l1_mshr_idx_t                hit_idx,
+  input  logic                        sent_valid,
+  input  l1_mshr_idx_t                sent_idx,
+  input  logic                        cancel_valid,
+  input  l1_mshr_idx_t                cancel_idx,
   input  logic                        answered_valid,
   input  l1_mshr_idx_t                answered_idx,
   input  backoff_t                    delay,
@@ -99,8 +101,10 @@ module bft_l1_mshr_formal
     .l1_l1m_fill_done_i       (fill_done),
     .l2m_l1m_nack_valid_i     (nack_valid),
     .l2m_l1m_nack_i           (nack_idx),
-    .l2_l1m_hit_valid_i       (hit_valid),
-    .l2_l1m_hit_i             (hit_idx),
+    .l2_l1m_sent_valid_i      (sent_valid),
+    .l2_l1m_sent_i            (sent_idx),
+    .l2_l1m_cancel_valid_i    (cancel_valid),
+    .l2_l1m_cancel_i          (cancel_idx),
     .l2m_l1m_answered_valid_i (answered_valid),
     .l2m_l1m_answered_i       (answered_idx),
     .l1m_bo_step_o            (step),
@@ -139,6 +143,7 @@ module bft_l1_mshr_formal
           env_beats_q[entry] <= '0;
         end
         if (nack_valid && (nack_idx == l1_mshr_idx_t'(entry))) env_out_q[entry] <= 1'b0;
+        if (cancel_valid && (cancel_idx == l1_mshr_idx_t'(entry))) env_out_q[entry] <= 1'b0;
         if (fill_fire && (fill.idx == l1_mshr_idx_t'(entry))) begin
           env_beats_q[entry] <= env_beats_q[entry] + 1'b1;
           if (env_beats_q[entry] == 2'd1) env_done_q[entry] <= 1'b1;
@@ -190,6 +195,13 @@ module bft_l1_mshr_formal
     !nack_valid ||
     ((nack_idx < l1_mshr_idx_t'(Entries)) && env_out_q[nack_idx[0]] &&
      (env_beats_q[nack_idx[0]] == 2'd0) && !(fill_fire && (fill.idx == nack_idx))));
+
+  // A request is handed back instead of any answer
+  cancel_shape : assume property (@(posedge clk)
+    !cancel_valid ||
+    ((cancel_idx < l1_mshr_idx_t'(Entries)) && env_out_q[cancel_idx[0]] &&
+     (env_beats_q[cancel_idx[0]] == 2'd0) && !(fill_fire && (fill.idx == cancel_idx)) &&
+     !(nack_valid && (nack_idx == cancel_idx))));
 
   done_shape : assume property (@(posedge clk)
     !fill_done_valid ||

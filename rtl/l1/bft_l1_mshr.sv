@@ -42,9 +42,11 @@ module bft_l1_mshr
   input  logic                          l2m_l1m_nack_valid_i,
   input  l1_mshr_idx_t                  l2m_l1m_nack_i,
 
-  // Request answered from the L2 or by the fabric
-  input  logic                          l2_l1m_hit_valid_i,
-  input  l1_mshr_idx_t                  l2_l1m_hit_i,
+  // Request sent to the fabric, handed back by the L2, or answered by the fabric
+  input  logic                          l2_l1m_sent_valid_i,
+  input  l1_mshr_idx_t                  l2_l1m_sent_i,
+  input  logic                          l2_l1m_cancel_valid_i,
+  input  l1_mshr_idx_t                  l2_l1m_cancel_i,
   input  logic                          l2m_l1m_answered_valid_i,
   input  l1_mshr_idx_t                  l2m_l1m_answered_i,
 
@@ -117,6 +119,7 @@ module bft_l1_mshr
   logic         drain_live_q   [Entries];
   logic         sent_tx_q      [Entries];
   logic         sent_live_q    [Entries];
+  logic         fabric_q       [Entries];
   logic         answered_q     [Entries];
   logic         retried_q      [Entries];
   backoff_step_t nacks_q       [Entries];
@@ -135,10 +138,17 @@ module bft_l1_mshr
   entry_vec_t beat_now;
   entry_vec_t done_now;
   entry_vec_t nack_now;
+  entry_vec_t returned_now;
+  entry_vec_t cancel_now;
+  entry_vec_t fabric_now;
   entry_vec_t answered_now;
   entry_vec_t load_ok;
   entry_vec_t drain_ok;
   logic       drain_held;
+
+  // Request taken back from the L2 at a transaction end
+  logic         withdrawn_q;
+  l1_mshr_idx_t withdrawn_idx_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -158,18 +168,21 @@ module bft_l1_mshr
       done_now[entry] = l1_l1m_fill_done_valid_i &&
                         (l1_l1m_fill_done_i.idx == l1_mshr_idx_t'(entry));
       nack_now[entry] = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
-      answered_now[entry] = (l2_l1m_hit_valid_i && (l2_l1m_hit_i == l1_mshr_idx_t'(entry))) ||
-                            (l2m_l1m_answered_valid_i &&
-                             (l2m_l1m_answered_i == l1_mshr_idx_t'(entry)));
+      returned_now[entry] = l2_l1m_cancel_valid_i && (l2_l1m_cancel_i == l1_mshr_idx_t'(entry));
+      cancel_now[entry]   = returned_now[entry] ||
+                            (withdrawn_q && (withdrawn_idx_q == l1_mshr_idx_t'(entry)));
+      fabric_now[entry] = l2_l1m_sent_valid_i && (l2_l1m_sent_i == l1_mshr_idx_t'(entry));
+      answered_now[entry] = l2m_l1m_answered_valid_i &&
+                            (l2m_l1m_answered_i == l1_mshr_idx_t'(entry));
 
       // A load merges only before the first beat, so every word it needs is still to come.
-      // Nothing merges in the cycle of a Nack, which may free the entry, and a drain not
-      // in the cycle of the install, whose release would miss its wake.
-      load_ok[entry]  = !dying[entry] && !nack_now[entry] &&
+      // Nothing merges in the cycle of a Nack or a hand-back, which may free the entry, and
+      // a drain not in the cycle of the install, whose release would miss its wake.
+      load_ok[entry]  = !dying[entry] && !nack_now[entry] && !cancel_now[entry] &&
                         ((state_q[entry] == EntryPend) || (state_q[entry] == EntryBackoff) ||
                          ((state_q[entry] == EntrySent) && !beat_now[entry]));
       drain_ok[entry] = working[entry] && !dying[entry] && !nack_now[entry] &&
-                        !done_now[entry] && (req_q[entry] != ReqGetS);
+                        !cancel_now[entry] && !done_now[entry] && (req_q[entry] != ReqGetS);
     end
   end
 
@@ -327,6 +340,7 @@ module bft_l1_mshr
   l1_req_t      req_out_q;
   logic         req_retry_q;
   logic         req_load;
+  logic         withdraw;
   entry_vec_t   req_cand;
   entry_vec_t   req_grant;
   entry_idx_t   req_idx;
@@ -338,6 +352,13 @@ module bft_l1_mshr
   end
 
   assign req_load = (req_cand != '0) && (!req_valid_q || l2_l1m_req_ready_i);
+
+  // A transactional request still offered when its transaction ends is taken
+  // back and handed to its entry in the next cycle, as if the L2 had returned
+  // it, so the L2 never has to tell an ended request by its epoch. At a commit
+  // no transactional request can be waiting, and one loaded at an abort pulse
+  // is already plain.
+  assign withdraw = tx_end && req_valid_q && req_out_q.tx && !l2_l1m_req_ready_i;
 
   bft_rr_arb #(
     .Num (Entries)
@@ -363,9 +384,21 @@ module bft_l1_mshr
       req_valid_q <= 1'b0;
     end else if (req_load) begin
       req_valid_q <= 1'b1;
-    end else if (l2_l1m_req_ready_i) begin
+    end else if (l2_l1m_req_ready_i || withdraw) begin
       req_valid_q <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withdrawn_q <= 1'b0;
+    end else begin
+      withdrawn_q <= withdraw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    withdrawn_idx_q <= req_out_q.idx;
   end
 
   always_ff @(posedge clk_i) begin
@@ -402,7 +435,8 @@ module bft_l1_mshr
 
     // Loads are released at the install, or at once when nothing needs the line
     assign release_now[entry] = done_now[entry] || dying[entry] ||
-                                (nack_now[entry] && (state_q[entry] == EntrySent) &&
+                                ((nack_now[entry] || cancel_now[entry]) &&
+                                 (state_q[entry] == EntrySent) &&
                                  !live_tx[entry] && !live_ntx[entry]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,8 +456,11 @@ module bft_l1_mshr
               state_q[entry] <= EntrySent;
             end
           end
+          // A returned request is sent again at once for the work still live
           EntrySent: begin
-            if (nack_now[entry]) begin
+            if (cancel_now[entry]) begin
+              state_q[entry] <= (live_tx[entry] || live_ntx[entry]) ? EntryPend : EntryFree;
+            end else if (nack_now[entry]) begin
               if (live_tx[entry]) begin
                 state_q[entry] <= short_delay ? EntryPend : EntryBackoff;
               end else if (live_ntx[entry]) begin
@@ -473,7 +510,7 @@ module bft_l1_mshr
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         nacks_q[entry] <= '0;
-      end else if (alloc_now[entry]) begin
+      end else if (alloc_now[entry] || returned_now[entry]) begin
         nacks_q[entry] <= '0;
       end else if (nack_now[entry] && (nacks_q[entry] != backoff_step_t'(BackoffSteps - 1))) begin
         nacks_q[entry] <= nacks_q[entry] + 1'b1;
@@ -499,6 +536,7 @@ module bft_l1_mshr
         has_drain_q[entry]  <= 1'b0;
         drain_live_q[entry] <= 1'b0;
         sent_live_q[entry]  <= 1'b0;
+        fabric_q[entry]     <= 1'b0;
         answered_q[entry]   <= 1'b0;
         retried_q[entry]    <= 1'b0;
       end else begin
@@ -525,12 +563,19 @@ module bft_l1_mshr
           sent_live_q[entry] <= live_tx[entry];
         end
         if (alloc_now[entry] || sent_now) begin
+          fabric_q[entry]   <= 1'b0;
           answered_q[entry] <= 1'b0;
-        end else if (answered_now[entry]) begin
-          answered_q[entry] <= 1'b1;
+        end else begin
+          if (fabric_now[entry]) begin
+            fabric_q[entry] <= 1'b1;
+          end
+          if (answered_now[entry]) begin
+            answered_q[entry] <= 1'b1;
+          end
         end
-        if (alloc_now[entry] || nack_now[entry]) begin
-          retried_q[entry] <= !alloc_now[entry];
+        // A retry returned by the L2 has been counted, one taken back has not
+        if (alloc_now[entry] || nack_now[entry] || returned_now[entry]) begin
+          retried_q[entry] <= nack_now[entry];
         end
       end
     end
@@ -783,9 +828,10 @@ module bft_l1_mshr
   logic fills_pending;
 
   // The commit and abort status leaves out the gang pulse, which the engine derives
-  // from it in the same cycle. A request of an ended transaction stops counting once
-  // the L2 or the fabric has answered it. Its fill or Nack may still be on its way,
-  // but it sets no bit.
+  // from it in the same cycle. A request of an ended transaction counts only from
+  // the L2's report that it went to the fabric until its last DAT flit. The L2
+  // answers the others from its own copy or hands them back, and their fills set
+  // no bit.
   always_comb begin
     wake             = 1'b0;
     tx_pending       = 1'b0;
@@ -796,6 +842,7 @@ module bft_l1_mshr
       tx_pending |= working[entry] &&
                     (tx_load_q[entry] || (has_drain_q[entry] && drain_live_q[entry]));
       fills_pending |= (state_q[entry] == EntrySent) &&
+                       (fabric_q[entry] || fabric_now[entry]) &&
                        !answered_q[entry] && !answered_now[entry] &&
                        sent_tx_q[entry] && !sent_live_q[entry];
       l1m_l1_tx_read_o[entry] = busy[entry] && tx_load_q[entry] && tx_live;

@@ -24,6 +24,10 @@ module bft_l1_mshr_chk
   input  fill_done_t                  l1_l1m_fill_done_i,
   input  logic                        l2m_l1m_nack_valid_i,
   input  l1_mshr_idx_t                l2m_l1m_nack_i,
+  input  logic                        l2_l1m_sent_valid_i,
+  input  l1_mshr_idx_t                l2_l1m_sent_i,
+  input  logic                        l2_l1m_cancel_valid_i,
+  input  l1_mshr_idx_t                l2_l1m_cancel_i,
   input  backoff_t                    bo_l1m_delay_i,
   input  logic [NumLoadPorts-1:0]     l1m_l1_ans_valid_o,
   input  logic [NumLoadPorts-1:0]     l1_l1m_ans_ready_i,
@@ -44,16 +48,23 @@ module bft_l1_mshr_chk
   localparam int unsigned Slots = NumLoadPorts * LoadIds;
 
   logic req_fire;
+  logic req_withdraw;
 
-  assign req_fire = l1m_l2_req_valid_o && l2_l1m_req_ready_i;
+  assign req_fire     = l1m_l2_req_valid_o && l2_l1m_req_ready_i;
+  assign req_withdraw = l1m_l2_req_valid_o && !l2_l1m_req_ready_i && l1m_l2_req_o.tx &&
+                        (ac_gang_i.abort_clear || ac_gang_i.commit_clear);
 
   // ===========================================================================
   // Handshakes
   // ===========================================================================
 
+  // A transactional request is taken back at the end of its transaction
   request_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    l1m_l2_req_valid_o && !l2_l1m_req_ready_i |=>
+    l1m_l2_req_valid_o && !l2_l1m_req_ready_i && !req_withdraw |=>
       l1m_l2_req_valid_o && $stable(l1m_l2_req_o));
+
+  request_withdrawn : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_withdraw |=> !l1m_l2_req_valid_o);
 
   for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_port
     answer_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -144,11 +155,17 @@ module bft_l1_mshr_chk
     logic nack;
     logic beat;
     logic done;
+    logic sent;
+    logic cancel;
+    logic taken_back;
 
     assign fire = req_fire && (l1m_l2_req_o.idx == l1_mshr_idx_t'(entry));
     assign nack = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
     assign beat = l2_l1_fill_fire_i && (l2_l1_fill_i.idx == l1_mshr_idx_t'(entry));
     assign done = l1_l1m_fill_done_valid_i && (l1_l1m_fill_done_i.idx == l1_mshr_idx_t'(entry));
+    assign sent = l2_l1m_sent_valid_i && (l2_l1m_sent_i == l1_mshr_idx_t'(entry));
+    assign cancel = l2_l1m_cancel_valid_i && (l2_l1m_cancel_i == l1_mshr_idx_t'(entry));
+    assign taken_back = req_withdraw && (l1m_l2_req_o.idx == l1_mshr_idx_t'(entry));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -158,14 +175,14 @@ module bft_l1_mshr_chk
         bound_q[entry]   <= '0;
         waited_q[entry]  <= '0;
       end else begin
-        if (fire || nack || done) begin
+        if (fire || nack || done || cancel) begin
           out_q[entry] <= fire;
         end
         if (nack) begin
           waiting_q[entry] <= 1'b1;
           bound_q[entry]   <= bo_l1m_delay_i;
           waited_q[entry]  <= '0;
-        end else if (fire || !busy[entry]) begin
+        end else if (fire || taken_back || !busy[entry]) begin
           waiting_q[entry] <= 1'b0;
         end else if (waiting_q[entry] && path_free) begin
           waited_q[entry] <= waited_q[entry] + 1'b1;
@@ -187,6 +204,12 @@ module bft_l1_mshr_chk
 
     beat_for_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat |-> out_q[entry]);
+
+    sent_for_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sent |-> out_q[entry]);
+
+    cancel_for_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cancel |-> out_q[entry]);
 
     // A Nacked entry asks again within its delay and a fixed slack
     retry_in_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -239,6 +262,9 @@ module bft_l1_mshr_chk
     ac_gang_i.abort_clear && (backoff_vec != '0) && l2_l1_fill_fire_i);
   refused_handoff     : cover property (@(posedge clk_i) disable iff (!rst_ni)
     l1_l1m_miss_valid_i[0] && !l1m_l1_miss_ack_o[0]);
+  request_returned    : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_l1m_cancel_valid_i);
+  request_taken_back  : cover property (@(posedge clk_i) disable iff (!rst_ni) req_withdraw);
 
 endmodule
 
@@ -261,6 +287,10 @@ bind bft_l1_mshr bft_l1_mshr_chk #(
   .l1_l1m_fill_done_i       (l1_l1m_fill_done_i),
   .l2m_l1m_nack_valid_i     (l2m_l1m_nack_valid_i),
   .l2m_l1m_nack_i           (l2m_l1m_nack_i),
+  .l2_l1m_sent_valid_i      (l2_l1m_sent_valid_i),
+  .l2_l1m_sent_i            (l2_l1m_sent_i),
+  .l2_l1m_cancel_valid_i    (l2_l1m_cancel_valid_i),
+  .l2_l1m_cancel_i          (l2_l1m_cancel_i),
   .bo_l1m_delay_i           (bo_l1m_delay_i),
   .l1m_l1_ans_valid_o       (l1m_l1_ans_valid_o),
   .l1_l1m_ans_ready_i       (l1_l1m_ans_ready_i),

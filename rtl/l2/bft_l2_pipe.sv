@@ -51,9 +51,11 @@ module bft_l2_pipe
   output logic                        l2_l1m_nack_valid_o,
   output l1_mshr_idx_t                l2_l1m_nack_o,
 
-  // L1 MSHR request answered from the L2
-  output logic                        l2_l1m_hit_valid_o,
-  output l1_mshr_idx_t                l2_l1m_hit_o,
+  // L1 MSHR request sent to the fabric, or handed back after its transaction ended
+  output logic                        l2_l1m_sent_valid_o,
+  output l1_mshr_idx_t                l2_l1m_sent_o,
+  output logic                        l2_l1m_cancel_valid_o,
+  output l1_mshr_idx_t                l2_l1m_cancel_o,
 
   // L2 MSHRs
   output logic                        l2p_l2m_alloc_valid_o,
@@ -222,6 +224,7 @@ module bft_l2_pipe
   // The line travels in p2_line_q
   l1_req_t                p2_req;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                   p2_req_live;
   logic                   req_done;
   logic [NumOps-1:0]      grant;
 
@@ -231,6 +234,7 @@ module bft_l2_pipe
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .init_done_i        (init_done_q),
+    .tx_end_i           (gang_clear),
     .l1m_l2_req_valid_i (l1m_l2_req_valid_i),
     .l2_l1m_req_ready_o (l2_l1m_req_ready_o),
     .l1m_l2_req_i       (l1m_l2_req_i),
@@ -241,7 +245,8 @@ module bft_l2_pipe
     .p2_valid_i         (p2_valid_q && (p2_op_q == OpReq)),
     .p2_idx_i           (p2_req_idx_q),
     .p2_done_i          (req_done),
-    .p2_req_o           (p2_req)
+    .p2_req_o           (p2_req),
+    .p2_live_o          (p2_req_live)
   );
 
   // ===========================================================================
@@ -539,6 +544,7 @@ module bft_l2_pipe
   logic       wb_load;
   logic       fill_done;
   logic       nack_l1;
+  logic       cancel_l1;
   logic       evict_load;
   logic       capacity_set;
   logic       fill_queued;
@@ -574,6 +580,7 @@ module bft_l2_pipe
     .victim_i          (l1_l2_victim_i),
     .push_i            (l1_l2_push_i),
     .req_i             (p2_req),
+    .req_live_i        (p2_req_live),
     .own_i             (sb_l2_own_i),
     .fill_i            (l2m_l2p_fill_i),
     .match_i           (l2m_l2p_match_i),
@@ -602,6 +609,7 @@ module bft_l2_pipe
     .wb_load_o         (wb_load),
     .fill_done_o       (fill_done),
     .nack_l1_o         (nack_l1),
+    .cancel_l1_o       (cancel_l1),
     .evict_load_o      (evict_load),
     .capacity_set_o    (capacity_set)
   );
@@ -657,24 +665,29 @@ module bft_l2_pipe
   assign l2_l1m_nack_valid_o = nack_l1;
   assign l2_l1m_nack_o       = l2m_l2p_fill_i.l1_idx;
 
-  // L1 request answered from the L2 without a fabric request
-  logic         hit_valid_q;
-  l1_mshr_idx_t hit_idx_q;
+  // L1 request sent to the fabric or handed back
+  logic         sent_valid_q;
+  logic         cancel_valid_q;
+  l1_mshr_idx_t req_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_valid_q <= 1'b0;
+      sent_valid_q   <= 1'b0;
+      cancel_valid_q <= 1'b0;
     end else begin
-      hit_valid_q <= fq_alloc && (p2_op_q == OpReq);
+      sent_valid_q   <= want_alloc && (p2_op_q == OpReq);
+      cancel_valid_q <= cancel_l1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    hit_idx_q <= p2_req.idx;
+    req_idx_q <= p2_req.idx;
   end
 
-  assign l2_l1m_hit_valid_o = hit_valid_q;
-  assign l2_l1m_hit_o       = hit_idx_q;
+  assign l2_l1m_sent_valid_o   = sent_valid_q;
+  assign l2_l1m_sent_o         = req_idx_q;
+  assign l2_l1m_cancel_valid_o = cancel_valid_q;
+  assign l2_l1m_cancel_o       = req_idx_q;
 
   assign l2_l1_push_rsp_valid_o    = p2_valid_q && (p2_op_q == OpPush);
   assign l2_l1_push_rsp_o.line     = p2_line_q;

@@ -11,6 +11,7 @@ module bft_l2_req_buf
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                init_done_i,
+  input  logic                tx_end_i,
 
   // Requests from the L1 MSHRs
   input  logic                l1m_l2_req_valid_i,
@@ -27,7 +28,8 @@ module bft_l2_req_buf
   input  logic                p2_valid_i,
   input  logic [IdxWidth-1:0] p2_idx_i,
   input  logic                p2_done_i,
-  output l1_req_t             p2_req_o
+  output l1_req_t             p2_req_o,
+  output logic                p2_live_o
 );
 
   // ===========================================================================
@@ -36,6 +38,7 @@ module bft_l2_req_buf
 
   logic [Depth-1:0] valid_q;
   logic [Depth-1:0] issued_q;
+  logic [Depth-1:0] live_q;
   l1_req_t          req_q [Depth];
   logic [Depth-1:0] free_pick;
   logic [Depth-1:0] wait_pick;
@@ -78,6 +81,7 @@ module bft_l2_req_buf
   assign cand_valid_o       = wait_pick != '0;
   assign cand_line_o        = req_q[cand_idx_o].line;
   assign p2_req_o           = req_q[p2_idx_i];
+  assign p2_live_o          = live_q[p2_idx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,6 +101,18 @@ module bft_l2_req_buf
           valid_q[p2_idx_i] <= 1'b0;
         end
       end
+    end
+  end
+
+  // Transaction of each request. The L1 MSHRs withdraw a transactional request
+  // that is still offered at a transaction end, so one taken later is live.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (tx_end_i) begin
+      live_q <= '0;
+    end else if (take) begin
+      live_q[free_idx] <= l1m_l2_req_i.tx;
     end
   end
 

@@ -30,6 +30,7 @@ module bft_l2_update
   input  victim_t                       victim_i,
   input  push_t                         push_i,
   input  l1_req_t                       req_i,
+  input  logic                          req_live_i,
   input  own_req_t                      own_i,
   input  l2_fill_t                      fill_i,
   input  l2m_match_t                    match_i,
@@ -63,6 +64,7 @@ module bft_l2_update
   output logic                          wb_load_o,
   output logic                          fill_done_o,
   output logic                          nack_l1_o,
+  output logic                          cancel_l1_o,
   output logic                          evict_load_o,
   output logic                          capacity_set_o
 );
@@ -147,6 +149,7 @@ module bft_l2_update
     wb_load_o         = 1'b0;
     fill_done_o       = 1'b0;
     nack_l1_o         = 1'b0;
+    cancel_l1_o       = 1'b0;
     evict_load_o      = 1'b0;
     capacity_set_o    = 1'b0;
 
@@ -227,7 +230,10 @@ module bft_l2_update
       // An Upgrade pins its way until the answer. The last way of a set that
       // is not pinned is asked for with GetX instead, so a fill of another
       // line of the set always finds a victim and never blocks the fill
-      // channel ahead of the Grants it waits for.
+      // channel ahead of the Grants it waits for. A request whose transaction
+      // has ended is never sent to the fabric. It is handed back to the L1
+      // MSHRs instead, so the restart never waits for a request that has not
+      // yet left.
       OpReq: begin
         if (p2_hit_i && !hit_entry.kept
             && ((req_i.req == ReqGetS) || owned(hit_entry.state))) begin
@@ -239,6 +245,9 @@ module bft_l2_update
           fq_state_o                 = owned(hit_entry.state) ? MesiE : MesiS;
           ram_req_o                  = 1'b1;
           dest_o                     = DestFill;
+        end else if (req_i.tx && !req_live_i) begin
+          consume_o   = 1'b1;
+          cancel_l1_o = 1'b1;
         end else if (!match_i.mshr_hit && alloc_ready_i) begin
           consume_o       = 1'b1;
           want_alloc_o    = 1'b1;
@@ -383,6 +392,7 @@ module bft_l2_update
       wb_load_o    = 1'b0;
       fill_done_o  = 1'b0;
       nack_l1_o    = 1'b0;
+      cancel_l1_o  = 1'b0;
       evict_load_o = 1'b0;
       capacity_set_o    = 1'b0;
         mark_tracked_o    = 1'b0;

@@ -186,8 +186,10 @@ module bft_top
   fill_t        l2_l1_fill;
   logic         l2_l1m_nack_valid;
   l1_mshr_idx_t l2_l1m_nack;
-  logic         l2_l1m_hit_valid;
-  l1_mshr_idx_t l2_l1m_hit;
+  logic         l2_l1m_sent_valid;
+  l1_mshr_idx_t l2_l1m_sent;
+  logic         l2_l1m_cancel_valid;
+  l1_mshr_idx_t l2_l1m_cancel;
   logic         l2m_l1m_answered_valid;
   l1_mshr_idx_t l2m_l1m_answered;
 
@@ -450,8 +452,10 @@ module bft_top
     .l1_l1m_fill_done_i       (l1_l1m_fill_done),
     .l2m_l1m_nack_valid_i     (l2_l1m_nack_valid),
     .l2m_l1m_nack_i           (l2_l1m_nack),
-    .l2_l1m_hit_valid_i       (l2_l1m_hit_valid),
-    .l2_l1m_hit_i             (l2_l1m_hit),
+    .l2_l1m_sent_valid_i      (l2_l1m_sent_valid),
+    .l2_l1m_sent_i            (l2_l1m_sent),
+    .l2_l1m_cancel_valid_i    (l2_l1m_cancel_valid),
+    .l2_l1m_cancel_i          (l2_l1m_cancel),
     .l2m_l1m_answered_valid_i (l2m_l1m_answered_valid),
     .l2m_l1m_answered_i       (l2m_l1m_answered),
     .l1m_bo_step_o            (l1m_bo_step),
@@ -519,8 +523,10 @@ module bft_top
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
-    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
-    .l2_l1m_hit_o              (l2_l1m_hit),
+    .l2_l1m_sent_valid_o       (l2_l1m_sent_valid),
+    .l2_l1m_sent_o             (l2_l1m_sent),
+    .l2_l1m_cancel_valid_o     (l2_l1m_cancel_valid),
+    .l2_l1m_cancel_o           (l2_l1m_cancel),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),

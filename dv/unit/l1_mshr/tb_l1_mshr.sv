@@ -51,6 +51,10 @@ module tb_l1_mshr;
   l1_mshr_idx_t                  nack_idx;
   logic                          answered_valid;
   l1_mshr_idx_t                  answered_idx;
+  logic                          sent_valid;
+  l1_mshr_idx_t                  sent_idx;
+  logic                          cancel_valid;
+  l1_mshr_idx_t                  cancel_idx;
   backoff_step_t                 bo_step;
   backoff_t                      delay;
   logic     [NumLoadPorts-1:0]   ans_valid;
@@ -81,8 +85,10 @@ module tb_l1_mshr;
     .l1_l1m_fill_done_i       (fill_done),
     .l2m_l1m_nack_valid_i     (nack_valid),
     .l2m_l1m_nack_i           (nack_idx),
-    .l2_l1m_hit_valid_i       (1'b0),
-    .l2_l1m_hit_i             ('0),
+    .l2_l1m_sent_valid_i      (sent_valid),
+    .l2_l1m_sent_i            (sent_idx),
+    .l2_l1m_cancel_valid_i    (cancel_valid),
+    .l2_l1m_cancel_i          (cancel_idx),
     .l2m_l1m_answered_valid_i (answered_valid),
     .l2m_l1m_answered_i       (answered_idx),
     .l1m_bo_step_o            (bo_step),
@@ -268,6 +274,7 @@ module tb_l1_mshr;
     int unsigned due;
     int unsigned beats;
     int unsigned sent_cycle;
+    bit          noticed;
     bit          answered;
   } outstanding_t;
 
@@ -275,6 +282,7 @@ module tb_l1_mshr;
   l1_mshr_idx_t done_queue [$];
   bit           entry_out [L1MshrEntries];
   bit           entry_answered [L1MshrEntries];
+  bit           entry_noticed [L1MshrEntries];
   line_addr_t   entry_line [L1MshrEntries];
   bit           entry_nacked [L1MshrEntries];
   req_kind_e    entry_req [L1MshrEntries];
@@ -294,6 +302,8 @@ module tb_l1_mshr;
   int unsigned  nacks;
   int unsigned  retries_seen;
   int unsigned  corner_hits;
+  int unsigned  withdrawn;
+  int unsigned  returned;
   int unsigned  need_corner;
 
   task automatic l2_step();
@@ -302,8 +312,29 @@ module tb_l1_mshr;
     fill_fire       = 1'b0;
     nack_valid      = 1'b0;
     answered_valid    = 1'b0;
+    sent_valid      = 1'b0;
+    cancel_valid    = 1'b0;
     fill_done_valid = 1'b0;
     beat_sent       = 0;
+
+    // Each request is first reported as sent to the fabric, or, once its
+    // transaction has ended, may be handed back instead
+    for (int index = 0; index < outstanding.size(); index++) begin
+      if (outstanding[index].noticed) continue;
+      if (outstanding[index].req.tx && !cancel_valid &&
+          (!tx_state.active || (tx_state.epoch != outstanding[index].req.epoch)) && chance(50)) begin
+        cancel_valid = 1'b1;
+        cancel_idx   = outstanding[index].req.idx;
+        outstanding.delete(index);
+        break;
+      end
+      if (!sent_valid && chance(70)) begin
+        sent_valid = 1'b1;
+        sent_idx   = outstanding[index].req.idx;
+        outstanding[index].noticed = 1;
+        break;
+      end
+    end
 
     // Fill done from the L1, in order of last beats
     if ((done_queue.size() != 0) && chance(60)) begin
@@ -316,7 +347,8 @@ module tb_l1_mshr;
     // One beat or one Nack each per cycle, oldest due first. The answer of a
     // request is reported at least one cycle before its first beat or its Nack.
     for (int index = 0; index < outstanding.size(); index++) begin
-      if (outstanding[index].due > cycle) continue;
+      if ((outstanding[index].due > cycle) || !outstanding[index].noticed) continue;
+      if (sent_valid && (sent_idx == outstanding[index].req.idx)) continue;
       if (!outstanding[index].answered) begin
         if (!answered_valid && chance(70)) begin
           answered_valid = 1'b1;
@@ -438,9 +470,13 @@ module tb_l1_mshr;
       end
 
       // Handshakes hold
+      // A transactional request is taken back at the end of its transaction
       if (held_req_valid && (!req_valid || (req !== held_req))) fail("request dropped");
       held_req_valid = req_valid && !req_ready;
       held_req       = req;
+      if (req_valid && !req_ready && req.tx && (gang.abort_clear || gang.commit_clear)) begin
+        held_req_valid = 0;
+      end
       for (int port = 0; port < NumLoadPorts; port++) begin
         if (held_ans_valid[port] && (!ans_valid[port] || (ans[port] !== held_ans[port]))) begin
           fail("answer dropped");
@@ -452,15 +488,22 @@ module tb_l1_mshr;
       // Fills outstanding for ended epochs
       begin
         bit pending;
-        pending = req_valid && req.tx && (req.epoch != tx_state.epoch);
+        pending = 0;
         foreach (entry_out[entry]) begin
           if (entry_out[entry] && sent_tx[entry] && (sent_epoch[entry] != tx_state.epoch) &&
+              (entry_noticed[entry] || (sent_valid && (sent_idx == l1_mshr_idx_t'(entry)))) &&
               !entry_answered[entry] && !(answered_valid && (answered_idx == l1_mshr_idx_t'(entry)))) begin
             pending = 1;
           end
         end
         if (fills_pending !== pending) fail($sformatf("fills_pending %0b", fills_pending));
         if (answered_valid) entry_answered[answered_idx] = 1;
+        if (sent_valid) entry_noticed[sent_idx] = 1;
+        if (cancel_valid) begin
+          entry_out[cancel_idx]     = 0;
+          entry_sending[cancel_idx] = 0;
+          returned++;
+        end
       end
 
       // Drain merge: a drain that meets a working entry of its line that asks for write
@@ -500,6 +543,10 @@ module tb_l1_mshr;
         end
       end
       if (req_valid) entry_sending[req.idx] = 1;
+      if (req_valid && !req_ready && req.tx && (gang.abort_clear || gang.commit_clear)) begin
+        entry_sending[req.idx] = 0;
+        withdrawn++;
+      end
       prev_req_held = req_valid && !req_ready;
       if (req_valid && req_ready) begin
         requests++;
@@ -524,8 +571,9 @@ module tb_l1_mshr;
         sent_tx[req.idx]      = req.tx;
         sent_epoch[req.idx]   = req.epoch;
         outstanding.push_back('{req: req, due: cycle + 1 + ($urandom % fill_delay),
-                                beats: 0, sent_cycle: cycle, answered: 0});
+                                beats: 0, sent_cycle: cycle, noticed: 0, answered: 0});
         entry_answered[req.idx] = 0;
+        entry_noticed[req.idx]  = 0;
       end else if (retry) begin
         fail("retry pulse without a request");
       end
@@ -722,6 +770,10 @@ module tb_l1_mshr;
     nack_idx        = '0;
     answered_valid    = 1'b0;
     answered_idx      = '0;
+    sent_valid      = 1'b0;
+    sent_idx        = '0;
+    cancel_valid    = 1'b0;
+    cancel_idx      = '0;
     foreach (step_delay[step]) step_delay[step] = '0;
     ans_ready       = '0;
   endtask
@@ -793,6 +845,7 @@ module tb_l1_mshr;
     $display("loads %0d, aborted answers %0d, drains %0d, requests %0d, nacks %0d, retries %0d, aborts %0d, commits %0d, abort corners %0d",
              loads_made, aborted_answers, drains_done, requests, nacks, retries_seen, aborts, commits,
              corner_hits);
+    $display("requests taken back %0d, returned by the L2 %0d", withdrawn, returned);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -69,8 +69,10 @@ module tb_l2_sys;
   own_req_t        sb_l2_own;
   logic            l2_sb_own_done_valid;
   line_addr_t      l2_sb_own_done;
-  logic            l2_l1m_hit_valid;
-  l1_mshr_idx_t    l2_l1m_hit;
+  logic            l2_l1m_sent_valid;
+  l1_mshr_idx_t    l2_l1m_sent;
+  logic            l2_l1m_cancel_valid;
+  l1_mshr_idx_t    l2_l1m_cancel;
   logic            l1_l2_victim_valid;
   logic            l2_l1_victim_ready;
   victim_t         l1_l2_victim;
@@ -187,8 +189,10 @@ module tb_l2_sys;
     .l2_l1_fill_o              (l2_l1_fill),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
-    .l2_l1m_hit_valid_o        (l2_l1m_hit_valid),
-    .l2_l1m_hit_o              (l2_l1m_hit),
+    .l2_l1m_sent_valid_o       (l2_l1m_sent_valid),
+    .l2_l1m_sent_o             (l2_l1m_sent),
+    .l2_l1m_cancel_valid_o     (l2_l1m_cancel_valid),
+    .l2_l1m_cancel_o           (l2_l1m_cancel),
     .l2p_l2m_alloc_valid_o     (l2p_l2m_alloc_valid),
     .l2m_l2p_alloc_ready_i     (l2m_l2p_alloc_ready),
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
@@ -1158,6 +1162,14 @@ module tb_l2_sys;
         end
         l1m[l2_l1m_nack].valid = 1'b0;
         stat_nacks_l1++;
+      end
+
+      // A request of an ended transaction handed back instead of sent
+      if (l2_l1m_cancel_valid) begin
+        if (!l1m[l2_l1m_cancel].valid || !l1m[l2_l1m_cancel].tx) begin
+          fail("hand-back for an idle or plain L1 MSHR entry");
+        end
+        l1m[l2_l1m_cancel].valid = 1'b0;
       end
 
       // -----------------------------------------------------------------------
