@@ -558,10 +558,12 @@
   // victim. Plain loads of L2 lines then fill the L2 fill queue, and loads of
   // the transaction that hit in the L2 wait behind them for a queue entry when
   // the ABORT is taken. No DAT flit answers the transaction, so the restart is
-  // bound by the ABORT acceptance alone.
-  task automatic abort_hits_behind_fills();
-    localparam int unsigned Queued = 5;
-    localparam int unsigned Hits   = 4;
+  // bound by the ABORT acceptance alone. With misses the loads of the
+  // transaction are to lines the L2 does not hold, and none of them may reach
+  // REQ after the abort.
+  task automatic abort_hits_behind_fills(bit misses = 1'b0);
+    localparam int unsigned Queued = 6;
+    localparam int unsigned Hits   = 5;
     localparam int unsigned Lines  = Queued + Hits;
     line_addr_t lines  [Lines];
     logic       tx     [Lines];
@@ -573,11 +575,13 @@
     restart_t   payload;
     word_t      data;
     ld_status_e status;
+    string      what = misses ? "misses behind fills" : "hits behind fills";
 
     for (int k = 0; k < Lines; k++) begin
       lines[k] = line_at(800 + k, k);
       tx[k]    = (k >= Queued);
-      fetch_line(lines[k], "L2 line");
+      if (misses && tx[k]) lines[k] = line_at(900 + k, k);
+      else fetch_line(lines[k], "L2 line");
     end
     for (int k = 0; k < 64; k++) store(word_at(line_at(840 + k, k % 16), 0), 64'hD2D2_0000 + k, 1'b0);
     drain_wait(400);
@@ -592,10 +596,11 @@
     for (int e = 0; e < 4; e++) begin
       if (u_dut.u_l2_pipe.u_req_buf.valid_q[e] && u_dut.u_l2_pipe.u_req_buf.req_q[e].tx) waiting_tx++;
     end
-    note($sformatf("hits behind fills: fill queue credit %0b, %0d transactional requests waiting",
+    if (u_dut.u_l1_mshr.req_valid_q && u_dut.u_l1_mshr.req_out_q.tx) waiting_tx++;
+    note($sformatf("%s: fill queue credit %0b, %0d transactional requests waiting", what,
                    u_dut.u_l2_pipe.fq_credit, waiting_tx));
-    if (u_dut.u_l2_pipe.fq_credit || waiting_tx == 0) begin
-      fail("hits behind fills: fill queue not full of fills with hits of the transaction behind it");
+    if (u_dut.u_l2_pipe.fq_credit || waiting_tx == 0 || script_req_q.size() != 0) begin
+      fail($sformatf("%s: fill queue not full with requests of the transaction behind it", what));
     end
 
     command_expect(CmdAbort, CmdAborted, 0, "abort behind the fill queue", 8'h5A);
@@ -604,31 +609,34 @@
       int waited = 0;
       while (restart_q.size() == 0) begin
         tick();
-        if (++waited > ReqTimeout) hang("hits behind fills: no restart");
+        if (++waited > ReqTimeout) hang($sformatf("%s: no restart", what));
       end
     end
     payload       = restart_q.pop_front();
     restart_cycle = restart_cycle_q.pop_front();
     if (payload.cause != CauseExplicit || payload.code != 8'h5A) begin
-      fail($sformatf("hits behind fills: restart cause %s code 0x%0h", payload.cause.name(), payload.code));
+      fail($sformatf("%s: restart cause %s code 0x%0h", what, payload.cause.name(), payload.code));
     end
     bound = event_cycle + int'(AbortLimit + EventLimit);
-    note($sformatf("hits behind fills: ABORT accepted %0d, restart valid %0d, %0d cycles (limit %0d)",
+    note($sformatf("%s: ABORT accepted %0d, restart valid %0d, %0d cycles (limit %0d)", what,
                    event_cycle, restart_cycle, restart_cycle - event_cycle, AbortLimit + EventLimit));
-    if (restart_cycle > bound) fail($sformatf("hits behind fills: restart in cycle %0d, after cycle %0d", restart_cycle, bound));
+    if (restart_cycle > bound) fail($sformatf("%s: restart in cycle %0d, after cycle %0d", what, restart_cycle, bound));
 
     for (int k = 0; k < Lines; k++) begin
       wait_load(k % 2, ids[k], data, status);
-      if (tx[k] && status != LdAborted) fail($sformatf("hits behind fills: transactional load %0d answered LdOk", k));
+      if (tx[k] && status != LdAborted) fail($sformatf("%s: transactional load %0d answered LdOk", what, k));
       if (!tx[k] && (status != LdOk || data != word_of(memory_of(lines[k]), 1))) begin
-        fail($sformatf("hits behind fills: plain load %0d %s 0x%0h", k, status.name(), data));
+        fail($sformatf("%s: plain load %0d %s 0x%0h", what, k, status.name(), data));
       end
     end
+
+    if (script_req_q.size() != 0) fail($sformatf("%s: %s after the abort", what, msg_text(script_req_q[0])));
+    for (int k = 0; k < Lines; k++) scripted[lines[k]] = 1'b0;
 
     command_expect(CmdBegin, CmdOk, 1, "begin after the restart");
     for (int k = 0; k < Lines; k++) begin
       load_expect(word_at(lines[k], 2), 1'b1, word_of(memory_of(lines[k]), 2), "read after the restart");
     end
     command_expect(CmdCommit, CmdOk, 0, "commit after the restart");
-    check_quiet("hits behind fills");
+    check_quiet(what);
   endtask

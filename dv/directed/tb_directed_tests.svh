@@ -1169,6 +1169,7 @@
       "abort_many_fills":          abort_many_fills();
       "abort_many_fills_victims":  abort_many_fills(1'b1);
       "abort_hits_behind_fills":   abort_hits_behind_fills();
+      "abort_misses_behind_fills": abort_hits_behind_fills(1'b1);
       "snoop_random":              snoop_random();
       "dr1_committed_increment":   dr1_committed_increment();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
