@@ -249,11 +249,20 @@ outstanding, whether any fill of an ended transaction is still due, and
 whether the transaction is stalled. The first two leave out the gang pulse of
 the same cycle, which would otherwise close a combinational loop through the
 abort and commit engine. The fill count of an ended epoch starts in the cycle
-after the abort pulse. A request leaves it in the cycle after the L2 has
-answered it from its own copy or has taken the last DAT flit of its fabric
-answer, which the L2 reports with the entry index. The install of such a fill
-can therefore come after the restart. It sets no bit, because the
-transactional work of an entry is marked ended by flags at the gang pulse.
+after the abort pulse. A request of an ended transaction counts only from the
+L2's report that it was given an MSHR, in the cycle after P2, until the cycle
+after the L2 has taken the last DAT flit of its answer. A request that the L2
+answers from its own copy, or hands back, never counts, however long it waits
+for the L2 fill queue. The install of such a fill can therefore come after the
+restart. It sets no bit, because the transactional work of an entry is marked
+ended by flags at the gang pulse.
+
+A request that the L2 hands back, or that the unit takes back from its output
+register at a transaction end, returns its entry to the state before the
+send. The entry sends again at once if it still holds live work and frees
+otherwise, and no load or drain merges into it in the cycle of the return. A
+request returned by the L2 is not counted again as a retry, and its Nack count
+restarts.
 
 The entries and load slots compare no stored epoch. A transactional load or
 drain counts as live only if it was taken while its transaction was live, and
@@ -353,6 +362,15 @@ already has an MSHR, or which finds MSHR allocation not ready, goes back to
 that buffer. An allocation is offered only in a cycle in which the MSHRs are
 ready.
 
+Each buffer entry carries a live flag, set when a transactional request is
+taken and cleared by every commit and abort pulse. A request whose flag is
+clear is answered from the L2 when it hits, as any other. When it misses it
+is handed back to its L1 MSHR in the cycle after P2 instead of allocating an
+MSHR, so no request of an ended transaction reaches the fabric after the
+pulse has been seen in P2. The L1 MSHRs take a transactional request back
+from their output register when the transaction ends before the buffer has
+accepted it, so the flag never needs an epoch compare.
+
 5.2 State
 ---------
 
@@ -411,9 +429,9 @@ DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
 cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
-cycle t+1, and the pipeline reports an L1 request that it answers from its own
-copy in the cycle after P2. The L1 MSHRs count the fills of an ended
-transaction by these reports (Section 3.6). While the pipeline holds the fill
+cycle t+1, and the pipeline reports an L1 request that it has given an MSHR
+in the cycle after P2. The L1 MSHRs count the fills of an ended transaction
+by these reports (Section 3.6). While the pipeline holds the fill
 back, its buffer row is read again in every cycle, so RAM read data is never
 used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
@@ -580,9 +598,10 @@ After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for their fill status to fall. The
 restart permission is given at least 3 cycles after the abort point and in
 the cycle the fill status falls. The status falls a cycle after the last DAT
-flit of the aborted transaction's fabric requests, or after the L2 has
-answered its last L1 request from its own copy, however many fills wait in
-the L2 fill queue.
+flit of the aborted transaction's fabric requests. L1 requests that the L2
+answers from its own copy or hands back are left out, however many fills
+wait in the L2 fill queue, so with no fabric request outstanding the restart
+permission is given 3 cycles after the abort point.
 
 7.4 Backoff and progress monitor
 --------------------------------

@@ -377,8 +377,10 @@ An abort ends the transaction at the abort point. In that cycle every line
 with W set is invalidated in the L1, every R and W bit and every tracked L2
 read-set line is cleared, every transactional store still in the store buffer
 is dropped, every miss waiting for a Nack retry is cancelled, and the level is
-cleared. Fills already on their way are installed without set bits. The abort
-point is not visible at the ports.
+cleared. Fills already on their way are installed without set bits. A
+transactional miss that has no fabric request by the abort point may be
+dropped, and it is then never sent on REQ. Its non-transactional loads and
+drain are requested again. The abort point is not visible at the ports.
 
 The restart window lasts from the abort point to the transfer on the restart
 handshake. For an abort requested by a command (ABORT, or BEGIN at depth 15)
@@ -868,7 +870,8 @@ L1 victim and probe                An L1 victim stays visible to probes until th
                                    carries the latest data whichever passes the L2 first.
 Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
-                                   last such fill (Section 4.5).
+                                   last DAT flit of such fills (Section 4.5). A fill answered from the L2
+                                   can be installed after the restart.
 Abort and Nack retry pending       The retry is cancelled unless the entry holds a non-transactional load
                                    or drain. Transactional loads of the entry are answered ``LdAborted``.
 Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kept without permission. A

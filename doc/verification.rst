@@ -437,6 +437,11 @@ Tests                                            Case
 ``abort_many_fills``                             restart after an ABORT with eight fills answered
                                                  back to back, faster than the L1 installs them
 ``abort_many_fills_victims``                     the same with a dirty L1 victim for every fill
+``abort_hits_behind_fills``                      restart after an ABORT with five L2 hits of the
+                                                 transaction waiting behind a full L2 fill queue
+                                                 whose fills each evict an M line from the L1
+``abort_misses_behind_fills``                    the same with L2 misses, which must not reach
+                                                 REQ after the abort
 ``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
 ================================================ ==================================================
 
