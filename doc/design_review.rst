@@ -384,6 +384,25 @@ it. A failing test is marked as such.
      - ``l1_drain_after_grant`` (the store never lands before the fix at
        offsets 0 to 5), top-level ``zipf_mix`` and ``hot_counter_rw`` under
        the simulator
+   * - WR-15
+     - Every L1 set holds M lines, so each L1 fill first evicts a dirty
+       victim. Plain loads of L2 lines fill the four-entry L2 fill queue, and
+       transactional loads that hit in the L2 wait behind them in the request
+       buffer for a queue entry when the transaction aborts. Each of these
+       requests counts for the restart until it has a queue entry, and the
+       queue frees one entry per L1 install, about ten cycles apart. The
+       restart comes 57 cycles after the ABORT is accepted, against 30.
+     - medium
+     - A request of an ended transaction counts for the restart only from
+       the L2's report that it was given an MSHR until its last DAT flit.
+       The request buffer flags each request of a live transaction and
+       clears the flags at every commit and abort. A request whose flag is
+       clear and that misses in the L2 is handed back to its L1 MSHR and
+       never reaches the fabric, and the L1 MSHRs take back a transactional
+       request still offered at the end of its transaction.
+     - ``abort_hits_behind_fills`` (57 cycles before the fix, 4 after),
+       ``abort_misses_behind_fills``, ``l1m_abort_retry``,
+       ``l1m_backpressure``, formal ``l1_mshr_retry``
 
 3. L2 Races
 ===========
