@@ -242,8 +242,10 @@ Testbench           Tests                            Checks
                     ``l1m_abort_retry``,             before its delay (at exactly its delay in
                     ``l1m_drain_wake``,              ``l1m_backoff_growth``), a drain taken by an
                     ``l1m_backpressure``,            entry of its line that asks for write
-                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``)
-                    ``l1m_drain_merge``
+                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``), requests of
+                    ``l1m_drain_merge``              ended transactions handed back by the L2 or
+                                                     taken back from the request register, and the
+                                                     fill status of an ended transaction
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
