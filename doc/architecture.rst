@@ -429,8 +429,8 @@ DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
 cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
-cycle t+1, and the pipeline reports an L1 request that it has given an MSHR
-in the cycle after P2. The L1 MSHRs count the fills of an ended transaction
+cycle t+1, and the pipeline reports an L1 request that it has given an MSHR,
+or has handed back, in the cycle after P2. The L1 MSHRs count the fills of an ended transaction
 by these reports (Section 3.6). While the pipeline holds the fill
 back, its buffer row is read again in every cycle, so RAM read data is never
 used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
