@@ -166,6 +166,13 @@ package bft_conflict_pkg;
   } snoop_t;
 
   typedef struct {
+    longint unsigned accepted;
+    int              nacker;
+    int              nacker_level;
+    int              request_level;
+  } received_nack_t;
+
+  typedef struct {
     line_addr_t      line;
     bit              sure;
     bit              load;
@@ -224,6 +231,7 @@ package bft_conflict_pkg;
     bit              nacked_load[line_addr_t];
     longint unsigned nacked_serial[line_addr_t];
     stall_t          stalls[$];
+    received_nack_t  recent_nacks[$];
     longint unsigned last_dat;
 
     // Counters
@@ -265,6 +273,7 @@ package bft_conflict_pkg;
       nacked_load.delete();
       nacked_serial.delete();
       stalls.delete();
+      recent_nacks.delete();
       last_dat        = 0;
       clear_counts();
     endfunction
@@ -326,6 +335,7 @@ package bft_conflict_pkg;
       write_maybe.delete();
       write_filled.delete();
       stalls.delete();
+      recent_nacks.delete();
     endfunction
 
     function void begin_answered(bit ok);
@@ -759,6 +769,7 @@ package bft_conflict_pkg;
           next.push_back(level);
           set_levels(next, 0);
         end
+        nack_after_decision(s.accepted, level);
         return;
       end
 
@@ -777,6 +788,39 @@ package bft_conflict_pkg;
                                             s.accepted);
         doom(abort_allowed ? abort_cause : CauseL1Capacity, s.accepted, causes, reason);
       end
+    endfunction
+
+    // A received Nack is applied up to StallStartMax cycles after its DAT
+    // flit, so it may meet the level of a decision on a SNP message accepted
+    // up to then
+    function void nack_after_decision(longint unsigned accepted, int level);
+      for (int i = recent_nacks.size() - 1; i >= 0; i--) begin
+        automatic received_nack_t r = recent_nacks[i];
+        automatic outcome_t       out;
+        if (r.accepted + StallStartMax < accepted) continue;
+        out = requester_rule(init, core, level, r.nacker, r.nacker_level, r.request_level);
+        if (out.kind == OutAbort) begin
+          allow_cause(out.cause, r.accepted);
+          if (r.accepted > nack_event) nack_event = r.accepted;
+        end
+      end
+      drop_recent_nacks();
+    endfunction
+
+    // A Nack can no longer meet a decision once every SNP message still
+    // unanswered was accepted after its application window
+    function void drop_recent_nacks();
+      longint unsigned oldest = cycle;
+      foreach (snoops[line]) if (snoops[line].accepted < oldest) oldest = snoops[line].accepted;
+      for (int i = recent_nacks.size() - 1; i >= 0; i--) begin
+        if (recent_nacks[i].accepted + StallStartMax < oldest) recent_nacks.delete(i);
+      end
+    endfunction
+
+    // A cause that one order of two events inside the block gives
+    function void allow_cause(abort_cause_e cause, longint unsigned event_cycle);
+      causes |= 16'(1) << cause;
+      if (doomed && event_cycle <= doom_seen) doom_causes |= 16'(1) << cause;
     endfunction
 
     function bit set_filled_since(line_addr_t line, longint unsigned since);
@@ -817,6 +861,10 @@ package bft_conflict_pkg;
       bit          keep_possible  = 0;
       abort_cause_e cause = CauseNone;
       stall_t      stall;
+      int          pending[$];
+      bit          pending_abort;
+      longint unsigned pending_accepted;
+      received_nack_t received;
 
       if (!requests.exists(line)) begin
         error($sformatf("Nack %h with no request outstanding", line));
@@ -861,6 +909,24 @@ package bft_conflict_pkg;
         end
       end
       if (abort_possible) nack_event = cycle;
+
+      // A SNP message accepted earlier may be decided before this Nack is
+      // applied, and its answer then sets the level that the Nack meets
+      pending_levels(pending, pending_abort, pending_accepted);
+      foreach (pending[i]) begin
+        automatic outcome_t out = requester_rule(init, core, pending[i], flit.hdr.core_id,
+                                                 level_of(flit.hdr.level), request.level);
+        if (out.kind == OutAbort) begin
+          allow_cause(out.cause, cycle);
+          nack_event = cycle;
+        end
+      end
+      received.accepted      = cycle;
+      received.nacker        = flit.hdr.core_id;
+      received.nacker_level  = level_of(flit.hdr.level);
+      received.request_level = request.level;
+      recent_nacks.push_back(received);
+
       if (applies_sure && !keep_possible) begin
         doom(cause, cycle, causes, $sformatf("a Nack %h from core %0d at level %0d accepted at %0d",
                                              line, flit.hdr.core_id, level_of(flit.hdr.level),
