@@ -28,6 +28,11 @@ package bft_conflict_pkg;
   localparam int unsigned AbortPortLimit = 30;
   localparam int unsigned AbortPointLimit = 24;
 
+  // Set once a forward held by a missed drain is bound by the forward target.
+  // While clear, a write-set Nack is not timed for FillSettle + DrainHold
+  // cycles after a fill that follows a store to its line.
+  localparam bit          DrainForwardsTimed = 1'b0;
+
   // ===========================================================================
   // Levels and rank
   // ===========================================================================
@@ -708,12 +713,14 @@ package bft_conflict_pkg;
 
       // Forward latency for a conflict on a line resident in the L1: a line used
       // with no fill in its set since, or a write-set line, which never leaves.
-      // A Nack for a write-set line with a fill after its first store is left
-      // out for a while after that fill, because its W may come from a missed
-      // drain written while the snoop waits for the L1 fill and the drain.
+      // Unless DrainForwardsTimed is set, a Nack for a write-set line with a
+      // fill after its first store is left out for a while after that fill,
+      // because its W may come from a missed drain written while the snoop
+      // waits for the L1 fill and the drain.
       if (s.msg != MsgInv && ((active_sure && member_sure) || flit.hdr.msg == MsgNack)
           && !(line_fill.exists(line) && line_fill[line] + FillSettle > s.accepted)
-          && !(write_filled.exists(line) && write_filled[line] + FillSettle + DrainHold > s.accepted
+          && !(!DrainForwardsTimed && write_filled.exists(line)
+               && write_filled[line] + FillSettle + DrainHold > s.accepted
                && !(active_sure && member_sure))
           && ((touched.exists(line) && !set_filled_since(line, touched[line]))
               || (flit.hdr.msg == MsgNack && write_maybe.exists(line)
