@@ -869,6 +869,10 @@ L1 victim and probe                An L1 victim stays visible to probes until th
 Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
                                    last such fill (Section 4.5).
+Received Nack and snoop decision   A Nack relayed on DAT is applied by the requester rules in a cycle from
+                                   the one after its acceptance to 8 cycles after it. A snoop decision
+                                   applied in between acts first, and the Nack then meets the level and
+                                   transaction state that decision left. Either order is valid.
 Abort and Nack retry pending       The retry is cancelled unless the entry holds a non-transactional load
                                    or drain. Transactional loads of the entry are answered ``LdAborted``.
 Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kept without permission. A
