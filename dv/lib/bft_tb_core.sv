@@ -422,8 +422,14 @@ module bft_tb_core
     cru_model cru = cru_of(Core);
     case (addr)
       RegNacksSent: cru.nacks_sent = 0;
-      RegNacksRecv: cru.nacks_received = '{0, 0};
-      RegRetries:   cru.retries = '{0, 0};
+      RegNacksRecv: begin
+        cru.nacks_received = '{0, 0};
+        cru.held_nacks.delete();
+      end
+      RegRetries: begin
+        cru.retries = '{0, 0};
+        cru.held_retries.delete();
+      end
       RegStall:     cru.stall_cycles = '{0, 0};
       RegFutile:    cru.futile_cycles = '{0, 0};
       default: ;

@@ -239,6 +239,11 @@ package bft_conflict_pkg;
     received_nack_t  recent_nacks[$];
     longint unsigned last_dat;
 
+    // Certain counter events held until the transaction is seen active after
+    // them, since an abort the ports do not show may come first
+    longint unsigned held_nacks[$];
+    longint unsigned held_retries[$];
+
     // Counters
     longint unsigned nacks_sent;
     bound_t          nacks_received;
@@ -279,6 +284,8 @@ package bft_conflict_pkg;
       nacked_serial.delete();
       stalls.delete();
       recent_nacks.delete();
+      held_nacks.delete();
+      held_retries.delete();
       last_dat        = 0;
       clear_counts();
     endfunction
@@ -341,6 +348,25 @@ package bft_conflict_pkg;
       write_filled.delete();
       stalls.delete();
       recent_nacks.delete();
+      held_nacks.delete();
+      held_retries.delete();
+    endfunction
+
+    // The transaction was active in cycle seen: a held Nack applied by then
+    // and a held retry sent by then are certain
+    function void alive(longint unsigned seen);
+      for (int i = held_nacks.size() - 1; i >= 0; i--) begin
+        if (held_nacks[i] + StallStartMax <= seen) begin
+          nacks_received.low++;
+          held_nacks.delete(i);
+        end
+      end
+      for (int i = held_retries.size() - 1; i >= 0; i--) begin
+        if (held_retries[i] <= seen) begin
+          retries.low++;
+          held_retries.delete(i);
+        end
+      end
     endfunction
 
     function void begin_answered(bit ok);
@@ -408,6 +434,7 @@ package bft_conflict_pkg;
       if (!open) return;
       if (ok) begin
         if (doomed) error($sformatf("commit answered OK after %s", doom_reason));
+        alive(cycle - 2);
         close_stalls(cycle - 2, cycle - 2, 0);
         previous_end = cycle - 2;
         open         = 0;
@@ -467,6 +494,8 @@ package bft_conflict_pkg;
       if (doomed && cause == doom_cause) close_stalls(doom_event, raised, 1);
       else if (cause inside {CauseExplicit, CauseNesting} && command_event != 0) close_stalls(command_event, raised, 1);
       else close_stalls(start_high, raised, 1);
+      held_nacks.delete();
+      held_retries.delete();
       previous_end = raised;
       open         = 0;
     endfunction
@@ -600,6 +629,7 @@ package bft_conflict_pkg;
       if (tx && ok && open && begun) begin
         read_sure[line]  = cycle;
         read_maybe[line] = cycle;
+        alive(cycle - 1);
       end
     endfunction
 
@@ -636,7 +666,7 @@ package bft_conflict_pkg;
         if ((flit.hdr.msg == MsgGetS) == nacked_load[line]) begin
           if (nacked_sure[line] && sure_active(cycle, cycle) && open
               && nacked_serial[line] == tx_serial) begin
-            retries.low++;
+            held_retries.push_back(cycle);
           end
           nacked_line.delete(line);
           nacked_sure.delete(line);
@@ -891,7 +921,7 @@ package bft_conflict_pkg;
       if (!applies_maybe) return;
 
       nacks_received.high++;
-      if (applies_sure) nacks_received.low++;
+      if (applies_sure) held_nacks.push_back(cycle);
       stall.line    = line;
       stall.sure    = applies_sure;
       stall.load    = request.msg == MsgGetS;
