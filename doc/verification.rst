@@ -119,9 +119,10 @@ Level               a set of possible levels. A level seen in a REQ or a Nack on
                     on a SNP message not yet answered gives.
 Stall               from the Nack to the grant of its miss, within the window of Section
                     10.3 of the specification
-Relayed Nack        applied for certain to a GetS of the active transaction. A Nacked GetX
-                    or Upgrade may be an ownership request, whose Nack changes nothing, so
-                    both results are kept.
+Relayed Nack        applied for certain to a GetS of the active transaction, in a cycle
+                    up to 8 cycles after its DAT flit. A Nacked GetX or Upgrade may be an
+                    ownership request, whose Nack changes nothing, so both results are
+                    kept.
 =================== =========================================================================
 
 For each answer to a SNP message the model forms every outcome of Section 8.3
@@ -132,6 +133,10 @@ must then give the conflict cause, or a capacity cause, because capacity
 aborts are not predicted and may come first. A transaction so ended that
 commits fails. A relayed Nack is run through the requester rules of Section
 8.4 for every possible level, and an abort that every level gives is required.
+A SNP decision may be applied before a Nack received up to 8 cycles earlier,
+so the levels that unanswered decisions can give, and the level of each Nack
+answer, are also run through the rules of that Nack, and the aborts they give
+are allowed.
 A decision on a SNP message accepted before the previous transaction ended may
 belong to either transaction and is counted as unchecked. Every test prints
 the number of checked and unchecked answers.
@@ -139,7 +144,10 @@ the number of checked and unchecked answers.
 ``NACKS_SENT`` is predicted exactly. ``NACKS_RECEIVED``, ``RETRIES``,
 ``STALL_CYCLES`` and ``FUTILE_STALL_CYCLES`` are predicted as a range, whose
 low end counts only the certain events and the certain part of each stall
-window, and they are read over APB at the end of every test.
+window, and they are read over APB at the end of every test. A Nack or a retry
+is certain only once the transaction is seen active after it (a transactional
+load answered ``LdOk`` 8 cycles after the Nack, or the commit), because an
+abort that the ports do not show, or show later, may come first.
 
 The model also times, in every test, the restart of every abort. It is timed
 from the later of its port event and the last DAT flit against the 30-cycle
@@ -160,7 +168,10 @@ first transactional store is not timed, unless the line is a certain
 read-set member, because its W bit may come from a missed drain that is
 written while the snoop waits for the L1 fill (Section 9 of the Interface
 Specification), and that fill, which can follow an L2 hit after an
-ownership request, is not seen at the ports. Cycles in which RSP is held by backpressure are not counted.
+ownership request, is not seen at the ports. The package constant
+``DrainForwardsTimed`` of the model times these Nacks again, for a
+specification that binds a forward held by a missed drain. Cycles in which RSP
+is held by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
