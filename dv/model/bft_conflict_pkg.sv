@@ -956,6 +956,8 @@ package bft_conflict_pkg;
         if (out.kind == OutAbort) begin
           allow_cause(out.cause, cycle);
           nack_event = cycle;
+        end else begin
+          keep_possible = 1;
         end
       end
       received.accepted      = cycle;
