@@ -59,8 +59,11 @@ COVERAGE_SCOPE = "dv/coverage_scope.vlt"
 COVERAGE_BUILD = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
 CASES = ROOT / "dv" / "tests" / "cases"
 
-# Seconds assumed for a run that has no time recorded in the build folder
+# Seconds assumed for a build or run that has no time recorded in the build
+# folder, for the top-level testbench and for any other
 HISTORY = "times.json"
+LONG_BUILD = 900.0
+SHORT_BUILD = 120.0
 LONG_RUN = 600.0
 SHORT_RUN = 30.0
 
@@ -246,7 +249,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", choices=["verilator", "simulator", "both"], default="both")
     parser.add_argument("--filter", default=None, help="regular expression on test names")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="parallel builds and runs, by default the cores this process may use")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default="build/test")
@@ -290,26 +294,40 @@ def main():
             for key, group in builds.items()}
     per_build = max(2, args.jobs // 2)
 
-    # Work order: builds first, the longest of the last run (or the largest)
-    # first, then runs, the longest first. A run with no time recorded is
-    # ranked by its testbench, the top level being the longest.
+    # Work order: longest path first. A build ranks by its own time and the
+    # longest run that waits for it, a run by its own time, and ties go to the
+    # larger sum of work. Times are those of the last run in this build folder,
+    # or else the assumed ones above.
     history = read_history(build_root)
     times = dict(history)
+
+    def top_level(test):
+        return test["file_list"].startswith(OPTIMIZED_LISTS)
 
     def expected(test, simulator):
         recorded = history.get(f"{test['name']}@{simulator}")
         if recorded is not None:
             return recorded
-        return LONG_RUN if test["file_list"].startswith(OPTIMIZED_LISTS) else SHORT_RUN
+        return LONG_RUN if top_level(test) else SHORT_RUN
+
+    def build_rank(key):
+        group = builds[key]
+        seconds = history.get(f"build:{group[0]['file_list']}:{group[0]['top']}")
+        if seconds is None:
+            seconds = LONG_BUILD if top_level(group[0]) else SHORT_BUILD
+        runs = [expected(test, "verilator") for test in group]
+        return (-(seconds + max(runs)), -(seconds + sum(runs)), -size[key])
+
+    def run_rank(test, simulator):
+        return (-expected(test, simulator), 0, 0)
 
     queue = []
     order = itertools.count()
-    for key, group in builds.items():
-        rank = (0, -history.get(f"build:{group[0]['file_list']}:{group[0]['top']}", 0.0), -size[key])
-        heapq.heappush(queue, (rank, next(order), "build", key))
+    for key in builds:
+        heapq.heappush(queue, (build_rank(key), next(order), "build", key))
     if "simulator" in simulators:
         for test in tests:
-            heapq.heappush(queue, ((1, -expected(test, "simulator"), 0), next(order), "run",
+            heapq.heappush(queue, (run_rank(test, "simulator"), next(order), "run",
                                    (test, "simulator", None)))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -342,7 +360,7 @@ def main():
                     if not ok:
                         report(test, "verilator", False, log, 0.0, 0.0, "build failed")
                         continue
-                    heapq.heappush(queue, ((1, -expected(test, "verilator"), 0), next(order), "run",
+                    heapq.heappush(queue, (run_rank(test, "verilator"), next(order), "run",
                                            (test, "verilator", binary)))
                 if not ok:
                     print(f"BUILD FAILED {first['file_list']} ({log})", flush=True)
