@@ -13,6 +13,7 @@ mutants_waived.tsv are reported with their reason.
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -82,7 +83,7 @@ def run_row(row, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose rows run; empty: all")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
