@@ -16,7 +16,8 @@ doc/known_issues.rst is reported but does not fail the run.
 
 Verilator models are built with line, branch and user coverage, and each run
 leaves <build>/coverage/<test>.dat with a manifest holding the digest of its
-sources, which make coverage checks before it merges the data.
+sources, which make coverage checks before it merges the data. Where ccache is
+installed, the models are compiled through it.
 """
 
 import argparse
@@ -29,6 +30,7 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -48,11 +50,20 @@ VERILATOR_BUILD = [
 # instance differ by name, so its loops of more than four passes are kept as
 # loops (235 MB of C++ with coverage unrolled, 125 MB kept). The other
 # testbenches run short, and gcc takes half an hour over the task code of the
-# directed testbench at -O1, so they are compiled unoptimized.
+# directed testbench at -O1, so they are compiled unoptimized. The unit
+# testbenches are compiled as one file, because building and loading the
+# precompiled headers into each of their small files took half the CPU time.
 OPTIMIZED_LISTS = ("dv/top/",)
 OPTIMIZED_MAKE = ["--unroll-count", "4",
                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+ONE_FILE_LISTS = ("dv/unit/",)
+ONE_FILE_MAKE = ["-MAKEFLAGS", "VM_PARALLEL_BUILDS=0"]
+# Where ccache is installed, every build compiles through it, so the Verilator
+# run-time library is compiled once for each set of flags, not once for each
+# model and mutant. The cache is CCACHE_DIR, or else build/ccache.
+CCACHE_MAKE = ["-MAKEFLAGS", "OBJCACHE=ccache"]
+CCACHE_DIR = ROOT / "build" / "ccache"
 # Line and branch points of testbenches, checkers and macro models are left
 # out of the build, as make coverage does not count them
 COVERAGE_SCOPE = "dv/coverage_scope.vlt"
@@ -148,13 +159,14 @@ def read_known_issues():
     return set(re.findall(r"^- ``([^`]+)``", page.read_text(), re.MULTILINE))
 
 
-def run(command, log, timeout, cwd=ROOT):
+def run(command, log, timeout, cwd=ROOT, environment=None):
     """Runs a command into its log; returns exit code, output, wall and CPU seconds."""
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     cpu = 0.0
     with tempfile.TemporaryFile() as capture:
-        process = subprocess.Popen(command, cwd=cwd, stdout=capture, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, cwd=cwd, stdout=capture, stderr=subprocess.STDOUT,
+                                   env=environment)
         note = ""
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -180,17 +192,27 @@ def run(command, log, timeout, cwd=ROOT):
 def build_command(coverage, file_list):
     optimized = file_list.startswith(OPTIMIZED_LISTS)
     return (VERILATOR_BUILD + (OPTIMIZED_MAKE if optimized else PLAIN_MAKE)
+            + (ONE_FILE_MAKE if file_list.startswith(ONE_FILE_LISTS) else [])
             + (COVERAGE_BUILD if coverage else []))
+
+
+def build_environment():
+    """Environment of a model build: ccache's folder where ccache is used."""
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    return environment
 
 
 def verilator_build(key, test, build_root, jobs, coverage):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
-    command = build_command(coverage, test["file_list"]) + ["-j", str(jobs), "-Mdir", str(build),
-                                         "--top-module", test["top"],
-                                         "-f", test["file_list"], "-o", "Vtb"]
-    code, _, seconds, cpu = run(command, log, 3600)
+    command = (build_command(coverage, test["file_list"])
+               + (CCACHE_MAKE if shutil.which("ccache") else [])
+               + ["-j", str(jobs), "-Mdir", str(build), "--top-module", test["top"],
+                  "-f", test["file_list"], "-o", "Vtb"])
+    code, _, seconds, cpu = run(command, log, 3600, environment=build_environment())
     if code == 0:
         print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
     return code == 0, build / "Vtb", log, seconds

@@ -69,7 +69,10 @@ def run_row(row, build, timeout):
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--sim", "verilator", "--no-coverage",
                "--filter", f"^{row['test']}$", "--jobs", "2", "--build", "build/test",
                "--timeout", str(timeout)]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    # The copies share the compiler cache of this tree
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=environment)
     output = result.stdout + result.stderr
     if "BUILD FAILED" in output:
         return "does not build", output
