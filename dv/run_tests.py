@@ -71,10 +71,11 @@ COVERAGE_BUILD = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
 CASES = ROOT / "dv" / "tests" / "cases"
 
 # Seconds assumed for a build or run that has no time recorded in the build
-# folder, for the top-level testbench and for any other
+# folder: for the top-level testbench, and for any other (a build by the size
+# of its sources, as the directed testbench takes several times a unit's)
 HISTORY = "times.json"
 LONG_BUILD = 900.0
-SHORT_BUILD = 120.0
+BUILD_PER_KB = 1.2
 LONG_RUN = 600.0
 SHORT_RUN = 30.0
 
@@ -336,7 +337,7 @@ def main():
         group = builds[key]
         seconds = history.get(f"build:{group[0]['file_list']}:{group[0]['top']}")
         if seconds is None:
-            seconds = LONG_BUILD if top_level(group[0]) else SHORT_BUILD
+            seconds = LONG_BUILD if top_level(group[0]) else BUILD_PER_KB * size[key] / 1000
         runs = [expected(test, "verilator") for test in group]
         return (-(seconds + max(runs)), -(seconds + sum(runs)), -size[key])
 
