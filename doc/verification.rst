@@ -867,14 +867,32 @@ Coverage                        ``make coverage`` passes on the final RTL with
 ===========
 
 The test runner builds one Verilator model for each file list and top, and
-every test of that list runs on it. Builds are started first, the one that
-took longest in the last run in the same build folder first (the largest
-sources first when no time is recorded), and then the runs, the longest first.
-The times of the last run are kept in ``times.json`` of the build folder. A
-run with no time recorded counts as 10 minutes for the top-level testbench and
-30 seconds for any other, so a fresh build folder still starts the long
-top-level runs as soon as their model is built. A build compiles its C++ in
-half the runner's jobs, and in at least two.
+every test of that list runs on it. Work is started longest path first. A
+build is ranked by its own time and that of the longest run that waits for it,
+a run by its own time, and ties go to the larger sum of work. The times are
+those of the last run in the same build folder, kept in its ``times.json``.
+With no time recorded, a top-level build counts as 15 minutes and its runs as
+10 minutes each, any other build as 1.2 seconds for each kilobyte of its
+sources and its runs as 30 seconds. A fresh build folder, as in CI, therefore
+starts the ``tb_top.f`` model first, then the ``tb_top_layout.f`` model and
+the directed testbench, and fills the other jobs with the top-level runs of
+the simulator. Earlier the largest sources were built first, which put the
+directed testbench and the layout model ahead of ``tb_top.f``, and every build
+was started before any run. A build compiles its C++ in half the runner's
+jobs, and in at least two. The runner and the mutant runs take one job for
+each core that they may use, and ``make`` passes ``nproc`` as ``JOBS``.
+
+The unit testbenches are compiled as one C++ file. In separate files, each of
+some 90 files loaded the model's precompiled headers (about 100 MB each for
+fast and slow code in ``tb_l2_sys``), and building and loading them took half
+the CPU time of the build. The directed testbench keeps separate files, since
+as one file it saved only 7 % of its CPU time and took 3.7 GB in a single
+compiler process. Where ccache is installed, every model is compiled through
+it, with its cache in ``build/ccache``, and the copies of the mutant runs use
+the same cache. The Verilator run-time library is then compiled once for each
+set of flags instead of once for each model and mutant. ``.ci/run`` installs
+ccache, and CI starts each run with an empty cache, so its figures include
+the first compile of everything.
 
 The C++ of the 16-subsystem model holds the logic of each subsystem once per
 instance, because Verilator gives the functions it inlines into an instance
@@ -929,3 +947,78 @@ reached the failure listed in the known issues at the same cycle as before
 (176142), so keeping loops rolled did not change its simulation. On a unit
 testbench (``tb_l2_sys``, not built so by the runner) the same option took the
 C++ build from 166 s to 115 s of CPU and made three runs 6 to 25 % slower.
+
+A run of ``.ci/run`` on a fresh clone of the revision before the present work
+order and unit build settings, held to two cores of this machine, shows where
+the CPU time goes on a 2-core machine. Its ``make test`` step built the 21
+models in 4,944 s of CPU, of which 1,412 s went to ``tb_top.f``, 1,616 s to
+``tb_top_layout.f``, 564 s to the directed testbench and 1,353 s to the 18
+unit testbenches. The five smallest unit models took 23 to 42 s each, which is
+about what the run-time library and the precompiled headers cost alone. Its
+344 runs took 4,054 s of CPU (2,544 s under the simulator and 1,510 s under
+Verilator), the longest being ``random_seed2_sim2`` under the simulator
+(214.5 s). The step took 80 minutes, ``make elab`` 4 s and ``make formal``
+3.5 minutes, and ``make mutants`` ran 9 of its 30 rows in its first 10
+minutes.
+
+The table below compares the present build settings with the earlier ones.
+The figures are CPU seconds of the build or run as the runner reports them.
+"2 cores" marks the run of ``.ci/run`` above, and "8 cores" a run of the
+runner (``dv/run_tests.py``, as ``make test`` calls it, with ``--filter``) on
+the shared 8-core machine at a load average of 35 to 45 from other work.
+
+================================== ==================== ==================== ======================
+Build or run                       Before               After                Measured by
+================================== ==================== ==================== ======================
+``tb_l2_sys.f`` model              149.7 s, separate    76.3 s, one file     runner, 8 cores
+                                   files
+``tb_l1_mshr.f`` model             104.5 s              36.6 s, library in   before: ``.ci/run``, 2
+                                                        the cache            cores, after: runner,
+                                                                             8 cores
+``tb_cru.f`` model                 89.0 s               17.6 s, library in   as above
+                                                        the cache
+``tb_store_buffer.f`` model        90.5 s               19.1 s, library in   as above
+                                                        the cache
+``tb_arb.f`` model                 23.7 s               4.1 s, library in    as above
+                                                        the cache
+The 18 unit models                 1,353 s              421 s, one file,     before: ``.ci/run``, 2
+                                                        library in the cache cores, after: runner,
+                                                                             8 cores
+``make mutants`` of the ``cru``    502 s, the builds    127.8 s, all of      before: ``.ci/run``, 2
+and ``l2_mshr`` rows (5 rows)      of the two models    ``make mutants``     cores, after: ``make
+                                                                             mutants JOBS=1``, 8
+                                                                             cores
+Mutant M01 (``tb_l2_sys.f``)       149.7 s, full build  52.7 s, one file,    mutant copy, runner, 8
+                                                        library in the cache cores
+Same, separate files               149.7 s, full build  71.9 s, unchanged    mutant copy, runner, 8
+                                                        files in the cache   cores
+Directed testbench, one file       563.5 s, separate    521.0 s, one file    before: ``.ci/run``, 2
+(not used)                         files                                     cores, after: runner,
+                                                                             8 cores
+``tb_top_layout.f`` model at -O0   1,615.7 s at -O1     703.5 s at -O0       before: ``.ci/run``, 2
+(not used)                                                                   cores, after: Verilator
+                                                                             alone, 8 cores
+``layout_smoke`` at -O0            3.1 s at -O1         17.1 s at -O0        model binary, 8 cores
+``layout_random`` at -O0           92.9 s at -O1        stopped after 232 s  model binary, 8 cores
+================================== ==================== ==================== ======================
+
+The 502 s before the change for the five mutant rows are two builds of
+``tb_cru.f`` and three of ``tb_l2_mshr.f`` at the figures of the 2-core run,
+and the 127.8 s after it cover the whole ``make mutants`` call, with the
+copies, the runs and the first compile of the library without coverage. All
+five rows were killed. The 421 s of the unit models count the first compile of
+each model. Six of them (``tb_l1_mshr.f``, ``tb_cru.f``, ``tb_store_buffer.f``,
+``tb_arb.f``, ``tb_fifo.f`` and ``tb_lfsr.f``) had been left whole in the
+cache by earlier runs of the same form, and their earlier figures are used,
+those of ``tb_fifo.f`` and ``tb_lfsr.f`` with the library compiled in them. In
+the same run all 83 unit tests passed under Verilator, in 171 s of CPU.
+
+The directed testbench keeps separate files and the layout model stays at
+-O1. As one file the directed testbench saved 7 % of its CPU time but took
+3.7 GB in a single compiler process, which also runs alone for its whole
+compile. At -O0 the layout model built in 912 s less CPU, but its
+``layout_random`` ran more than 2.5 times as long and would become the longest
+single run (the longest of the 2-core run took 214.5 s), so the net saving was
+below 760 s and was not measured to the end. Through
+ccache with an empty cache the ``tb_l2_sys.f`` model took 153.2 s against
+149.7 s without it, so a cold cache costs about nothing.
