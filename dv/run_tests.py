@@ -17,7 +17,7 @@ doc/known_issues.rst is reported but does not fail the run.
 Verilator models are built with line, branch and user coverage, and each run
 leaves <build>/coverage/<test>.dat with a manifest holding the digest of its
 sources, which make coverage checks before it merges the data. Where ccache is
-installed, the models are compiled through it.
+installed, the unit and directed models are compiled through it.
 """
 
 import argparse
@@ -59,9 +59,10 @@ OPTIMIZED_MAKE = ["--unroll-count", "4",
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 ONE_FILE_LISTS = ("dv/unit/",)
 ONE_FILE_MAKE = ["-MAKEFLAGS", "VM_PARALLEL_BUILDS=0"]
-# Where ccache is installed, every build compiles through it, so the Verilator
-# run-time library is compiled once for each set of flags, not once for each
-# model and mutant. The cache is CCACHE_DIR, or else build/ccache.
+# Where ccache is installed, the unoptimized builds compile through it, so the
+# Verilator run-time library is compiled once for each set of flags, not once
+# for each model and mutant. The top-level builds are left out, as nothing of
+# theirs is reused within a run. The cache is CCACHE_DIR, or else build/ccache.
 CCACHE_MAKE = ["-MAKEFLAGS", "OBJCACHE=ccache"]
 CCACHE_DIR = ROOT / "build" / "ccache"
 # Line and branch points of testbenches, checkers and macro models are left
@@ -209,8 +210,9 @@ def verilator_build(key, test, build_root, jobs, coverage):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
+    cached = shutil.which("ccache") and not test["file_list"].startswith(OPTIMIZED_LISTS)
     command = (build_command(coverage, test["file_list"])
-               + (CCACHE_MAKE if shutil.which("ccache") else [])
+               + (CCACHE_MAKE if cached else [])
                + ["-j", str(jobs), "-Mdir", str(build), "--top-module", test["top"],
                   "-f", test["file_list"], "-o", "Vtb"])
     code, _, seconds, cpu = run(command, log, 3600, environment=build_environment())
