@@ -887,12 +887,16 @@ some 90 files loaded the model's precompiled headers (about 100 MB each for
 fast and slow code in ``tb_l2_sys``), and building and loading them took half
 the CPU time of the build. The directed testbench keeps separate files, since
 as one file it saved only 7 % of its CPU time and took 3.7 GB in a single
-compiler process. Where ccache is installed, every model is compiled through
-it, with its cache in ``build/ccache``, and the copies of the mutant runs use
-the same cache. The Verilator run-time library is then compiled once for each
-set of flags instead of once for each model and mutant. ``.ci/run`` installs
-ccache, and CI starts each run with an empty cache, so its figures include
-the first compile of everything.
+compiler process. Where ccache is installed, the unit and directed models are
+compiled through it, with its cache in ``build/ccache``, and the copies of the
+mutant runs use the same cache. The Verilator run-time library is then
+compiled once for each set of flags instead of once for each model and
+mutant. The top-level models are compiled without it, because nothing of
+theirs is reused within a run and each of their files would hash the 146 MB
+precompiled header. Through ccache the ``tb_top.f`` model took 1,564.9 s of
+CPU on 8 cores at a load average near 40, against 1,411.8 s without it in the
+2-core run. ``.ci/run`` installs ccache, and CI starts each run with an empty
+cache, so its figures include the first compile of everything.
 
 The C++ of the 16-subsystem model holds the logic of each subsystem once per
 instance, because Verilator gives the functions it inlines into an instance
