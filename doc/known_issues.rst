@@ -13,7 +13,7 @@ built".
 - ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
 - ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined. Under Verilator the test fails first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow, the second point above
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allows 2 to 3. It showed once the core models' fallback acquire window was made to grow, which moved the timing of this run; the test passes under the simulator, and whether the counter or the model's bound is wrong was not traced
-- run time: the last landing run of ``.ci/run`` took 1,972 s on the 8-core CI machine, against an aim of 30 minutes. A run of ``.ci/run`` on a fresh clone of the revision before the present work order and unit build settings, held to two cores of this machine, spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab`` and 3.5 minutes in ``make formal``, and its ``make mutants`` step ran 9 rows in its first 10 minutes, so that run comes close to CI's limit of 120 minutes on a 2-core machine. Its longest single run was ``random_seed2_sim2`` under the simulator (214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU, and all 83 unit tests passed with them (Section 9 of the Verification Plan). The five mutant rows of ``cru`` and ``l2_mshr`` took 127.8 s of CPU in ``make mutants`` against about 502 s for the builds of their models before, and all were killed. The top-level models keep their settings. Of the top-level tests only ``smoke`` was run with the present runner (it passed under Verilator), on a ``tb_top.f`` model built through ccache, which the runner no longer does for the top level. ``.ci/run`` was not run with the present settings on 2 or on 8 cores, so their effect on its total time is not measured
+- run time: the last landing run of ``.ci/run`` took 1,972 s on the 8-core CI machine, against an aim of 30 minutes. A run of ``.ci/run`` on a fresh clone of the revision before the present work order and unit build settings, held to two cores of this machine, passed in 6,642 s (12,511 s of CPU), 9 minutes inside CI's limit of 120 minutes. It spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab``, 3.4 minutes in ``make formal``, 26.4 minutes in ``make mutants`` and 4 s in ``make coverage``. Its longest single run was ``random_seed2_sim2`` under the simulator (214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU, and all 83 unit tests passed with them (Section 9 of the Verification Plan). The five mutant rows of ``cru`` and ``l2_mshr`` took 127.8 s of CPU in ``make mutants`` against about 502 s for the builds of their models before, and all were killed. The top-level models keep their settings. Of the top-level tests only ``smoke`` was run with the present runner (it passed under Verilator), on a ``tb_top.f`` model built through ccache, which the runner no longer does for the top level. ``.ci/run`` was not run with the present settings on 2 or on 8 cores, so their effect on its total time is not measured
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
 - mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built

@@ -961,9 +961,10 @@ unit testbenches. The five smallest unit models took 23 to 42 s each, which is
 about what the run-time library and the precompiled headers cost alone. Its
 344 runs took 4,054 s of CPU (2,544 s under the simulator and 1,510 s under
 Verilator), the longest being ``random_seed2_sim2`` under the simulator
-(214.5 s). The step took 80 minutes, ``make elab`` 4 s and ``make formal``
-3.5 minutes, and ``make mutants`` ran 9 of its 30 rows in its first 10
-minutes.
+(214.5 s). The whole run took 6,642 s (110.7 minutes) and 12,511 s of CPU,
+of which ``make test`` took 80 minutes, ``make elab`` 4 s, ``make formal``
+3.4 minutes, ``make mutants`` 26.4 minutes for its 30 rows and ``make
+coverage`` 4 s. It passed, 9 minutes inside CI's limit.
 
 The table below compares the present build settings with the earlier ones.
 The figures are CPU seconds of the build or run as the runner reports them.
