@@ -884,10 +884,8 @@ each core that they may use, and ``make`` passes ``nproc`` as ``JOBS``.
 
 The unit testbenches are compiled as one C++ file. In separate files, each of
 some 90 files loaded the model's precompiled headers (about 100 MB each for
-fast and slow code in ``tb_l2_sys``), and building and loading them took half
-the CPU time of the build. The directed testbench keeps separate files, since
-as one file it saved only 7 % of its CPU time and took 3.7 GB in a single
-compiler process. Where ccache is installed, the unit and directed models are
+fast and slow code in ``tb_l2_sys``), and as one file the same model built in
+half the CPU time. Where ccache is installed, the unit and directed models are
 compiled through it, with its cache in ``build/ccache``, and the copies of the
 mutant runs use the same cache. The Verilator run-time library is then
 compiled once for each set of flags instead of once for each model and
@@ -895,7 +893,7 @@ mutant. The top-level models are compiled without it, because nothing of
 theirs is reused within a run and each of their files would hash the 146 MB
 precompiled header. Through ccache the ``tb_top.f`` model took 1,564.9 s of
 CPU on 8 cores at a load average near 40, against 1,411.8 s without it in the
-2-core run. ``.ci/run`` installs ccache, and CI starts each run with an empty
+2-core run of ``.ci/run`` below. ``.ci/run`` installs ccache, and CI starts each run with an empty
 cache, so its figures include the first compile of everything.
 
 The C++ of the 16-subsystem model holds the logic of each subsystem once per
