@@ -13,7 +13,7 @@ built".
 - ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
 - ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 7 Nacks a FwdGetS of 0x300c (accepted in cycle 689) after 10 cycles and core 3 a FwdGetS of 0x300d (accepted in cycle 939) after 11 cycles, 38 and 47 cycles after the Grants of those lines, which is outside the window the conflict model leaves for a fill and a missed drain. The test passed before the drain hold and the probe act change were combined. The ``CauseNackOrder`` restarts of core 2 (cycle 723) and, under Verilator, of core 3 (cycle 732) that the conflict model did not allow were a fault of the model, which took a received Nack only after a snoop decision answered later. Under Verilator the test was not run again with the corrected model, so what it stops on now is not known
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allowed 2 to 3. The model was wrong. It counted as certain the Nack of a transactional GetS of 0x3416 (accepted in cycle 551), although an Inv of 0x340d accepted in cycle 548 was lost (answered Ack in cycle 553), and that abort may be applied before the Nack, which then belongs to an ended transaction and is not counted. The model now counts a Nack as certain only once the transaction is seen active after the Nack could have been applied. With it the test passes under the simulator, and it was not run again under Verilator
-- run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit while it was failing. With the core models' growing acquire window it passes under Verilator in 36 s when run alone. The later steps (``make elab formal mutants coverage``) were then run on their own on the same tree and took 13.5 minutes. The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
+- run time: the last landing run of ``.ci/run`` took 1,972 s on the 8-core CI machine, against an aim of 30 minutes. A run of ``.ci/run`` on a fresh clone of the revision before the present work order and unit build settings, held to two cores of this machine, passed in 6,642 s (12,511 s of CPU), 9 minutes inside CI's limit of 120 minutes. It spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab``, 3.4 minutes in ``make formal``, 26.4 minutes in ``make mutants`` and 4 s in ``make coverage``. Its longest single run was ``random_seed2_sim2`` under the simulator (214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU, and all 83 unit tests passed with them (Section 9 of the Verification Plan). The five mutant rows of ``cru`` and ``l2_mshr`` took 127.8 s of CPU in ``make mutants`` against about 502 s for the builds of their models before, and all were killed. The top-level models keep their settings. Of the top-level tests only ``smoke`` was run with the present runner (it passed under Verilator), on a ``tb_top.f`` model built through ccache, which the runner no longer does for the top level. ``.ci/run`` was not run with the present settings on 2 or on 8 cores, so their effect on its total time is not measured
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
 - mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built

@@ -13,6 +13,7 @@ mutants_waived.tsv are reported with their reason.
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -68,7 +69,10 @@ def run_row(row, build, timeout):
     command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--sim", "verilator", "--no-coverage",
                "--filter", f"^{row['test']}$", "--jobs", "2", "--build", "build/test",
                "--timeout", str(timeout)]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    # The copies share the compiler cache of this tree
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=environment)
     output = result.stdout + result.stderr
     if "BUILD FAILED" in output:
         return "does not build", output
@@ -82,7 +86,7 @@ def run_row(row, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose rows run; empty: all")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
