@@ -28,6 +28,11 @@ package bft_conflict_pkg;
   localparam int unsigned AbortPortLimit = 30;
   localparam int unsigned AbortPointLimit = 24;
 
+  // Set once a forward held by a missed drain is bound by the forward target.
+  // While clear, a write-set Nack is not timed for FillSettle + DrainHold
+  // cycles after a fill that follows a store to its line.
+  localparam bit          DrainForwardsTimed = 1'b0;
+
   // ===========================================================================
   // Levels and rank
   // ===========================================================================
@@ -166,6 +171,13 @@ package bft_conflict_pkg;
   } snoop_t;
 
   typedef struct {
+    longint unsigned accepted;
+    int              nacker;
+    int              nacker_level;
+    int              request_level;
+  } received_nack_t;
+
+  typedef struct {
     line_addr_t      line;
     bit              sure;
     bit              load;
@@ -224,7 +236,13 @@ package bft_conflict_pkg;
     bit              nacked_load[line_addr_t];
     longint unsigned nacked_serial[line_addr_t];
     stall_t          stalls[$];
+    received_nack_t  recent_nacks[$];
     longint unsigned last_dat;
+
+    // Certain counter events held until the transaction is seen active after
+    // them, since an abort the ports do not show may come first
+    longint unsigned held_nacks[$];
+    longint unsigned held_retries[$];
 
     // Counters
     longint unsigned nacks_sent;
@@ -265,6 +283,9 @@ package bft_conflict_pkg;
       nacked_load.delete();
       nacked_serial.delete();
       stalls.delete();
+      recent_nacks.delete();
+      held_nacks.delete();
+      held_retries.delete();
       last_dat        = 0;
       clear_counts();
     endfunction
@@ -326,6 +347,26 @@ package bft_conflict_pkg;
       write_maybe.delete();
       write_filled.delete();
       stalls.delete();
+      recent_nacks.delete();
+      held_nacks.delete();
+      held_retries.delete();
+    endfunction
+
+    // The transaction was active in cycle seen: a held Nack applied by then
+    // and a held retry sent by then are certain
+    function void alive(longint unsigned seen);
+      for (int i = held_nacks.size() - 1; i >= 0; i--) begin
+        if (held_nacks[i] + StallStartMax <= seen) begin
+          nacks_received.low++;
+          held_nacks.delete(i);
+        end
+      end
+      for (int i = held_retries.size() - 1; i >= 0; i--) begin
+        if (held_retries[i] <= seen) begin
+          retries.low++;
+          held_retries.delete(i);
+        end
+      end
     endfunction
 
     function void begin_answered(bit ok);
@@ -393,6 +434,7 @@ package bft_conflict_pkg;
       if (!open) return;
       if (ok) begin
         if (doomed) error($sformatf("commit answered OK after %s", doom_reason));
+        alive(cycle - 2);
         close_stalls(cycle - 2, cycle - 2, 0);
         previous_end = cycle - 2;
         open         = 0;
@@ -452,6 +494,8 @@ package bft_conflict_pkg;
       if (doomed && cause == doom_cause) close_stalls(doom_event, raised, 1);
       else if (cause inside {CauseExplicit, CauseNesting} && command_event != 0) close_stalls(command_event, raised, 1);
       else close_stalls(start_high, raised, 1);
+      held_nacks.delete();
+      held_retries.delete();
       previous_end = raised;
       open         = 0;
     endfunction
@@ -585,6 +629,7 @@ package bft_conflict_pkg;
       if (tx && ok && open && begun) begin
         read_sure[line]  = cycle;
         read_maybe[line] = cycle;
+        alive(cycle - 1);
       end
     endfunction
 
@@ -621,7 +666,7 @@ package bft_conflict_pkg;
         if ((flit.hdr.msg == MsgGetS) == nacked_load[line]) begin
           if (nacked_sure[line] && sure_active(cycle, cycle) && open
               && nacked_serial[line] == tx_serial) begin
-            retries.low++;
+            held_retries.push_back(cycle);
           end
           nacked_line.delete(line);
           nacked_sure.delete(line);
@@ -698,12 +743,14 @@ package bft_conflict_pkg;
 
       // Forward latency for a conflict on a line resident in the L1: a line used
       // with no fill in its set since, or a write-set line, which never leaves.
-      // A Nack for a write-set line with a fill after its first store is left
-      // out for a while after that fill, because its W may come from a missed
-      // drain written while the snoop waits for the L1 fill and the drain.
+      // Unless DrainForwardsTimed is set, a Nack for a write-set line with a
+      // fill after its first store is left out for a while after that fill,
+      // because its W may come from a missed drain written while the snoop
+      // waits for the L1 fill and the drain.
       if (s.msg != MsgInv && ((active_sure && member_sure) || flit.hdr.msg == MsgNack)
           && !(line_fill.exists(line) && line_fill[line] + FillSettle > s.accepted)
-          && !(write_filled.exists(line) && write_filled[line] + FillSettle + DrainHold > s.accepted
+          && !(!DrainForwardsTimed && write_filled.exists(line)
+               && write_filled[line] + FillSettle + DrainHold > s.accepted
                && !(active_sure && member_sure))
           && ((touched.exists(line) && !set_filled_since(line, touched[line]))
               || (flit.hdr.msg == MsgNack && write_maybe.exists(line)
@@ -759,6 +806,7 @@ package bft_conflict_pkg;
           next.push_back(level);
           set_levels(next, 0);
         end
+        nack_after_decision(s.accepted, level);
         return;
       end
 
@@ -777,6 +825,39 @@ package bft_conflict_pkg;
                                             s.accepted);
         doom(abort_allowed ? abort_cause : CauseL1Capacity, s.accepted, causes, reason);
       end
+    endfunction
+
+    // A received Nack is applied up to StallStartMax cycles after its DAT
+    // flit, so it may meet the level of a decision on a SNP message accepted
+    // up to then
+    function void nack_after_decision(longint unsigned accepted, int level);
+      for (int i = recent_nacks.size() - 1; i >= 0; i--) begin
+        automatic received_nack_t r = recent_nacks[i];
+        automatic outcome_t       out;
+        if (r.accepted + StallStartMax < accepted) continue;
+        out = requester_rule(init, core, level, r.nacker, r.nacker_level, r.request_level);
+        if (out.kind == OutAbort) begin
+          allow_cause(out.cause, r.accepted);
+          if (r.accepted > nack_event) nack_event = r.accepted;
+        end
+      end
+      drop_recent_nacks();
+    endfunction
+
+    // A Nack can no longer meet a decision once every SNP message still
+    // unanswered was accepted after its application window
+    function void drop_recent_nacks();
+      longint unsigned oldest = cycle;
+      foreach (snoops[line]) if (snoops[line].accepted < oldest) oldest = snoops[line].accepted;
+      for (int i = recent_nacks.size() - 1; i >= 0; i--) begin
+        if (recent_nacks[i].accepted + StallStartMax < oldest) recent_nacks.delete(i);
+      end
+    endfunction
+
+    // A cause that one order of two events inside the block gives
+    function void allow_cause(abort_cause_e cause, longint unsigned event_cycle);
+      causes |= 16'(1) << cause;
+      if (doomed && event_cycle <= doom_seen) doom_causes |= 16'(1) << cause;
     endfunction
 
     function bit set_filled_since(line_addr_t line, longint unsigned since);
@@ -817,6 +898,10 @@ package bft_conflict_pkg;
       bit          keep_possible  = 0;
       abort_cause_e cause = CauseNone;
       stall_t      stall;
+      int          pending[$];
+      bit          pending_abort;
+      longint unsigned pending_accepted;
+      received_nack_t received;
 
       if (!requests.exists(line)) begin
         error($sformatf("Nack %h with no request outstanding", line));
@@ -836,7 +921,7 @@ package bft_conflict_pkg;
       if (!applies_maybe) return;
 
       nacks_received.high++;
-      if (applies_sure) nacks_received.low++;
+      if (applies_sure) held_nacks.push_back(cycle);
       stall.line    = line;
       stall.sure    = applies_sure;
       stall.load    = request.msg == MsgGetS;
@@ -861,6 +946,26 @@ package bft_conflict_pkg;
         end
       end
       if (abort_possible) nack_event = cycle;
+
+      // A SNP message accepted earlier may be decided before this Nack is
+      // applied, and its answer then sets the level that the Nack meets
+      pending_levels(pending, pending_abort, pending_accepted);
+      foreach (pending[i]) begin
+        automatic outcome_t out = requester_rule(init, core, pending[i], flit.hdr.core_id,
+                                                 level_of(flit.hdr.level), request.level);
+        if (out.kind == OutAbort) begin
+          allow_cause(out.cause, cycle);
+          nack_event = cycle;
+        end else begin
+          keep_possible = 1;
+        end
+      end
+      received.accepted      = cycle;
+      received.nacker        = flit.hdr.core_id;
+      received.nacker_level  = level_of(flit.hdr.level);
+      received.request_level = request.level;
+      recent_nacks.push_back(received);
+
       if (applies_sure && !keep_possible) begin
         doom(cause, cycle, causes, $sformatf("a Nack %h from core %0d at level %0d accepted at %0d",
                                              line, flit.hdr.core_id, level_of(flit.hdr.level),
