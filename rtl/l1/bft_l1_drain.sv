@@ -59,11 +59,19 @@ module bft_l1_drain
   output logic [SetWidth-1:0]             push_set_o,
   output l1_way_t                         push_way_o,
 
-  // Fill install, and the line whose probe looks wait for its woken drain
+  // Missed drain offered to the fill of its line
+  output logic                            merge_armed_o,
+  output line_addr_t                      merge_line_o,
+  output logic [WordIdxWidth-1:0]         merge_word_o,
+  output word_t                           merge_data_o,
+  output byte_mask_t                      merge_mask_o,
+  output logic                            merge_tx_o,
+  input  logic                            merge_install_i,
+  input  logic                            merge_kill_i,
   input  logic                            install_valid_i,
   input  line_addr_t                      install_line_i,
-  output logic                            look_hold_o,
-  output line_addr_t                      look_hold_line_o,
+  output logic                            l1_sb_merge_valid_o,
+  output sb_ptr_t                         l1_sb_merge_ptr_o,
 
   // Probe action on a way, cancels the clean mark of a push
   input  logic                            act_valid_i,
@@ -92,8 +100,13 @@ module bft_l1_drain
     DecDrop  = 2'd3
   } decision_e;
 
-  localparam int unsigned HoldCycles     = 16;
-  localparam int unsigned HoldCountWidth = $clog2(HoldCycles);
+  typedef struct packed {
+    word_addr_t addr;
+    byte_mask_t mask;
+    word_t      data;
+    logic       tx;
+    sb_ptr_t    ptr;
+  } missed_t;
 
   typedef enum logic [1:0] {
     PushIdle = 2'd0,
@@ -244,26 +257,31 @@ module bft_l1_drain
   end
 
   // ===========================================================================
-  // Probe hold after the fill of a missed drain
+  // Missed drain written by its fill
   // ===========================================================================
 
-  // Probe looks of a missed drain's line wait from the install of its fill until
-  // the resent drain has passed D1, for at most HoldCycles. A snoop sent right
-  // after the CompAck would otherwise take the line first, and readers of the
-  // line could hold the store back indefinitely.
-  logic                      missed_q;
-  logic                      hold_q;
-  line_addr_t                missed_line_q;
-  logic [HoldCountWidth-1:0] hold_count_q;
-  logic                      missed_pass;
+  // The store buffer sends nothing after a miss until the missed entry is woken, so at
+  // most one missed drain is waiting. The fill of its line writes the store with the
+  // install, and the entry is then done without being sent again. A FwdGetS that
+  // arrives after the CompAck therefore always finds the store in the line.
+  logic       missed_q;
+  logic       missed_live_q;
+  missed_t    missed_req_q;
+  logic       missed_pass;
+  logic       merge_done;
 
-  assign missed_pass = d1_valid_q && (d1_line == missed_line_q) && (decision != DecRetry);
+  // The first install of the line after the miss ends the offer, merged or not. A later
+  // fill of the line may come while the woken drain is already on its way again.
+  assign missed_pass = (d1_valid_q && (d1_line == word_to_line(missed_req_q.addr))
+                        && (decision != DecRetry))
+                       || (install_valid_i && (install_line_i == word_to_line(missed_req_q.addr)));
+  assign merge_done  = merge_install_i && !merge_kill_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      missed_q     <= 1'b0;
-      hold_q       <= 1'b0;
-      hold_count_q <= '0;
+      missed_q            <= 1'b0;
+      missed_live_q       <= 1'b0;
+      l1_sb_merge_valid_o <= 1'b0;
     end else begin
       if (d1_valid_q && (decision == DecMiss)) begin
         missed_q <= 1'b1;
@@ -271,25 +289,37 @@ module bft_l1_drain
         missed_q <= 1'b0;
       end
 
-      if (missed_pass || (hold_q && (hold_count_q == HoldCountWidth'(HoldCycles - 1)))) begin
-        hold_q <= 1'b0;
-      end else if (missed_q && install_valid_i && (install_line_i == missed_line_q)) begin
-        hold_q       <= 1'b1;
-        hold_count_q <= '0;
-      end else if (hold_q) begin
-        hold_count_q <= hold_count_q + 1'b1;
+      // A transactional store is written only by the transaction that missed, and a miss
+      // taken in the cycle that transaction ends is dead already
+      if (d1_valid_q && (decision == DecMiss)) begin
+        missed_live_q <= !(d1_req_q.tx && (abort_clear_i || commit_clear_i));
+      end else if (missed_req_q.tx && (abort_clear_i || commit_clear_i)) begin
+        missed_live_q <= 1'b0;
       end
+
+      l1_sb_merge_valid_o <= merge_done;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (d1_valid_q && (decision == DecMiss)) begin
-      missed_line_q <= d1_line;
+      missed_req_q <= '{
+        addr: d1_req_q.addr,
+        mask: d1_req_q.mask,
+        data: d1_req_q.data,
+        tx:   d1_req_q.tx,
+        ptr:  d1_req_q.ptr
+      };
     end
   end
 
-  assign look_hold_o      = hold_q;
-  assign look_hold_line_o = missed_line_q;
+  assign merge_armed_o     = missed_q && missed_live_q;
+  assign merge_line_o      = word_to_line(missed_req_q.addr);
+  assign merge_word_o      = missed_req_q.addr[WordIdxWidth-1:0];
+  assign merge_data_o      = missed_req_q.data;
+  assign merge_mask_o      = missed_req_q.mask;
+  assign merge_tx_o        = missed_req_q.tx;
+  assign l1_sb_merge_ptr_o = missed_req_q.ptr;
 
   // ===========================================================================
   // D2 masked write and answer
@@ -331,6 +361,8 @@ module bft_l1_drain
       end else if (d1_valid_q && squash_q && (d1_req_q.ptr == squash_ptr_q)) begin
         squash_q <= 1'b0;
       end else if (squash_q && !squash_live) begin
+        squash_q <= 1'b0;
+      end else if (merge_done) begin
         squash_q <= 1'b0;
       end
     end

@@ -16,6 +16,7 @@ module bft_l1_fill
   input  logic                           tx_active_i,
   input  epoch_t                         tx_epoch_i,
   input  logic                           gang_clear_i,
+  input  logic                           abort_clear_i,
 
   // Fill beats from the L2
   input  logic                           l2_l1_fill_valid_i,
@@ -36,6 +37,16 @@ module bft_l1_fill
   input  logic                           line_locked_i,
   input  way_mask_t                      ways_locked_i,
   input  way_mask_t                      ways_busy_i,
+
+  // Missed drain written with the install of its line
+  input  logic                           merge_armed_i,
+  input  line_addr_t                     merge_line_i,
+  input  logic [WordIdxWidth-1:0]        merge_word_i,
+  input  word_t                          merge_data_i,
+  input  byte_mask_t                     merge_mask_i,
+  input  logic                           merge_tx_i,
+  output logic                           merge_install_o,
+  output logic                           merge_kill_o,
 
   // Probe action on the victim before its offer
   input  logic                           act_valid_i,
@@ -71,6 +82,8 @@ module bft_l1_fill
   output logic                           install_valid_o,
   output mesi_e                          install_state_o,
   output logic                           install_read_set_o,
+  output logic                           install_write_set_o,
+  output logic                           drop_valid_o,
   output l1_way_t                        fill_way_o,
 
   // Hazard view for loads, drains and probes
@@ -172,6 +185,68 @@ module bft_l1_fill
     tag_match_way = way_first(tag_match);
     all_write_set = &write_set_ways;
     victim_way    = plru_pick(plru_i, (evictable_clean != '0) ? evictable_clean : evictable);
+  end
+
+  // ===========================================================================
+  // Missed drain merge
+  // ===========================================================================
+
+  logic  merge_hit_q;
+  logic  merge_written_q;
+  logic  merge_tainted_q;
+  logic  kill_q;
+  logic  merge_sel;
+  logic  merged;
+  beat_t merged_beat;
+
+  // Compared a cycle ahead of use. The drain is armed before the fill of its line
+  // starts, and a fill takes at least two cycles from its first beat to a write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_hit_q <= 1'b0;
+    end else begin
+      merge_hit_q <= merge_armed_i && (merge_line_i == line_q) && (grant_q != MesiS);
+    end
+  end
+
+  assign merge_sel = (state_q == FillWrite) && merge_hit_q
+                     && (half_q == merge_word_i[WordIdxWidth-1]);
+  assign merged    = merge_written_q || merge_sel;
+
+  always_comb begin
+    merged_beat = beat_q[half_q];
+    for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
+      if (merge_mask_i[lane]) begin
+        merged_beat[32'(merge_word_i[1:0])*WordWidth + lane*8 +: 8] = merge_data_i[lane*8 +: 8];
+      end
+    end
+  end
+
+  // A transactional store merged into a beat before or with an abort belongs to the
+  // aborted transaction. The line is then dropped in the cycle after its install,
+  // while loads, drains and looks of it still wait for the fill.
+  assign merge_install_o = write_fire && half_q && merged;
+  assign merge_kill_o    = merge_install_o && merge_tx_i && (merge_tainted_q || abort_clear_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_written_q <= 1'b0;
+      merge_tainted_q <= 1'b0;
+      kill_q          <= 1'b0;
+    end else begin
+      if (state_q == FillChoose) begin
+        merge_written_q <= 1'b0;
+        merge_tainted_q <= abort_clear_i;
+      end else begin
+        if (write_fire && merge_sel) begin
+          merge_written_q <= 1'b1;
+        end
+        if (abort_clear_i) begin
+          merge_tainted_q <= 1'b1;
+        end
+      end
+      kill_q <= merge_kill_o;
+    end
   end
 
   // ===========================================================================
@@ -317,13 +392,16 @@ module bft_l1_fill
   assign bank_wr_valid_o = write_fire;
   assign bank_wr_half_o  = half_q;
   assign bank_wr_way_o   = way_q;
-  assign bank_wr_data_o  = beat_q[half_q];
+  assign bank_wr_data_o  = merge_sel ? merged_beat : beat_q[half_q];
 
   assign tag_wr_valid_o     = write_fire && half_q;
   assign tag_wr_tag_o       = line_q[LineAddrWidth-1:SetWidth];
   assign install_valid_o    = write_fire && half_q;
-  assign install_state_o    = grant_q;
+  assign install_state_o    = merged ? MesiM : grant_q;
   assign install_read_set_o = l1m_l1_tx_read_i[idx_q] && tx_active_i;
+
+  assign install_write_set_o = merged && merge_tx_i && !merge_tainted_q;
+  assign drop_valid_o        = kill_q;
 
   assign l1_l1m_fill_done_valid_o     = done_valid_q;
   assign l1_l1m_fill_done_o.idx       = idx_q;

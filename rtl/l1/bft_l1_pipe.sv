@@ -34,6 +34,8 @@ module bft_l1_pipe
   input  drain_req_t                    sb_l1_drain_i,
   output logic                          l1_sb_drain_rsp_valid_o,
   output drain_rsp_t                    l1_sb_drain_rsp_o,
+  output logic                          l1_sb_merge_valid_o,
+  output sb_ptr_t                       l1_sb_merge_ptr_o,
 
   // Miss hand-off of both load pipelines and the drain
   output logic     [2:0]                l1_l1m_miss_valid_o,
@@ -178,6 +180,18 @@ module bft_l1_pipe
   logic        install_valid;
   mesi_e       install_state;
   logic        install_read_set;
+  logic        install_write_set;
+  logic        drop_valid;
+
+  // Missed drain written by the fill
+  logic        merge_armed;
+  line_addr_t  merge_line;
+  logic [WordIdxWidth-1:0] merge_word;
+  word_t       merge_data;
+  byte_mask_t  merge_mask;
+  logic        merge_tx;
+  logic        merge_install;
+  logic        merge_kill;
 
   // Drain
   logic        drain_tag_rd_en;
@@ -200,8 +214,6 @@ module bft_l1_pipe
   set_t        push_set;
   l1_way_t     push_way;
   logic        clean_valid;
-  logic        drain_look_hold;
-  line_addr_t  drain_look_line;
 
   // Probe
   logic        probe_tag_rd_en;
@@ -574,6 +586,8 @@ module bft_l1_pipe
     .install_way_i       (fill_way),
     .install_state_i     (install_state),
     .install_read_set_i  (install_read_set),
+    .install_write_set_i (install_write_set),
+    .drop_valid_i        (drop_valid),
     .act_valid_i         (act_apply),
     .act_set_i           (act_set),
     .act_way_i           (act_way),
@@ -614,6 +628,7 @@ module bft_l1_pipe
     .tx_active_i              (tx_state_i.active),
     .tx_epoch_i               (tx_state_i.epoch),
     .gang_clear_i             (ac_gang_i.commit_clear || ac_gang_i.abort_clear),
+    .abort_clear_i            (ac_gang_i.abort_clear),
     .l2_l1_fill_valid_i       (l2_l1_fill_valid_i),
     .l1_l2_fill_ready_o       (l1_l2_fill_ready_o),
     .l2_l1_fill_i             (l2_l1_fill_i),
@@ -628,6 +643,14 @@ module bft_l1_pipe
     .line_locked_i            (fill_line_locked),
     .ways_locked_i            (fill_ways_locked),
     .ways_busy_i              (fill_ways_busy),
+    .merge_armed_i            (merge_armed),
+    .merge_line_i             (merge_line),
+    .merge_word_i             (merge_word),
+    .merge_data_i             (merge_data),
+    .merge_mask_i             (merge_mask),
+    .merge_tx_i               (merge_tx),
+    .merge_install_o          (merge_install),
+    .merge_kill_o             (merge_kill),
     .act_valid_i              (act_apply),
     .act_set_i                (act_set),
     .act_way_i                (act_way),
@@ -653,6 +676,8 @@ module bft_l1_pipe
     .install_valid_o          (install_valid),
     .install_state_o          (install_state),
     .install_read_set_o       (install_read_set),
+    .install_write_set_o      (install_write_set),
+    .drop_valid_o             (drop_valid),
     .fill_way_o               (fill_way),
     .fill_busy_o              (fill_busy),
     .fill_line_o              (fill_line),
@@ -717,10 +742,18 @@ module bft_l1_pipe
     .push_busy_o             (push_busy),
     .push_set_o              (push_set),
     .push_way_o              (push_way),
+    .merge_armed_o           (merge_armed),
+    .merge_line_o            (merge_line),
+    .merge_word_o            (merge_word),
+    .merge_data_o            (merge_data),
+    .merge_mask_o            (merge_mask),
+    .merge_tx_o              (merge_tx),
+    .merge_install_i         (merge_install),
+    .merge_kill_i            (merge_kill),
     .install_valid_i         (install_valid),
     .install_line_i          (fill_line),
-    .look_hold_o             (drain_look_hold),
-    .look_hold_line_o        (drain_look_line),
+    .l1_sb_merge_valid_o     (l1_sb_merge_valid_o),
+    .l1_sb_merge_ptr_o       (l1_sb_merge_ptr_o),
     .act_valid_i             (act_apply),
     .act_set_i               (act_set),
     .act_way_i               (act_way),
@@ -745,8 +778,7 @@ module bft_l1_pipe
 
   // The L2 hands a fill over with its beats and cannot see the install, so a look of the
   // line waits here until the install is done. This ready looks at the payload.
-  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line))
-                     || (drain_look_hold && (snp_l1_look_i.line == drain_look_line));
+  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line));
 
   // Transactional loads of the looked line still in L0 or L1 count as read
   always_comb begin

@@ -63,7 +63,14 @@ module bft_l1_pipe_chk
   input l1_way_t                        leave_way,
   input l1_way_t                        fill_way,
   input logic                           tag_wr_valid,
-  input logic [TagWidth-1:0]            tag_wr_tag
+  input logic [TagWidth-1:0]            tag_wr_tag,
+
+  // Missed drain written by its fill
+  input logic                           merge_install,
+  input logic                           merge_kill,
+  input logic                           drop_valid,
+  input logic                           drain_d1_valid,
+  input logic                           drain_d2_valid
 );
 
   localparam int unsigned NumIds = 1 << LoadIdWidth;
@@ -253,6 +260,16 @@ module bft_l1_pipe_chk
   gone_was_leaving : assert property (@(posedge clk_i) disable iff (!rst_ni)
     gone_valid |-> leaving_q[fill_set][fill_way]);
 
+  // The squash of later drains ends with the merge, so none may be in flight then
+  merge_no_drain : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_install |-> !drain_d1_valid && !drain_d2_valid);
+
+  drop_after_kill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_valid |-> $past(merge_kill));
+
+  merge_sets_m : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_install && !merge_kill |=> (state_q[$past(fill_set)][$past(fill_way)] == MesiM));
+
   capacity_all_write_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l1_ac_capacity_o |-> (write_set_q[fill_set] == '1));
 
@@ -381,5 +398,10 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .leave_way               (leave_way),
   .fill_way                (fill_way),
   .tag_wr_valid            (tag_wr_valid),
-  .tag_wr_tag              (tag_wr_tag)
+  .tag_wr_tag              (tag_wr_tag),
+  .merge_install           (merge_install),
+  .merge_kill              (merge_kill),
+  .drop_valid              (drop_valid),
+  .drain_d1_valid          (u_drain.d1_valid_q),
+  .drain_d2_valid          (u_drain.d2_valid_q)
 );

@@ -44,6 +44,8 @@ module bft_l1_state
   input  l1_way_t                                 install_way_i,
   input  mesi_e                                   install_state_i,
   input  logic                                    install_read_set_i,
+  input  logic                                    install_write_set_i,
+  input  logic                                    drop_valid_i,
 
   // Probe action
   input  logic                                    act_valid_i,
@@ -166,6 +168,16 @@ module bft_l1_state
         if (install_read_set_i && !gang_any) begin
           read_set_q[install_set_i][install_way_i] <= 1'b1;
         end
+        if (install_write_set_i && !gang_any) begin
+          write_set_q[install_set_i][install_way_i] <= 1'b1;
+        end
+      end
+
+      // Install of a merged store of an aborted transaction, undone a cycle later
+      if (drop_valid_i) begin
+        state_q[install_set_i][install_way_i]     <= MesiI;
+        read_set_q[install_set_i][install_way_i]  <= 1'b0;
+        write_set_q[install_set_i][install_way_i] <= 1'b0;
       end
 
       // Probe action

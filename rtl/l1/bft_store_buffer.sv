@@ -33,6 +33,11 @@ module bft_store_buffer
   input  logic                          l1_sb_drain_rsp_valid_i,
   input  drain_rsp_t                    l1_sb_drain_rsp_i,
   input  logic                          l1m_sb_wake_i,
+  input  logic                          l1_sb_merge_valid_i,
+  // The wrap bit is compared by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sb_ptr_t                       l1_sb_merge_ptr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ownership requests to the L2
   output logic                          sb_l2_own_valid_o,
@@ -321,11 +326,12 @@ module bft_store_buffer
     end
   end
 
+  // A missed entry that its fill wrote is done, so the send pointer steps over it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resend_q <= 1'b0;
     end else if (resume || drain_fire) begin
-      resend_q <= resume;
+      resend_q <= resume && !done_q[rewind_idx];
     end
   end
 
@@ -390,6 +396,7 @@ module bft_store_buffer
   sb_vec_t new_onehot;
   sb_vec_t sent_onehot;
   sb_vec_t rsp_onehot;
+  sb_vec_t merge_onehot;
   sb_vec_t tx_vec;
 
   always_comb begin
@@ -397,6 +404,8 @@ module bft_store_buffer
       new_onehot[entry]  = st_write && (tail_idx == sb_idx_t'(entry));
       sent_onehot[entry] = drain_fire && (send_idx == sb_idx_t'(entry));
       rsp_onehot[entry]  = l1_sb_drain_rsp_valid_i && (rsp_idx == sb_idx_t'(entry));
+      merge_onehot[entry] = l1_sb_merge_valid_i &&
+                            (l1_sb_merge_ptr_i[IdxWidth-1:0] == sb_idx_t'(entry));
       tx_vec[entry]      = tx_q[entry];
     end
   end
@@ -411,12 +420,12 @@ module bft_store_buffer
     end
   end
 
-  // Done and dropped answers both free the entry
+  // Done and dropped answers and a write by the fill all free the entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= '0;
-    end else if (st_write || l1_sb_drain_rsp_valid_i) begin
-      done_q <= (done_q | (rsp_fail ? '0 : rsp_onehot)) & ~new_onehot;
+    end else if (st_write || l1_sb_drain_rsp_valid_i || l1_sb_merge_valid_i) begin
+      done_q <= (done_q | (rsp_fail ? '0 : rsp_onehot) | merge_onehot) & ~new_onehot;
     end
   end
 

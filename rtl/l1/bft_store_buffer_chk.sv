@@ -29,7 +29,12 @@ module bft_store_buffer_chk
   input  logic [SbEntries-1:0]        own_want_q,
   input  logic [SbEntries-1:0]        own_sent_q,
   input  logic [SbEntries-1:0]        own_pending,
-  input  logic [SbEntries-1:0]        own_busy_q
+  input  logic [SbEntries-1:0]        own_busy_q,
+  input  logic                        l1_sb_merge_valid_i,
+  input  sb_ptr_t                     l1_sb_merge_ptr_i,
+  input  logic                        fail_q,
+  input  logic                        resend_q,
+  input  sb_ptr_t                     rewind_q
 );
 
   // ===========================================================================
@@ -118,6 +123,16 @@ module bft_store_buffer_chk
     l1_sb_drain_rsp_valid_i |-> sent_q[l1_sb_drain_rsp_i.ptr[3:0]]);
 
   // ===========================================================================
+  // Missed entry written by its fill
+  // ===========================================================================
+
+  // The fill writes only the entry the store buffer waits to resend, before the resend
+  merge_of_rewind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_sb_merge_valid_i |-> fail_q && !resend_q && (l1_sb_merge_ptr_i == rewind_q)
+                            && !sent_q[l1_sb_merge_ptr_i[3:0]]
+                            && occupied[l1_sb_merge_ptr_i[3:0]]);
+
+  // ===========================================================================
   // Cover points
   // ===========================================================================
 
@@ -133,6 +148,8 @@ module bft_store_buffer_chk
     $countones(own_pending) > 1);
   own_blocks    : cover property (@(posedge clk_i) disable iff (!rst_ni)
     init_done_i && !sb_l1_drain_valid_o && (own_busy_q != '0));
+  merge_seen    : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_sb_merge_valid_i);
 
 endmodule
 
@@ -161,5 +178,10 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .own_want_q              (own_want_q),
   .own_sent_q              (own_sent_q),
   .own_pending             (own_pending),
-  .own_busy_q              (own_busy_q)
+  .own_busy_q              (own_busy_q),
+  .l1_sb_merge_valid_i     (l1_sb_merge_valid_i),
+  .l1_sb_merge_ptr_i       (l1_sb_merge_ptr_i),
+  .fail_q                  (fail_q),
+  .resend_q                (resend_q),
+  .rewind_q                (rewind_q)
 );

@@ -148,6 +148,8 @@ module bft_top
   drain_req_t                  sb_l1_drain;
   logic                        l1_sb_drain_rsp_valid;
   drain_rsp_t                  l1_sb_drain_rsp;
+  logic                        l1_sb_merge_valid;
+  sb_ptr_t                     l1_sb_merge_ptr;
   logic                        l1m_sb_wake;
   logic                        sb_apb_dropped;
 
@@ -365,6 +367,8 @@ module bft_top
     .l1_sb_drain_rsp_valid_i (l1_sb_drain_rsp_valid),
     .l1_sb_drain_rsp_i       (l1_sb_drain_rsp),
     .l1m_sb_wake_i           (l1m_sb_wake),
+    .l1_sb_merge_valid_i     (l1_sb_merge_valid),
+    .l1_sb_merge_ptr_i       (l1_sb_merge_ptr),
     .sb_l2_own_valid_o       (sb_l2_own_valid),
     .l2_sb_own_ready_i       (l2_sb_own_ready),
     .sb_l2_own_o             (sb_l2_own),
@@ -397,6 +401,8 @@ module bft_top
     .sb_l1_drain_i            (sb_l1_drain),
     .l1_sb_drain_rsp_valid_o  (l1_sb_drain_rsp_valid),
     .l1_sb_drain_rsp_o        (l1_sb_drain_rsp),
+    .l1_sb_merge_valid_o      (l1_sb_merge_valid),
+    .l1_sb_merge_ptr_o        (l1_sb_merge_ptr),
     .l1_l1m_miss_valid_o      (l1_l1m_miss_valid),
     .l1_l1m_miss_o            (l1_l1m_miss),
     .l1m_l1_miss_ack_i        (l1m_l1_miss_ack),

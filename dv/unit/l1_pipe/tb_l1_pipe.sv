@@ -61,6 +61,8 @@ module tb_l1_pipe;
   drain_req_t                         drain;
   logic                               drain_rsp_valid;
   drain_rsp_t                         drain_rsp;
+  logic                               merge_valid;
+  sb_ptr_t                            merge_ptr;
 
   logic            [2:0]              miss_valid;
   miss_t           [2:0]              miss;
@@ -124,6 +126,8 @@ module tb_l1_pipe;
     .sb_l1_drain_i            (drain),
     .l1_sb_drain_rsp_valid_o  (drain_rsp_valid),
     .l1_sb_drain_rsp_o        (drain_rsp),
+    .l1_sb_merge_valid_o      (merge_valid),
+    .l1_sb_merge_ptr_o        (merge_ptr),
     .l1_l1m_miss_valid_o      (miss_valid),
     .l1_l1m_miss_o            (miss),
     .l1m_l1_miss_ack_i        (miss_ack),
@@ -394,9 +398,12 @@ module tb_l1_pipe;
   sb_ptr_t    sb_send_ptr;
   int unsigned sb_in_flight;
   bit         sb_hold;
-  bit         sb_wait_wake;
+  // Misses not yet woken, counted like the store buffer does, dead entries included. A
+  // wake may come ahead of its miss answer.
+  int         sb_wait_wake;
   logic       sb_wake;
   int unsigned sb_drained;
+  int unsigned sb_merged;
   int unsigned sb_squashed;
 
   // Stores waiting to enter the store buffer
@@ -444,7 +451,7 @@ module tb_l1_pipe;
     request.epoch = sb_entries[sb_send_ptr[3:0]].epoch;
     request.ptr   = sb_send_ptr;
     drain       <= request;
-    drain_valid <= !sb_hold && !sb_wait_wake && (sb_send_ptr != tail)
+    drain_valid <= !sb_hold && (sb_wait_wake <= 0) && (sb_send_ptr != tail)
                    && !sb_entries[sb_send_ptr[3:0]].done
                    && (sb_ptr_t'(sb_send_ptr - head) < sb_ptr_t'(tail - head));
   endtask
@@ -492,7 +499,10 @@ module tb_l1_pipe;
         if (entry.done) begin
           fail($sformatf("drain answer for finished entry %0d", drain_rsp.ptr));
         end
-        if (entry.dead) begin
+        if (entry.dead && (drain_rsp.status == DrainMiss)) begin
+          sb_hold = 1;
+          sb_wait_wake++;
+        end else if (entry.dead) begin
           // Written before the abort and discarded by it, or dropped
           if (entry.sent == 1) sb_entries[drain_rsp.ptr[3:0]].done = 1;
         end else unique case (drain_rsp.status)
@@ -515,8 +525,8 @@ module tb_l1_pipe;
             sb_entries[drain_rsp.ptr[3:0]].done = 1;
           end
           DrainMiss: begin
-            sb_hold      = 1;
-            sb_wait_wake = 1;
+            sb_hold = 1;
+            sb_wait_wake++;
           end
           default: begin
             sb_hold = 1;
@@ -525,8 +535,31 @@ module tb_l1_pipe;
         endcase
       end
 
+      // A missed entry written by the install of its fill. One killed by the abort of this
+      // edge was written with W set, so the abort discards it.
+      if (merge_valid) begin
+        sb_entry_t entry;
+        entry = sb_entries[merge_ptr[3:0]];
+        sb_merged++;
+        if (entry.dead && gang_abort_pulse && (entry.sent == 0)) begin
+          sb_entries[merge_ptr[3:0]].done = 1;
+        end else if (entry.done || entry.dead || (entry.sent != 0) || (sb_wait_wake <= 0)) begin
+          fail($sformatf("fill wrote entry %0d that is not a waiting miss (done %0b dead %0b sent %0d wait %0d)",
+                         merge_ptr, entry.done, entry.dead, entry.sent, sb_wait_wake));
+        end else begin
+          if (entry.tx || (tx_active && spec_line.exists(word_to_line(entry.addr)))) begin
+            spec[entry.addr] = merge_bytes(written_word(entry.addr), entry.data, entry.mask);
+            spec_line[word_to_line(entry.addr)] = 1;
+          end else begin
+            written[entry.addr] = merge_bytes(written_word(entry.addr), entry.data, entry.mask);
+          end
+          sb_entries[merge_ptr[3:0]].done = 1;
+          sb_drained++;
+        end
+      end
+
       // Resend from the oldest entry not done once every answer is back
-      if (sb_hold && (sb_in_flight == 0) && !sb_wait_wake) begin
+      if (sb_hold && (sb_in_flight == 0) && (sb_wait_wake <= 0)) begin
         sb_hold     = 0;
         sb_send_ptr = sb_head;
         while ((sb_send_ptr != sb_tail) && sb_entries[sb_send_ptr[3:0]].done) begin
@@ -534,7 +567,7 @@ module tb_l1_pipe;
         end
       end
       if (sb_wake) begin
-        sb_wait_wake = 0;
+        sb_wait_wake--;
       end
       while (!sb_hold && (sb_send_ptr != sb_tail) && sb_entries[sb_send_ptr[3:0]].done) begin
         sb_send_ptr = sb_send_ptr + 1'b1;
@@ -779,6 +812,7 @@ module tb_l1_pipe;
         way_line[mshr_line[entry][SetWidth-1:0]][fill_done.way] = mshr_line[entry];
         if (mshr_drain[entry]) begin
           sb_wake <= 1'b1;
+          if (verbose) $display("[%0d] wake from entry %0d line %h", cycle, entry, mshr_line[entry]);
         end
         mshr_valid[entry] = 1'b0;
       end
@@ -1093,6 +1127,7 @@ module tb_l1_pipe;
     if (drain_rsp_valid && (drain_rsp.status == DrainDone)) begin
       drain_done_cycle[drain_rsp.ptr[3:0]] = cycle;
     end
+    if (merge_valid) drain_done_cycle[merge_ptr[3:0]] = cycle;
     for (int unsigned port = 0; port < NumLoadPorts; port++) begin
       if (ld_rsp_valid[port]) answer_cycle[port][ld_rsp[port].id] = cycle;
       if (ld_valid[port] && ld_ready[port]) accept_cycle[port][ld_req[port].id] = cycle;
@@ -1714,9 +1749,9 @@ module tb_l1_pipe;
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
-    $display("loads %0d (aborted %0d), drains %0d, retries %0d, victims %0d, pushes %0d (%0d answered at once)",
-             loads_done, loads_aborted, sb_drained, sb_squashed, victims_seen, pushes_seen,
-             pushes_answered_at_once);
+    $display("loads %0d (aborted %0d), drains %0d (%0d by a fill), retries %0d, victims %0d, pushes %0d (%0d answered at once)",
+             loads_done, loads_aborted, sb_drained, sb_merged, sb_squashed, victims_seen,
+             pushes_seen, pushes_answered_at_once);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

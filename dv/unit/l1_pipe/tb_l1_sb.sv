@@ -68,6 +68,8 @@ module tb_l1_sb;
   drain_req_t                          drain;
   logic                                drain_rsp_valid;
   drain_rsp_t                          drain_rsp;
+  logic                                merge_valid;
+  sb_ptr_t                             merge_ptr;
   logic                                sb_wake;
 
   logic                                own_valid;
@@ -140,6 +142,8 @@ module tb_l1_sb;
     .sb_l1_drain_i            (drain),
     .l1_sb_drain_rsp_valid_o  (drain_rsp_valid),
     .l1_sb_drain_rsp_o        (drain_rsp),
+    .l1_sb_merge_valid_o      (merge_valid),
+    .l1_sb_merge_ptr_o        (merge_ptr),
     .l1_l1m_miss_valid_o      (miss_valid),
     .l1_l1m_miss_o            (miss),
     .l1m_l1_miss_ack_i        (miss_ack),
@@ -195,6 +199,8 @@ module tb_l1_sb;
     .l1_sb_drain_rsp_valid_i (drain_rsp_valid),
     .l1_sb_drain_rsp_i       (drain_rsp),
     .l1m_sb_wake_i           (sb_wake),
+    .l1_sb_merge_valid_i     (merge_valid),
+    .l1_sb_merge_ptr_i       (merge_ptr),
     .sb_l2_own_valid_o       (own_valid),
     .l2_sb_own_ready_i       (own_ready),
     .sb_l2_own_o             (own),
@@ -506,6 +512,7 @@ module tb_l1_sb;
   int unsigned drains_done;
   int unsigned drain_retries;
   int unsigned drain_misses;
+  int unsigned drains_merged;
   int unsigned own_seen;
   bit          store_line[line_addr_t];
   longint      st_accept_cycle;
@@ -555,6 +562,46 @@ module tb_l1_sb;
     second.dead     = 1'b0;
     return first == second;
   endfunction
+
+  // A store written into the L1, by its drain or by the fill of its missed line
+  task automatic store_written(int index, sb_ptr_t ptr);
+    shadow_t    entry;
+    line_addr_t line;
+    int         way;
+    entry = shadow[index];
+    line  = word_to_line(entry.addr);
+    way  = model_find(line);
+    if (entry.state == EntryLive) begin
+      word_t old_word;
+      bit    joins;
+      if ((way < 0) || !(l1_model[set_of(line)][way].state inside {MesiE, MesiM})) begin
+        fail($sformatf("store to %h written while the line is %s", entry.addr,
+                       model_state(line).name()));
+      end
+      joins    = tx_active && model_write_set(line);
+      old_word = written_word(entry.addr);
+      // A gang pulse at this edge clears the W bit the write set, or drops the line
+      if ((entry.tx && (entry.epoch == tx_epoch) && tx_active) || joins) begin
+        spec[entry.addr] = merge_bytes(old_word, entry.data, entry.mask);
+        tx_word[entry.addr] = 1;
+        if ((way >= 0) && !gang_commit_pulse) begin
+          l1_model[set_of(line)][way].write_set = 1'b1;
+        end
+      end else if (entry.tx) begin
+        fail($sformatf("store of an ended transaction to %h written", entry.addr));
+      end else begin
+        written[entry.addr] = merge_bytes(old_word, entry.data, entry.mask);
+      end
+      if (way >= 0) l1_model[set_of(line)][way].state = MesiM;
+      if ((way >= 0) && gang_abort_pulse && l1_model[set_of(line)][way].write_set) begin
+        l1_model[set_of(line)][way] = empty_way();
+      end
+      model_touch(line);
+    end
+    drains_done++;
+    shadow[index].state = EntryDone;
+    ptr_map.delete(ptr);
+  endtask
 
   // Store acceptance, drain answers and gang operations, in that order within an edge
   always @(posedge clk or negedge rst_n) begin
@@ -624,40 +671,7 @@ module tb_l1_sb;
           shadow[index].in_flight--;
           unique case (drain_rsp.status)
             DrainDone: begin
-              line_addr_t line;
-              int         way;
-              line = word_to_line(entry.addr);
-              way  = model_find(line);
-              if (entry.state == EntryLive) begin
-                word_t old_word;
-                bit    joins;
-                if ((way < 0) || !(l1_model[set_of(line)][way].state inside {MesiE, MesiM})) begin
-                  fail($sformatf("store to %h written while the line is %s", entry.addr,
-                                 model_state(line).name()));
-                end
-                joins    = tx_active && model_write_set(line);
-                old_word = written_word(entry.addr);
-                // A gang pulse at this edge clears the W bit the write set, or drops the line
-                if ((entry.tx && (entry.epoch == tx_epoch) && tx_active) || joins) begin
-                  spec[entry.addr] = merge_bytes(old_word, entry.data, entry.mask);
-                  tx_word[entry.addr] = 1;
-                  if ((way >= 0) && !gang_commit_pulse) begin
-                    l1_model[set_of(line)][way].write_set = 1'b1;
-                  end
-                end else if (entry.tx) begin
-                  fail($sformatf("store of an ended transaction to %h written", entry.addr));
-                end else begin
-                  written[entry.addr] = merge_bytes(old_word, entry.data, entry.mask);
-                end
-                if (way >= 0) l1_model[set_of(line)][way].state = MesiM;
-                if ((way >= 0) && gang_abort_pulse && l1_model[set_of(line)][way].write_set) begin
-                  l1_model[set_of(line)][way] = empty_way();
-                end
-                model_touch(line);
-              end
-              drains_done++;
-              shadow[index].state = EntryDone;
-              ptr_map.delete(drain_rsp.ptr);
+              store_written(index, drain_rsp.ptr);
             end
             DrainDrop: begin
               if (!entry.tx) fail($sformatf("plain store to %h dropped", entry.addr));
@@ -1178,9 +1192,26 @@ module tb_l1_sb;
           line_installed[watch.line] = longint'(cycle);
           last_fill_way = fill_done.way;
           model_touch(watch.line);
+          if (u_pipe.drop_valid) begin
+            l1_model[set][fill_done.way] = empty_way();
+          end
+          // The missed drain written with this install, applied after it. A transactional
+          // one met by an abort is dropped with its line in this cycle.
+          if (merge_valid) begin
+            if (!ptr_map.exists(merge_ptr) || (ptr_map[merge_ptr] < 0)) begin
+              fail($sformatf("fill wrote unsent or finished ptr %0d", merge_ptr));
+            end else if (shadow[ptr_map[merge_ptr]].in_flight != 0) begin
+              fail($sformatf("fill wrote ptr %0d while its drain is in flight", merge_ptr));
+            end else begin
+              drains_merged++;
+              store_written(ptr_map[merge_ptr], merge_ptr);
+            end
+          end
           watch.active = 0;
         end
       end
+
+      if (merge_valid && !fill_done_valid) fail("missed drain written without an install");
 
       // First beat: the way is chosen against this state. It can come in the cycle
       // the previous fill reports its install, which is applied above.
@@ -2560,9 +2591,9 @@ module tb_l1_sb;
       fail($sformatf("%0d dropped-store pulses for %0d dropped stores", dropped_seen,
                      stores_dropped));
     end
-    $display("loads %0d (aborted %0d), stores %0d (dropped %0d), drains %0d, misses %0d",
+    $display("loads %0d (aborted %0d), stores %0d (dropped %0d), drains %0d (%0d by a fill), misses %0d",
              loads_done, loads_aborted, stores_accepted, stores_dropped, drains_done,
-             drain_misses);
+             drains_merged, drain_misses);
     $display("retries %0d, fills %0d, victims %0d (%0d checked), pushes %0d (%0d at once, %0d cancelled)",
              drain_retries, fills_done, victims_seen, victims_checked, pushes_seen,
              pushes_answered_at_once, pushes_cancelled);

@@ -13,6 +13,7 @@ module tb_store_buffer;
   int unsigned stores_total = 3000;
   int unsigned miss_pct     = 8;
   int unsigned retry_pct    = 6;
+  int unsigned merge_pct    = 40;
   int unsigned abort_pct    = 2;
   int unsigned ready_pct    = 70;
   int unsigned own_pct      = 0;
@@ -44,6 +45,8 @@ module tb_store_buffer;
   logic                          drain_rsp_valid;
   drain_rsp_t                    drain_rsp;
   logic                          wake;
+  logic                          merge_valid;
+  sb_ptr_t                       merge_ptr;
   logic                          own_valid;
   logic                          own_ready;
   own_req_t                      own;
@@ -72,6 +75,8 @@ module tb_store_buffer;
     .l1_sb_drain_rsp_valid_i (drain_rsp_valid),
     .l1_sb_drain_rsp_i       (drain_rsp),
     .l1m_sb_wake_i           (wake),
+    .l1_sb_merge_valid_i     (merge_valid),
+    .l1_sb_merge_ptr_i       (merge_ptr),
     .sb_l2_own_valid_o       (own_valid),
     .l2_sb_own_ready_i       (own_ready),
     .sb_l2_own_o             (own),
@@ -229,6 +234,17 @@ module tb_store_buffer;
   sb_ptr_t     miss_ptr;
   int          wake_timer;
   bit          wake_given;
+  bit          miss_merge;
+  int unsigned merges;
+
+  // A transactional store is merged only while its transaction runs
+  function automatic bit store_live(sb_ptr_t ptr);
+    int unsigned seq;
+    seq = seq_of(ptr);
+    if (stores[seq].dead || stores[seq].finished) return 0;
+    return !stores[seq].tx || (tx_state.active && !gang.abort_clear &&
+                               (stores[seq].epoch == tx_state.epoch));
+  endfunction
 
   // Answer of the drain leaving the model pipeline
   function automatic drain_status_e drain_answer(drain_req_t req);
@@ -244,8 +260,10 @@ module tb_store_buffer;
   endfunction
 
   task automatic drain_step();
+    bit in_flight;
     drain_rsp_valid <= 1'b0;
     wake            <= 1'b0;
+    merge_valid     <= 1'b0;
     if (pipe_valid[DrainLatency-1]) begin
       drain_rsp_t rsp;
       rsp.ptr    = pipe_req[DrainLatency-1].ptr;
@@ -258,6 +276,7 @@ module tb_store_buffer;
         miss_open  = 1;
         miss_ptr   = rsp.ptr;
         wake_timer = chance(20) ? 0 : int'($urandom % 16) + 1;
+        miss_merge = (wake_timer > DrainLatency) && chance(merge_pct);
       end
       drain_rsp_valid <= 1'b1;
       drain_rsp       <= rsp;
@@ -265,6 +284,18 @@ module tb_store_buffer;
     if (miss_open && (wake_timer == 0)) begin
       wake      <= 1'b1;
       miss_open  = 0;
+      // The fill may write the missed store with its install, which comes with the wake
+      // and after the answers of the drains sent behind the miss. The L1 is always ready,
+      // so no drain offered behind the miss is then still waiting. The L1 stops squashing,
+      // since the store is never sent again.
+      in_flight = accepted_valid || drain_valid;
+      for (int stage = 0; stage < DrainLatency - 1; stage++) in_flight |= pipe_valid[stage];
+      if (miss_merge && !in_flight && store_live(miss_ptr)) begin
+        merge_valid <= 1'b1;
+        merge_ptr   <= miss_ptr;
+        squash       = 0;
+        merges++;
+      end
     end else if (miss_open) begin
       wake_timer--;
     end
@@ -464,6 +495,26 @@ module tb_store_buffer;
       if (!init_done && st_ready) fail("store ready before init_done");
       if (dropped) dropped_seen++;
 
+      // Missed store written by its fill
+      if (merge_valid) begin
+        int unsigned seq;
+        seq = seq_of(merge_ptr);
+        checks++;
+        if (stores[seq].finished) fail($sformatf("merged store %0d already finished", seq));
+        if (stores[seq].dead) fail($sformatf("dead store %0d merged", seq));
+        for (int unsigned older = seq_head; older < seq; older++) begin
+          if (!stores[older].finished && !stores[older].dead) begin
+            fail($sformatf("store %0d merged before older store %0d", seq, older));
+          end
+        end
+        for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
+          if (stores[seq].mask[lane]) begin
+            memory[stores[seq].addr][lane] = stores[seq].data[lane*8 +: 8];
+          end
+        end
+        stores[seq].finished = 1;
+      end
+
       // Drain answers and requests
       if (drain_rsp_valid && (drain_rsp.status inside {DrainDone, DrainDrop})) begin
         int unsigned seq;
@@ -551,6 +602,7 @@ module tb_store_buffer;
     seq_tail     = 0;
     squash       = 0;
     miss_open    = 0;
+    miss_merge   = 0;
     prev_head    = '0;
     prev_own_valid = 0;
     prev_own_fire  = 0;
@@ -569,6 +621,7 @@ module tb_store_buffer;
     own_done_valid  <= 1'b0;
     drain_rsp_valid <= 1'b0;
     wake            <= 1'b0;
+    merge_valid     <= 1'b0;
     fwd_valid       <= '0;
     @(negedge clk);
     rst_n     <= 1'b0;
@@ -587,6 +640,7 @@ module tb_store_buffer;
     void'($value$plusargs("stores=%d", stores_total));
     void'($value$plusargs("miss_pct=%d", miss_pct));
     void'($value$plusargs("retry_pct=%d", retry_pct));
+    void'($value$plusargs("merge_pct=%d", merge_pct));
     void'($value$plusargs("abort_pct=%d", abort_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("own_pct=%d", own_pct));
@@ -612,6 +666,8 @@ module tb_store_buffer;
     own_done_valid = 1'b0;
     own_done    = '0;
     wake        = 1'b0;
+    merge_valid = 1'b0;
+    merge_ptr   = '0;
     drain_rsp_valid = 1'b0;
     drain_rsp   = '0;
     tx_state    = '0;
@@ -674,8 +730,8 @@ module tb_store_buffer;
     if (dropped_seen != dropped_model) begin
       fail($sformatf("dropped %0d expected %0d", dropped_seen, dropped_model));
     end
-    $display("stores written %0d, dropped %0d, ownership requests %0d (%0d waited, %0d ended), checks %0d",
-             written_total, dropped_model, own_requests, own_waited, own_ends, checks);
+    $display("stores written %0d (%0d by a fill), dropped %0d, ownership requests %0d (%0d waited, %0d ended), checks %0d",
+             written_total, merges, dropped_model, own_requests, own_waited, own_ends, checks);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
