@@ -144,8 +144,23 @@ A store whose ownership request is still open in the L2 is answered retry
 instead of miss. Its miss would only wait in the L2 behind that request while
 holding one of the 16 miss entries, which the load misses need to keep all 32
 L2 request entries busy.
-Every drain is answered in order with done, miss, retry or drop. A drain that
-missed is resent after the L1 MSHRs wake the store buffer.
+Every drain is answered in order with done, miss, retry or drop.
+
+After a miss answer the store buffer sends nothing until the L1 MSHRs wake it,
+so at most one missed drain waits at a time. The drain keeps its address,
+mask, data and store buffer entry, and the install of the fill of that line
+writes the store into the beat that holds its word. The line is installed in
+M, with W set for a transactional store. No clean-copy push is needed first,
+because the L2 still holds the data of the fill. One cycle later the drain reports the
+entry written, the store buffer marks it done and steps over it when it
+resumes, and the drain stops answering later drains retry. A snoop that
+follows the CompAck therefore finds the store in the line, without any hold
+on the probe port. The first install of the line after the miss ends the
+offer. If that fill brings S, or the transaction of a transactional store has
+ended, the store is not written and the entry is resent after the wake. A
+transactional store written into a beat before or with an abort leaves its
+line in M for the install cycle only. The line is invalidated in the next
+cycle, while loads, drains and looks of it still wait for the fill.
 
 A transactional store to an M line whose W bit is clear first pushes the line
 to the L2 as a clean copy. The L2 takes the push only if it still owns the
@@ -206,11 +221,7 @@ Line reads start at most every other cycle, so the two answers never meet.
 
 The look ready depends on the look payload. It is low while the looked line
 has a fill between its first beat and its install, because the L2 cannot see
-the install. It also stays low for the line of a missed drain from the install
-of its fill until the resent drain has passed D1, for at most 16 cycles. The
-home may send a snoop right after the CompAck, and without the hold that
-snoop takes the line before the woken drain reaches D1, so loads of other
-cores could keep a store out of the L1. The ready outputs of the L1 rely on ``init_done`` being low
+the install. The ready outputs of the L1 rely on ``init_done`` being low
 during reset and are not reset on their own.
 
 3.6 L1 MSHRs

@@ -379,8 +379,9 @@ it. A failing test is marked as such.
        read it, as in ``zipf_mix`` under the simulator, whose final check gave
        up on the lock word after 64 loads.
      - high
-     - Probe looks of a missed drain's line wait from the install of its fill
-       until the resent drain has passed D1, for at most 16 cycles.
+     - The install of the fill of a missed drain's line writes the store, and
+       the store buffer entry is done without being sent again, so no probe
+       can take the line between the install and the store.
      - ``l1_drain_after_grant`` (the store never lands before the fix at
        offsets 0 to 5), top-level ``zipf_mix`` and ``hot_counter_rw`` under
        the simulator
