@@ -1196,8 +1196,15 @@ module tb_l1_sb;
             l1_model[set][fill_done.way] = empty_way();
           end
           // The missed drain written with this install, applied after it. A transactional
-          // one met by an abort is dropped with its line in this cycle.
-          if (merge_valid) begin
+          // one met by an abort before the install is dropped with its line in this cycle.
+          // A transactional one met by the abort of this edge set W, so the abort takes its
+          // line, and the abort may already have taken the entry out of the shadow.
+          if (merge_valid && gang_abort_pulse
+              && (!ptr_map.exists(merge_ptr) || (ptr_map[merge_ptr] < 0)
+                  || shadow[ptr_map[merge_ptr]].tx)) begin
+            drains_merged++;
+            l1_model[set][fill_done.way] = empty_way();
+          end else if (merge_valid) begin
             if (!ptr_map.exists(merge_ptr) || (ptr_map[merge_ptr] < 0)) begin
               fail($sformatf("fill wrote unsent or finished ptr %0d", merge_ptr));
             end else if (shadow[ptr_map[merge_ptr]].in_flight != 0) begin
