@@ -10,8 +10,9 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
-- ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined. Under Verilator the test fails first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow, the second point above
+- ``bank_transfer_seed3@verilator``: under Verilator core 1 answered a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8, behind a look held for a missed drain's line. The L1 no longer holds such looks, and the test passes under the simulator with a worst conflicting forward of 4 cycles, but it was not yet rerun under Verilator
+- ``bank_transfer``: under the simulator core 8 answered a conflicting FwdGetS of line 0x3004 with a Nack after 10 cycles, because its look waited behind the look of line 0x300f, which the L1 held for the missed drain of 0x300f after its fill. The L1 no longer holds such looks, and the test passes under the simulator (15 conflicting forwards timed, worst 5 cycles, no ``CauseNackOrder`` restart). Under Verilator it failed first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow, and it was not yet rerun under Verilator
+- ``zipf_mix@simulator``: core 12 reads register 0x134 as 0 at cycles 7898 and 7956 where the conflict model allows 1 to 2. The only Nacked GetS of core 12, which the model takes as surely applied, is the transactional GetS of line 0x3402 (sent in cycle 327, Nack in 350), but core 12 lost a conflict on an Inv accepted in cycle 346 (Ack in 351, restart in 353), so its abort point may come before that Nack (traced with ``+verbose``, the model was not changed). It showed once the L1 wrote missed drains with their fill, which moved the timing of this run
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allows 2 to 3. It showed once the core models' fallback acquire window was made to grow, which moved the timing of this run; the test passes under the simulator, and whether the counter or the model's bound is wrong was not traced
 - run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit while it was failing. With the core models' growing acquire window it passes under Verilator in 36 s when run alone. The later steps (``make elab formal mutants coverage``) were then run on their own on the same tree and took 13.5 minutes. The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
@@ -31,6 +32,8 @@ no failing test yet. Each is a line and a reason.
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - an L1 request of an aborted transaction that the L2 answers from its own copy counts for the restart until the L2 has placed its fill in the four-entry fill queue. With that queue full of fills that each need an L1 victim, the restart could come later than 24 cycles after the abort point (found by reading, not run). A request answered by the fabric stops counting a cycle after its last DAT flit
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
-- a forward of a line whose missed drain has just been filled waits in the L1 probe until that drain has passed its permission check (up to 16 cycles), so it can meet W and answer Nack after more than 8 cycles (9 were seen in ``reset_seed1`` and ``zipf_mix`` under the simulator). Section 12 of the Interface Specification leaves such a forward outside the 8-cycle target, together with one that waits for an L1 fill. That scope was written after those results were seen, and the conflict model leaves a write-set Nack untimed for 32 cycles after a fill that follows the line's first store, so fewer forwards are timed than before (in ``zipf_mix`` 8 where there were 10)
+- the snoop handler offers one look at a time and keeps offering it while the L1 refuses it, and its round-robin pick does not follow the order of acceptance. A look refused because an L1 fill of its line has not yet installed (from two cycles after the L2 hands over the last beat until the install, longer when the fill first evicts a dirty victim) therefore also holds back the looks of other lines, and a conflicting forward of another line, which Section 12 of the Interface Specification binds to 8 cycles, can be answered later. This is how ``bank_transfer`` failed while the L1 still held the looks of a missed drain's line after its fill, and that hold is gone. Marking the line of the L1 fill in progress among the busy lines that the snoop handler skips would remove the rest (found by reading, not run)
+- the conflict model leaves a write-set Nack untimed for 32 cycles after a fill that follows the line's first store. Sixteen of them covered a probe hold after the fill of a missed drain, which the L1 no longer has, so fewer forwards are timed than the design now allows
 - the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
+- the pipeline model (``make model``) still sends a missed drain again after its fill, where the design writes the store with the install of that fill, so the merge and its abort cases are not explored by it (not run on this revision)
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
