@@ -10,8 +10,7 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``bank_transfer_seed3@verilator``: under Verilator core 1 answered a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8, behind a look held for a missed drain's line. The L1 no longer holds such looks, and the test passes under the simulator with a worst conflicting forward of 4 cycles, but it was not yet rerun under Verilator
-- ``bank_transfer``: under the simulator core 8 answered a conflicting FwdGetS of line 0x3004 with a Nack after 10 cycles, because its look waited behind the look of line 0x300f, which the L1 held for the missed drain of 0x300f after its fill. The L1 no longer holds such looks, and the test passes under the simulator (15 conflicting forwards timed, worst 5 cycles, no ``CauseNackOrder`` restart). Under Verilator it failed first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow, and it was not yet rerun under Verilator
+- ``bank_transfer@verilator``: under Verilator core 0 answers a conflicting FwdGetS of line 0x3003 (accepted in cycle 337) with a Nack after 9 cycles, against the limit of 8, with no other SNP in flight. The transactional Upgrade of that line (sent in cycle 279) was granted in cycle 299 and its CompAck sent in 306, most likely for the ownership request of a store, and the Nack shows W set. The look therefore most likely waited for the L1 fill of the later drain miss of the line, which the L2 answers without a port message and Section 12 of the Interface Specification leaves outside the target. The conflict model times the forward because 38 cycles had passed since the Grant. This was read from the port trace (``+verbose``), and the L1 signals were not traced. The test passes under the simulator (15 conflicting forwards timed, worst 5 cycles), where it failed before the L1 wrote missed drains with their fill
 - ``zipf_mix@simulator``: core 12 reads register 0x134 as 0 at cycles 7898 and 7956 where the conflict model allows 1 to 2. The only Nacked GetS of core 12, which the model takes as surely applied, is the transactional GetS of line 0x3402 (sent in cycle 327, Nack in 350), but core 12 lost a conflict on an Inv accepted in cycle 346 (Ack in 351, restart in 353), so its abort point may come before that Nack (traced with ``+verbose``, the model was not changed). It showed once the L1 wrote missed drains with their fill, which moved the timing of this run
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allows 2 to 3. It showed once the core models' fallback acquire window was made to grow, which moved the timing of this run; the test passes under the simulator, and whether the counter or the model's bound is wrong was not traced
 - run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit while it was failing. With the core models' growing acquire window it passes under Verilator in 36 s when run alone. The later steps (``make elab formal mutants coverage``) were then run on their own on the same tree and took 13.5 minutes. The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
