@@ -10,8 +10,8 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
-- ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 7 Nacks a FwdGetS of 0x300c (accepted in cycle 689) after 10 cycles and core 3 a FwdGetS of 0x300d (accepted in cycle 939) after 11 cycles, 38 and 47 cycles after the Grants of those lines, which is outside the window the conflict model leaves for a fill and a missed drain. The test passed before the drain hold and the probe act change were combined. The ``CauseNackOrder`` restarts of core 2 (cycle 723) and, under Verilator, of core 3 (cycle 732) that the conflict model did not allow were a fault of the model, which took a received Nack only after a snoop decision answered later. Under Verilator the test was not run again with the corrected model, so what it stops on now is not known
+- ``bank_transfer@verilator``: under Verilator core 0 answers a conflicting FwdGetS of line 0x3003 (accepted in cycle 337) with a Nack after 9 cycles, against the limit of 8, with no other SNP in flight. The transactional Upgrade of that line (sent in cycle 279) was granted in cycle 299 and its CompAck sent in 306, most likely for the ownership request of a store, and the Nack shows W set. The look therefore most likely waited for the L1 fill of the later drain miss of the line, which the L2 answers without a port message and Section 12 of the Interface Specification leaves outside the target. The conflict model times the forward because 38 cycles had passed since the Grant. This was read from the port trace (``+verbose``), and the L1 signals were not traced. The test passes under the simulator (15 conflicting forwards timed, worst 5 cycles), where it failed before the L1 wrote missed drains with their fill
+- ``zipf_mix@simulator``: core 12 reads register 0x134 as 0 at cycles 7898 and 7956 where the conflict model allows 1 to 2. The only Nacked GetS of core 12, which the model takes as surely applied, is the transactional GetS of line 0x3402 (sent in cycle 327, Nack in 350), but core 12 lost a conflict on an Inv accepted in cycle 346 (Ack in 351, restart in 353), so its abort point may come before that Nack (traced with ``+verbose``, the model was not changed). It showed once the L1 wrote missed drains with their fill, which moved the timing of this run
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allowed 2 to 3. The model was wrong. It counted as certain the Nack of a transactional GetS of 0x3416 (accepted in cycle 551), although an Inv of 0x340d accepted in cycle 548 was lost (answered Ack in cycle 553), and that abort may be applied before the Nack, which then belongs to an ended transaction and is not counted. The model now counts a Nack as certain only once the transaction is seen active after the Nack could have been applied. With it the test passes under the simulator, and it was not run again under Verilator
 - run time: the last landing run of ``.ci/run`` took 1,972 s on the 8-core CI machine, against an aim of 30 minutes. A run of ``.ci/run`` on a fresh clone of the revision before the present work order and unit build settings, held to two cores of this machine, passed in 6,642 s (12,511 s of CPU), 9 minutes inside CI's limit of 120 minutes. It spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab``, 3.4 minutes in ``make formal``, 26.4 minutes in ``make mutants`` and 4 s in ``make coverage``. Its longest single run was ``random_seed2_sim2`` under the simulator (214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU, and all 83 unit tests passed with them (Section 9 of the Verification Plan). The five mutant rows of ``cru`` and ``l2_mshr`` took 127.8 s of CPU in ``make mutants`` against about 502 s for the builds of their models before, and all were killed. The top-level models keep their settings. Of the top-level tests only ``smoke`` was run with the present runner (it passed under Verilator), on a ``tb_top.f`` model built through ccache, which the runner no longer does for the top level. ``.ci/run`` was not run with the present settings on 2 or on 8 cores, so their effect on its total time is not measured
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
@@ -31,6 +31,8 @@ no failing test yet. Each is a line and a reason.
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - an L1 request of an aborted transaction that the L2 answers from its own copy counts for the restart until the L2 has placed its fill in the four-entry fill queue. With that queue full of fills that each need an L1 victim, the restart could come later than 24 cycles after the abort point (found by reading, not run). A request answered by the fabric stops counting a cycle after its last DAT flit
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
-- a forward of a line whose missed drain has just been filled waits in the L1 probe until that drain has passed its permission check (up to 16 cycles), so it can meet W and answer Nack after more than 8 cycles (9 were seen in ``reset_seed1`` and ``zipf_mix`` under the simulator). Section 12 of the Interface Specification leaves such a forward outside the 8-cycle target, together with one that waits for an L1 fill. That scope was written after those results were seen, and the conflict model leaves a write-set Nack untimed for 32 cycles after a fill that follows the line's first store (``DrainForwardsTimed`` in the model times them again), so fewer forwards are timed than before (in ``zipf_mix`` 8 where there were 10). That rule of the model is narrower than the scope of Section 12. A forward held by the missed drain of a non-transactional store to a read-set line, and a FwdGetX to a line certainly in the read set, are still timed in that window (found by reading, not run)
+- the snoop handler offers one look at a time and keeps offering it while the L1 refuses it, and its round-robin pick does not follow the order of acceptance. A look refused because an L1 fill of its line has not yet installed (from two cycles after the L2 hands over the last beat until the install, longer when the fill first evicts a dirty victim) therefore also holds back the looks of other lines, and a conflicting forward of another line, which Section 12 of the Interface Specification binds to 8 cycles, can be answered later. This is how ``bank_transfer`` failed while the L1 still held the looks of a missed drain's line after its fill, and that hold is gone. Marking the line of the L1 fill in progress among the busy lines that the snoop handler skips would remove the rest (found by reading, not run)
+- the conflict model leaves a write-set Nack untimed for 16 cycles after a fill that follows the line's first store, because the L1 fill of a drain miss that the L2 answers, which writes the store and sets W, is not seen at the ports. A later fill of that kind is not covered by the window, and a forward that waits for it is timed although Section 12 of the Interface Specification leaves it outside the target (``bank_transfer@verilator`` above is most likely such a case)
 - the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
+- the pipeline model (``make model``) still sends a missed drain again after its fill, where the design writes the store with the install of that fill, so the merge and its abort cases are not explored by it (not run on this revision)
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

@@ -164,14 +164,12 @@ outside the read set, which never leaves the L1). The last fill of the line
 must have arrived at least 16 cycles before the forward, because a snoop
 waits for the L1 install of a fill and is then outside the condition of the
 target. A Nack for a write-set line whose Data or Grant arrived after its
-first transactional store is not timed, unless the line is a certain
-read-set member, because its W bit may come from a missed drain that is
-written while the snoop waits for the L1 fill (Section 9 of the Interface
-Specification), and that fill, which can follow an L2 hit after an
-ownership request, is not seen at the ports. The package constant
-``DrainForwardsTimed`` of the model times these Nacks again, for a
-specification that binds a forward held by a missed drain. Cycles in which RSP
-is held by backpressure are not counted.
+first transactional store is not timed for 16 cycles after that arrival,
+unless the line is a certain read-set member, because its W bit may come
+from a missed drain that is written with a later L1 fill of the line
+(Section 9 of the Interface Specification), and that fill, which can follow
+an L2 hit after an ownership request, is not seen at the ports. Cycles in
+which RSP is held by backpressure are not counted.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
