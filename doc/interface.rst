@@ -848,10 +848,12 @@ Probe and load                     A probe (snoop or L2 eviction) locks the line
 Probe and store drain              A drain past its permission check writes before the probe reads the
                                    state, so the probe sees the store. A drain before its check waits and
                                    checks again after the probe. No store is lost.
-Drain miss and snoop after fill    A probe of the line waits from the L1 install of the Data or Grant of a
-                                   missed drain until that drain has passed its permission check, for at
-                                   most 16 cycles, so a snoop sent after the CompAck sees the store. Loads
-                                   of other cores therefore cannot hold a store back.
+Drain miss and snoop after fill    The store of a missed drain is written into its line by the L1 install
+                                   of the Data or Grant that answers the miss, and a probe of the line
+                                   waits for that install, so a snoop sent after the CompAck sees the
+                                   store. Loads of other cores therefore cannot hold a store back. A
+                                   transactional store whose transaction has ended by the install is not
+                                   written.
 Clean-copy push and snoop          The L2 accepts a push only if the line is still owned and in the L1 at
                                    its update stage. A probe cancels a pending push. The store then checks
                                    permission again, so it never writes a line another core holds.
@@ -872,6 +874,10 @@ Abort and arriving fill            The fill is installed without set bits. Its t
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
                                    last DAT flit of such fills (Section 4.5). A fill answered from the L2
                                    can be installed after the restart.
+Received Nack and snoop decision   A Nack relayed on DAT is applied by the requester rules in a cycle from
+                                   the one after its acceptance to 8 cycles after it. A snoop decision
+                                   applied in between acts first, and the Nack then meets the level and
+                                   transaction state that decision left. Either order is valid.
 Abort and Nack retry pending       The retry is cancelled unless the entry holds a non-transactional load
                                    or drain. Transactional loads of the entry are answered ``LdAborted``.
 Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kept without permission. A
@@ -1066,7 +1072,7 @@ Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of i
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data
                                 answers, and ``fab_rsp_ready_i`` high. A forward that waits for an
-                                L1 fill of its line or a missed drain (Section 9) is not bound.
+                                L1 fill of its line (Section 9) is not bound.
 Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
                                 one commit in every 4,000-cycle window
 =============================== ================================================================== =========================

@@ -16,7 +16,8 @@ doc/known_issues.rst is reported but does not fail the run.
 
 Verilator models are built with line, branch and user coverage, and each run
 leaves <build>/coverage/<test>.dat with a manifest holding the digest of its
-sources, which make coverage checks before it merges the data.
+sources, which make coverage checks before it merges the data. Where ccache is
+installed, the unit and directed models are compiled through it.
 """
 
 import argparse
@@ -29,6 +30,7 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -48,19 +50,33 @@ VERILATOR_BUILD = [
 # instance differ by name, so its loops of more than four passes are kept as
 # loops (235 MB of C++ with coverage unrolled, 125 MB kept). The other
 # testbenches run short, and gcc takes half an hour over the task code of the
-# directed testbench at -O1, so they are compiled unoptimized.
+# directed testbench at -O1, so they are compiled unoptimized. The unit
+# testbenches are compiled as one file, because building and loading the
+# precompiled headers into each of their small files took half the CPU time.
 OPTIMIZED_LISTS = ("dv/top/",)
 OPTIMIZED_MAKE = ["--unroll-count", "4",
                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+ONE_FILE_LISTS = ("dv/unit/",)
+ONE_FILE_MAKE = ["-MAKEFLAGS", "VM_PARALLEL_BUILDS=0"]
+# Where ccache is installed, the unoptimized builds compile through it, so the
+# Verilator run-time library is compiled once for each set of flags, not once
+# for each model and mutant. The top-level builds are left out, as nothing of
+# theirs is reused within a run. The cache is CCACHE_DIR, or else build/ccache.
+CCACHE_MAKE = ["-MAKEFLAGS", "OBJCACHE=ccache"]
+CCACHE_DIR = ROOT / "build" / "ccache"
 # Line and branch points of testbenches, checkers and macro models are left
 # out of the build, as make coverage does not count them
 COVERAGE_SCOPE = "dv/coverage_scope.vlt"
 COVERAGE_BUILD = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
 CASES = ROOT / "dv" / "tests" / "cases"
 
-# Seconds assumed for a run that has no time recorded in the build folder
+# Seconds assumed for a build or run that has no time recorded in the build
+# folder: for the top-level testbench, and for any other (a build by the size
+# of its sources, as the directed testbench takes several times a unit's)
 HISTORY = "times.json"
+LONG_BUILD = 900.0
+BUILD_PER_KB = 1.2
 LONG_RUN = 600.0
 SHORT_RUN = 30.0
 
@@ -145,13 +161,14 @@ def read_known_issues():
     return set(re.findall(r"^- ``([^`]+)``", page.read_text(), re.MULTILINE))
 
 
-def run(command, log, timeout, cwd=ROOT):
+def run(command, log, timeout, cwd=ROOT, environment=None):
     """Runs a command into its log; returns exit code, output, wall and CPU seconds."""
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     cpu = 0.0
     with tempfile.TemporaryFile() as capture:
-        process = subprocess.Popen(command, cwd=cwd, stdout=capture, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, cwd=cwd, stdout=capture, stderr=subprocess.STDOUT,
+                                   env=environment)
         note = ""
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -177,17 +194,28 @@ def run(command, log, timeout, cwd=ROOT):
 def build_command(coverage, file_list):
     optimized = file_list.startswith(OPTIMIZED_LISTS)
     return (VERILATOR_BUILD + (OPTIMIZED_MAKE if optimized else PLAIN_MAKE)
+            + (ONE_FILE_MAKE if file_list.startswith(ONE_FILE_LISTS) else [])
             + (COVERAGE_BUILD if coverage else []))
+
+
+def build_environment():
+    """Environment of a model build: ccache's folder where ccache is used."""
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    return environment
 
 
 def verilator_build(key, test, build_root, jobs, coverage):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
-    command = build_command(coverage, test["file_list"]) + ["-j", str(jobs), "-Mdir", str(build),
-                                         "--top-module", test["top"],
-                                         "-f", test["file_list"], "-o", "Vtb"]
-    code, _, seconds, cpu = run(command, log, 3600)
+    cached = shutil.which("ccache") and not test["file_list"].startswith(OPTIMIZED_LISTS)
+    command = (build_command(coverage, test["file_list"])
+               + (CCACHE_MAKE if cached else [])
+               + ["-j", str(jobs), "-Mdir", str(build), "--top-module", test["top"],
+                  "-f", test["file_list"], "-o", "Vtb"])
+    code, _, seconds, cpu = run(command, log, 3600, environment=build_environment())
     if code == 0:
         print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
     return code == 0, build / "Vtb", log, seconds
@@ -246,7 +274,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", choices=["verilator", "simulator", "both"], default="both")
     parser.add_argument("--filter", default=None, help="regular expression on test names")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="parallel builds and runs, by default the cores this process may use")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default="build/test")
@@ -290,26 +319,40 @@ def main():
             for key, group in builds.items()}
     per_build = max(2, args.jobs // 2)
 
-    # Work order: builds first, the longest of the last run (or the largest)
-    # first, then runs, the longest first. A run with no time recorded is
-    # ranked by its testbench, the top level being the longest.
+    # Work order: longest path first. A build ranks by its own time and the
+    # longest run that waits for it, a run by its own time, and ties go to the
+    # larger sum of work. Times are those of the last run in this build folder,
+    # or else the assumed ones above.
     history = read_history(build_root)
     times = dict(history)
+
+    def top_level(test):
+        return test["file_list"].startswith(OPTIMIZED_LISTS)
 
     def expected(test, simulator):
         recorded = history.get(f"{test['name']}@{simulator}")
         if recorded is not None:
             return recorded
-        return LONG_RUN if test["file_list"].startswith(OPTIMIZED_LISTS) else SHORT_RUN
+        return LONG_RUN if top_level(test) else SHORT_RUN
+
+    def build_rank(key):
+        group = builds[key]
+        seconds = history.get(f"build:{group[0]['file_list']}:{group[0]['top']}")
+        if seconds is None:
+            seconds = LONG_BUILD if top_level(group[0]) else BUILD_PER_KB * size[key] / 1000
+        runs = [expected(test, "verilator") for test in group]
+        return (-(seconds + max(runs)), -(seconds + sum(runs)), -size[key])
+
+    def run_rank(test, simulator):
+        return (-expected(test, simulator), 0, 0)
 
     queue = []
     order = itertools.count()
-    for key, group in builds.items():
-        rank = (0, -history.get(f"build:{group[0]['file_list']}:{group[0]['top']}", 0.0), -size[key])
-        heapq.heappush(queue, (rank, next(order), "build", key))
+    for key in builds:
+        heapq.heappush(queue, (build_rank(key), next(order), "build", key))
     if "simulator" in simulators:
         for test in tests:
-            heapq.heappush(queue, ((1, -expected(test, "simulator"), 0), next(order), "run",
+            heapq.heappush(queue, (run_rank(test, "simulator"), next(order), "run",
                                    (test, "simulator", None)))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -342,7 +385,7 @@ def main():
                     if not ok:
                         report(test, "verilator", False, log, 0.0, 0.0, "build failed")
                         continue
-                    heapq.heappush(queue, ((1, -expected(test, "verilator"), 0), next(order), "run",
+                    heapq.heappush(queue, (run_rank(test, "verilator"), next(order), "run",
                                            (test, "verilator", binary)))
                 if not ok:
                     print(f"BUILD FAILED {first['file_list']} ({log})", flush=True)
