@@ -251,8 +251,10 @@ Testbench           Tests                            Checks
                     ``l1m_abort_retry``,             before its delay (at exactly its delay in
                     ``l1m_drain_wake``,              ``l1m_backoff_growth``), a drain taken by an
                     ``l1m_backpressure``,            entry of its line that asks for write
-                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``)
-                    ``l1m_drain_merge``
+                    ``l1m_backoff_growth``,          permission (``l1m_drain_merge``), requests of
+                    ``l1m_drain_merge``              ended transactions handed back by the L2 or
+                                                     taken back from the request register, and the
+                                                     fill status of an ended transaction
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
@@ -446,6 +448,11 @@ Tests                                            Case
 ``abort_many_fills``                             restart after an ABORT with eight fills answered
                                                  back to back, faster than the L1 installs them
 ``abort_many_fills_victims``                     the same with a dirty L1 victim for every fill
+``abort_hits_behind_fills``                      restart after an ABORT with five L2 hits of the
+                                                 transaction waiting behind a full L2 fill queue
+                                                 whose fills each evict an M line from the L1
+``abort_misses_behind_fills``                    the same with L2 misses, which must not reach
+                                                 REQ after the abort
 ``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
 ================================================ ==================================================
 
