@@ -514,6 +514,14 @@ invalidate. A line that had W set is answered from the L2 copy. Any other
 line is answered as a forward without conflict, with the L1 data when the L1
 holds it in M.
 
+The handler compares no epoch. Each entry has a live flag, which is set by
+its lookup pass and cleared when the transaction's active flag falls. The R,
+W and tracked bits of an entry's results count for a conflict only while its
+flag is set and a transaction is active, so results that wait across any
+number of commits and aborts, 256 among them, never match a later
+transaction. An entry whose decision aborted the transaction proceeds once
+the active flag has fallen.
+
 7. Transaction Control
 ======================
 
@@ -664,7 +672,7 @@ Writeback lines and flags (8 x 45)     L2 MSHRs       360       flops
 Put read stage beat                    L2 MSHRs       256       flops
 Snoop answer slots (4 x 512)           snoop handler  2,048     flops
 Snoop entries (8 x 60)                 snoop handler  480       flops
-Snoop entry fields and epochs          snoop handler  304       flops
+Snoop entry fields and flags           snoop handler  184       flops
 ====================================== ============== ========= =============
 
 No flop array is above the limit. The writeback line data is exactly at it,

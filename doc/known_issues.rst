@@ -25,7 +25,6 @@ built".
 The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
-- the snoop handler still compares 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on its snoop entries not waiting across 256 epochs. It was not checked (found by reading, not run). The L1 MSHRs and the store buffer mark ended work by flags instead
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts; the Nack-received, retry and stall counters are therefore checked against a range
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run, on the final RTL, met 2.5 ns by 80.3 ps at full size (L2 P2 operation register into the snoop act register) and 59.2 ps at layout size, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, an earlier one by 8.5 ps and 23.7 ps, and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it

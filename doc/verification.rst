@@ -247,7 +247,8 @@ Testbench           Tests                            Checks
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
-                    ``l2_directed``                  DR-1 to DR-10 at unit level, one SNP per cycle
+                    ``l2_directed``                  DR-1 to DR-10 at unit level, one SNP per cycle,
+                                                     an L1 look answered 256 epochs late
 ``tb_l2_mshr``      ``l2m_mixed``, ``l2m_sparse``,   request and writeback entries, REQ fields, Nacks,
                     ``l2m_contended``,               stale Puts, DAT stalls, random initial state
                     ``l2m_nack_heavy``,
@@ -749,10 +750,16 @@ No wait-for cycle of two or three cores      three CRUs on one fabric       prov
                                                                             MSHR stall lagging its Nack
                                                                             by any number of cycles
 No core reads a write-set line before commit snoop handler, one-line L1     bounded, depth 18, passes
+No lookup of an ended transaction is decided snoop handler, one-line L1     bounded, depth 18, passes
 No Nacked request is lost or duplicated      two L1 MSHR entries with an L2 proved, abc pdr
                                              and pipeline environment
 An abort leaves no speculative data visible  abort engine, reduced L1       proved, abc pdr
 ============================================ ============================== ==============================
+
+The snoop harness moves the epoch by a free amount at each commit or abort,
+so a transaction can run under the epoch value of an earlier one. With the
+entries' live flags replaced by the former compare of stored 8-bit epochs,
+the decision property fails at step 6.
 
 The wait-for proof leaves the delay from a Nack to the L1 MSHRs' stall free.
 It relies on the L2 MSHRs' pending mark, which holds the stall from the

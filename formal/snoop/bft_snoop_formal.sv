@@ -25,6 +25,7 @@ module bft_snoop_formal
   input level_t   cru_level,
   input logic     tx_begin,
   input logic     tx_commit,
+  input epoch_t   epoch_step,
   input logic     tx_store,
   input logic     evict_new,
   input logic     evict_on_x,
@@ -172,13 +173,15 @@ module bft_snoop_formal
   assign abort_fire  = decide_valid && decision.abort_self;
   assign commit_fire = active_q && tx_commit && !decide_valid;
 
+  // The epoch moves by a free amount at each end, which stands for any number
+  // of short transactions in between, 256 of them included
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       epoch_q  <= '0;
     end else if (abort_fire || commit_fire) begin
       active_q <= 1'b0;
-      epoch_q  <= epoch_q + 1'b1;
+      epoch_q  <= epoch_q + epoch_step;
     end else if (!active_q && tx_begin) begin
       active_q <= 1'b1;
     end
@@ -407,6 +410,33 @@ module bft_snoop_formal
     !(hands_x_away && x_write_q && active_q));
 
   no_speculative_data : assert property (@(posedge clk) !speculative_out);
+
+  // ===========================================================================
+  // Lookups of an ended transaction never ask for a decision
+  // ===========================================================================
+
+  logic [1:0] look_current_q;
+  logic       ended_q;
+  epoch_t     ended_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_current_q <= '0;
+      ended_q        <= 1'b0;
+    end else if (abort_fire || commit_fire) begin
+      look_current_q <= '0;
+      ended_q        <= 1'b1;
+      ended_epoch_q  <= epoch_q;
+    end else if (look_valid && look_ready) begin
+      look_current_q[look.line == LineY] <= 1'b1;
+    end
+  end
+
+  decide_from_current_look : assert property (@(posedge clk)
+    !(rst_n && decide_valid && (look_current_q == '0)));
+
+  decide_under_reused_epoch : cover property (@(posedge clk)
+    rst_n && decide_valid && ended_q && (epoch_q == ended_epoch_q));
 
   // Reachability of the abort and Nack answers for line X
   logic aborted_q;

@@ -1,6 +1,7 @@
 # Snoop handler with a one-line L1: no Ack or AckData hands line X away while
-# its W bit is set in an active transaction, and no AckData carries data
-# marked speculative. Bounded: 18 cycles from reset.
+# its W bit is set in an active transaction, no AckData carries data marked
+# speculative, and no lookup of an ended transaction asks for a decision.
+# Bounded: 18 cycles from reset.
 [tasks]
 bmc
 cover

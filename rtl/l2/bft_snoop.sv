@@ -11,7 +11,7 @@ module bft_snoop
   input  logic                        init_done_i,
   input  core_id_t                    core_id_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the active flag and the epoch are needed here
+  // Only the active flag is needed here
   input  tx_state_t                   tx_state_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -105,7 +105,7 @@ module bft_snoop
   logic [SnpEntries-1:0]  valid_q;
   request_t               req_q [SnpEntries];
   logic [SnpEntries-1:0]  after_q [SnpEntries];
-  epoch_t [SnpEntries-1:0] epoch_q;
+  logic [SnpEntries-1:0]  live_q;
   l2_result_t             l2_q [SnpEntries];
   logic [SnpEntries-1:0]  l1_hit_q;
   logic [SnpEntries-1:0]  l1_read_q;
@@ -134,7 +134,6 @@ module bft_snoop
   logic [1:0]             beats_q [SnpEntries];
   level_t                 nack_level_q [SnpEntries];
   probe_lock_t            lock_q [SnpEntries];
-  epoch_t                 abort_epoch_q [SnpEntries];
   logic [SnpDataSlots-1:0] slot_busy_q;
   beat_t                  slot_data_q [SnpDataSlots][BeatsPerLine];
 
@@ -323,6 +322,28 @@ module bft_snoop
   end
 
   // ===========================================================================
+  // Transaction of each lookup
+  // ===========================================================================
+
+  logic active_last_q;
+  logic tx_end;
+
+  // The L1 and L2 results of an entry count only for the transaction running
+  // at its lookup. The flag falls at the next commit or abort point and is not
+  // raised again, so results held across any number of epochs never match.
+  assign tx_end = active_last_q && !tx_state_i.active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_last_q <= 1'b0;
+      live_q        <= '0;
+    end else begin
+      active_last_q <= tx_state_i.active;
+      live_q        <= ((tx_end ? '0 : live_q) & ~new_entry) | lookup_fire;
+    end
+  end
+
+  // ===========================================================================
   // S3: conflict check and decision
   // ===========================================================================
 
@@ -344,7 +365,7 @@ module bft_snoop
       tracked[entry]    = l2_arrive[entry] ? (l2p_snp_look_i.hit && l2p_snp_look_i.tracked)
                                            : (l2_q[entry].hit && l2_q[entry].tracked);
       is_evict[entry]   = req_q[entry].kind == KindEvict;
-      bits_live[entry]  = tx_state_i.active && (tx_state_i.epoch == epoch_q[entry]);
+      bits_live[entry]  = tx_state_i.active && live_q[entry];
       unique case (req_q[entry].kind)
         KindFwdGetS: conflict[entry] = l1_hit_q[entry] && l1_write_q[entry];
         KindEvict:   conflict[entry] = l1_hit_q[entry]
@@ -407,8 +428,7 @@ module bft_snoop
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      proceed[entry] = decided_q[entry]
-                    && !(abort_wait_q[entry] && (tx_state_i.epoch == abort_epoch_q[entry]));
+      proceed[entry] = decided_q[entry] && !(abort_wait_q[entry] && tx_state_i.active);
     end
   end
 
@@ -754,9 +774,6 @@ module bft_snoop
       if (new_entry[entry]) begin
         req_q[entry] <= new_req;
       end
-      if (lookup_fire[entry]) begin
-        epoch_q[entry] <= tx_state_i.epoch;
-      end
       if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
         l2_q[entry] <= '{
           hit:     l2p_snp_look_i.hit,
@@ -773,8 +790,7 @@ module bft_snoop
         l1_modified_q[entry] <= l1_snp_look_i.hit && (l1_snp_look_i.state == MesiM);
       end
       if (cru_decide[entry]) begin
-        nack_level_q[entry]  <= cru_snp_decide_i.nack_level;
-        abort_epoch_q[entry] <= tx_state_i.epoch;
+        nack_level_q[entry] <= cru_snp_decide_i.nack_level;
       end
     end
   end

@@ -37,7 +37,9 @@ module bft_snoop_chk
   input logic [SnpEntries-1:0]       locked_q,
   input logic [SnpEntries-1:0]       l1_hit_q,
   input logic [SnpEntries-1:0]       l1_write_q,
-  input epoch_t [SnpEntries-1:0]     epoch_q,
+  input logic [SnpEntries-1:0]       live_q,
+  input logic [SnpEntries-1:0]       lookup_fire,
+  input snp_idx_t                    cru_idx,
   input snp_idx_t                    choice_idx,
   input logic                        choice_compack
 );
@@ -153,10 +155,9 @@ module bft_snoop_chk
   // No other core reads a write-set line before commit
   // ===========================================================================
 
-  // The line was seen with W set by its look, in the epoch still running
+  // The line was seen with W set by its look, in the transaction still running
   function automatic logic write_live(snp_idx_t idx);
-    return l1_hit_q[idx] && l1_write_q[idx] && tx_state_i.active
-        && (tx_state_i.epoch == epoch_q[idx]);
+    return l1_hit_q[idx] && l1_write_q[idx] && tx_state_i.active && live_q[idx];
   endfunction
 
   no_answer_over_write_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -165,6 +166,48 @@ module bft_snoop_chk
 
   no_speculative_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_l1_act_valid_o && snp_l1_act_o.read_data |-> !write_live(snp_l1_act_o.tag));
+
+  // ===========================================================================
+  // Results of an ended transaction never match
+  // ===========================================================================
+
+  // Epoch advances are counted here without wrapping, apart from the flag of
+  // the design, so a lookup that is 256 epochs old is told apart
+  logic [31:0] epochs_q;
+  logic [31:0] look_epochs_q [SnpEntries];
+  epoch_t      epoch_seen_q;
+  logic        epoch_step;
+  logic [31:0] epochs_now;
+
+  assign epoch_step = tx_state_i.epoch != epoch_seen_q;
+  assign epochs_now = epochs_q + (epoch_step ? 32'd1 : 32'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epochs_q     <= '0;
+      epoch_seen_q <= '0;
+    end else begin
+      epochs_q     <= epochs_now;
+      epoch_seen_q <= tx_state_i.epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      if (lookup_fire[entry]) begin
+        look_epochs_q[entry] <= epochs_now;
+      end
+    end
+  end
+
+  decide_only_current_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_cru_decide_valid_o |-> look_epochs_q[cru_idx] == epochs_now);
+
+  for (genvar entry = 0; entry < SnpEntries; entry++) begin : g_live
+    live_only_current_lookup : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[entry] && live_q[entry] && tx_state_i.active
+      |-> look_epochs_q[entry] == epochs_now);
+  end
 
 endmodule
 

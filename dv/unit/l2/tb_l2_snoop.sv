@@ -49,6 +49,7 @@ module tb_l2_snoop;
   l2_fill_kind_e forced_answer [line_addr_t];
   mesi_e       forced_state [line_addr_t];
   bit          hold_l1_fill;
+  bit          hold_look;
   req_kind_e   last_alloc [line_addr_t];
   bit          trace_on;
 
@@ -532,6 +533,8 @@ module tb_l2_snoop;
   line_data_t  push_data;
   probe_look_rsp_t look_rsp_next;
   bit          look_rsp_pending;
+  bit          look_held;
+  probe_look_rsp_t held_look;
   probe_act_rsp_t  act_rsp_next;
   bit          act_rsp_pending;
   line_addr_t  probe_line [SnpEntries];
@@ -581,6 +584,7 @@ module tb_l2_snoop;
     push_busy        = 0;
     own_busy         = 0;
     look_rsp_pending = 0;
+    look_held = 0;
     act_rsp_pending  = 0;
     rsp_second       = 0;
     tx_active        = 0;
@@ -979,8 +983,17 @@ module tb_l2_snoop;
           rsp.write_set = l1[line].write_set;
         end
         l1_locks[line] = l1_locked(line) ? l1_locks[line] + 1 : 1;
+        if (hold_look) begin
+          held_look = rsp;
+          look_held = 1;
+        end else begin
+          l1_snp_look_valid <= 1'b1;
+          l1_snp_look       <= rsp;
+        end
+      end else if (look_held && !hold_look) begin
         l1_snp_look_valid <= 1'b1;
-        l1_snp_look       <= rsp;
+        l1_snp_look       <= held_look;
+        look_held = 0;
       end
 
       // Gang operations of the cycle that ends now
@@ -1710,6 +1723,38 @@ module tb_l2_snoop;
     stall_pct = 20;
   endtask
 
+  // The L1 look of a FwdGetS that met W is answered 256 epochs later, in a
+  // transaction running under the same epoch value, and must not conflict
+  task automatic test_epoch_wrap();
+    line_addr_t  line;
+    int unsigned decides;
+    epoch_t      start;
+    stall_pct = 0;
+    line = line_at(12, 30);
+    fetch(line, ReqGetX, MesiE);
+    tx_begin();
+    store(line, 1'b1);
+    start        = tx_epoch;
+    decides      = stat_decides;
+    cru_nack_pct = 100;
+    hold_look    = 1;
+    snoop(MsgFwdGetS, line, 1'b1);
+    while (!look_held) @(negedge clk);
+    tx_commit();
+    for (int round = 1; round < 256; round++) begin
+      tx_begin();
+      tx_commit();
+    end
+    expect_that(tx_epoch == start, "epoch did not come back to its value");
+    tx_begin();
+    hold_look = 0;
+    wait_answer(line);
+    expect_that(stat_decides == decides, "look of an ended transaction taken as current");
+    expect_that(answer_msg[line] == MsgAckData, "FwdGetS of an M line not answered with data");
+    tx_commit();
+    stall_pct = 20;
+  endtask
+
   // One Inv per cycle to lines not held, with RSP and the L1 always ready
   task automatic test_inv_rate();
     longint unsigned first;
@@ -1896,6 +1941,7 @@ module tb_l2_snoop;
     mid_reset    = 0;
     auto_home    = 1;
     hold_l1_fill = 0;
+    hold_look    = 0;
     tx_epoch     = '0;
     decide_nacks = 0;
     worst_conflict_latency = 0;
@@ -1958,6 +2004,8 @@ module tb_l2_snoop;
       test_dr10(1'b0);
       $display("DR-2 stale hint");
       test_dr2();
+      $display("Look held across 256 epochs");
+      test_epoch_wrap();
       $display("SNP rate");
       test_inv_rate();
       $display("Fill into a set with every way pinned");
