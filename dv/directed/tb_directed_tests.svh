@@ -621,6 +621,117 @@
   endtask
 
   // ===========================================================================
+  // SR-5 two conflicting forwards among data answers
+  // ===========================================================================
+
+  // Cycles in which two conflicting answers wait for RSP together
+  int two_urgent_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      two_urgent_cycles <= 0;
+    end else if ($countones(u_dut.u_snoop.u_rsp.urgent_ready) > 1) begin
+      two_urgent_cycles <= two_urgent_cycles + 1;
+    end
+  end
+
+  // Two lines of the transaction are forwarded back to back after forwards of
+  // modified lines and Invs of lines not held, at several offsets, so that in
+  // some rounds the first answer waits for the second beat of a data answer
+  // and both conflicting answers wait for RSP in one cycle. The Invs take no
+  // answer slot, which keeps SNP open. The first line has R set and is
+  // Nacked. The second is Nacked too, or with abort_second it has W set, its
+  // requester is non-transactional, and the L2 copy is answered after the
+  // abort. Modified lines are forwarded after them as well.
+  task automatic sr5_two_conflict_latency(bit abort_second);
+    int worst = 0;
+
+    for (int round = 0; round < 32; round++) begin
+      int         lead   = 1 + round % 4;
+      int         spacer = round / 4;
+      line_addr_t owned [6];
+      line_data_t value [6];
+      line_addr_t absent [8];
+      line_addr_t target [2];
+      line_data_t target_value [2];
+      int         number [2];
+      int         accepted [2];
+      int         latency [2];
+      message_t   answer;
+      int         next;
+
+      for (int k = 0; k < 8; k++) absent[k] = line_at(900 + 8 * round + k, k);
+      for (int k = 0; k < 6; k++) begin
+        word_t stored = {16'h5E52, 8'(round), 8'(k), 32'h0000_0001};
+        owned[k] = line_at(200 + 12 * round + k, k);
+        fetch_line(owned[k], "owned line");
+        store(word_at(owned[k], 0), stored, 1'b0);
+        value[k] = with_word(memory_of(owned[k]), 0, stored);
+      end
+      for (int i = 0; i < 2; i++) begin
+        target[i] = line_at(206 + 12 * round + i, 10 + i);
+        fetch_line(target[i], "target line");
+        target_value[i] = memory_of(target[i]);
+      end
+      drain_wait();
+      command_expect(CmdBegin, CmdOk, 1, "begin");
+      load_expect(word_at(target[0], 1), 1'b1, word_of(target_value[0], 1), "read set");
+      if (abort_second) begin
+        store(word_at(target[1], 0), {16'h5E52, 8'(round), 8'hFF, 32'h0000_0001}, 1'b1);
+      end else begin
+        load_expect(word_at(target[1], 1), 1'b1, word_of(target_value[1], 1), "read set");
+      end
+      tick(10);
+
+      next = 0;
+      for (int k = 0; k < lead; k++) void'(send_snp(MsgFwdGetX, owned[next++], HigherId, '0, 1'b0));
+      for (int k = 0; k < spacer; k++) void'(send_snp(MsgInv, absent[k], HigherId, '0, 1'b0));
+      number[0] = send_snp(MsgFwdGetX, target[0], HigherId, '0, 1'b1);
+      number[1] = send_snp(MsgFwdGetX, target[1], HigherId, '0, !abort_second);
+      while (next < 6) void'(send_snp(MsgFwdGetX, owned[next++], HigherId, '0, 1'b0));
+
+      for (int i = 0; i < 2; i++) begin
+        wait_snp_accepted(number[i], accepted[i]);
+        expect_rsp(target[i], answer);
+        latency[i] = answer.cycle - accepted[i];
+        worst      = (latency[i] > worst) ? latency[i] : worst;
+        if (latency[i] > int'(SnoopLimit)) begin
+          fail($sformatf("round %0d: conflicting forward %0d answered after %0d cycles", round, i,
+                         latency[i]));
+        end
+        if (i == 1 && abort_second) begin
+          if (answer.msg != MsgAckData || answer.data != target_value[1]) begin
+            fail($sformatf("round %0d: aborting answer %s", round, msg_text(answer)));
+          end
+        end else if (answer.msg != MsgNack || answer.level != lvl(32)) begin
+          fail($sformatf("round %0d: conflict %0d answered %s", round, i, msg_text(answer)));
+        end
+        home_after_snoop(answer, MsgFwdGetX);
+      end
+      $display("SR-5 round %0d, %0d forwards and %0d Invs ahead: answered after %0d and %0d cycles",
+               round, lead, spacer, latency[0], latency[1]);
+
+      for (int k = 0; k < spacer; k++) expect_answer(absent[k], MsgAck, answer, "Inv");
+      for (int k = 0; k < 6; k++) begin
+        expect_answer(owned[k], MsgAckData, answer, "FwdGetX");
+        if (answer.data != value[k] || answer.state != MesiM) fail($sformatf("FwdGetX answer %0d", k));
+        home_after_snoop(answer, MsgFwdGetX);
+      end
+      if (abort_second) begin
+        expect_restart(CauseConflictNtx, "non-transactional writer");
+      end else begin
+        command_expect(CmdCommit, CmdOk, 0, "commit");
+      end
+      check_quiet("sr5 two conflicts");
+    end
+    $display("SR-5: two conflicting forwards, worst answer %0d cycles after SNP acceptance (limit %0d), %0d cycles with both answers waiting",
+             worst, SnoopLimit, two_urgent_cycles);
+    if (!abort_second && two_urgent_cycles == 0) begin
+      fail("no round had both conflicting answers waiting in one cycle");
+    end
+  endtask
+
+  // ===========================================================================
   // SR-1 store drain and FwdGetX on one line
   // ===========================================================================
 
@@ -1184,6 +1295,8 @@
       "dr10_conflict_latency":     dr10_conflict_latency(1'b0);
       "sr5_conflict_data_latency": dr10_conflict_latency(1'b1);
       "sr5_conflict_l1_data_latency": sr5_conflict_l1_data_latency();
+      "sr5_two_conflict_nack":     sr5_two_conflict_latency(1'b0);
+      "sr5_two_conflict_abort":    sr5_two_conflict_latency(1'b1);
       "sr1_drain_vs_fwdgetx":      sr1_drain_vs_fwdgetx();
       "sr3_snoop_waits_fill":      sr3_snoop_waits_fill();
       "sr4_nested_begin_abort":    sr4_nested_begin_abort();
