@@ -504,10 +504,15 @@ only while a writeback entry is free (Section 5.4). At each message boundary
 on RSP the answers of conflicting forwards go first, then answers without
 data, then the other data answers. In the cycle before the L1 data of a
 conflicting forward arrives, no other data answer is started, so that the
-conflicting answer finds a boundary. The handler has 8 snoop entries and 4
-data answer slots, and an Inv takes no slot. SNP is held while every entry or
-every slot is in use, and in a cycle in which an L2 eviction enters. CompAck
-from the L2 MSHRs is merged into RSP at message boundaries.
+conflicting answer finds a boundary. Conflicting answers go in entry order.
+Two of them are ready in one cycle only when a Nack has waited for the second
+beat of a data answer while the next decision was taken, because the CRU
+takes one decision per cycle and an abort ends the transaction before the
+aborting answer is ready. The later one then waits a cycle. The handler has
+8 snoop entries and 4 data answer slots, and an Inv takes no slot. SNP is
+held while every entry or every slot is in use, and in a cycle in which an L2
+eviction enters. CompAck from the L2 MSHRs is merged into RSP at message
+boundaries.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other

@@ -29,7 +29,7 @@ no failing test yet. Each is a line and a reason.
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run, on the final RTL, met 2.5 ns by 80.3 ps at full size (L2 P2 operation register into the snoop act register) and 59.2 ps at layout size, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, an earlier one by 8.5 ps and 23.7 ps, and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - an L1 request of an aborted transaction that the L2 answers from its own copy counts for the restart until the L2 has placed its fill in the four-entry fill queue. With that queue full of fills that each need an L1 victim, the restart could come later than 24 cycles after the abort point (found by reading, not run). A request answered by the fabric stops counting a cycle after its last DAT flit
-- the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
+- the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), which was found by reading and not run. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - a forward of a line whose missed drain has just been filled waits in the L1 probe until that drain has passed its permission check (up to 16 cycles), so it can meet W and answer Nack after more than 8 cycles (9 were seen in ``reset_seed1`` and ``zipf_mix`` under the simulator). Section 12 of the Interface Specification leaves such a forward outside the 8-cycle target, together with one that waits for an L1 fill. That scope was written after those results were seen, and the conflict model leaves a write-set Nack untimed for 32 cycles after a fill that follows the line's first store, so fewer forwards are timed than before (in ``zipf_mix`` 8 where there were 10)
 - the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
