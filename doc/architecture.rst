@@ -479,8 +479,11 @@ S6    data beat 1
 ===== ===================================================================================
 
 The L1 look and the L2 lookup pass are offered together, and only when both
-are ready. Lookup passes go ahead of update passes at P0, which cannot starve
-because each entry makes one lookup. The conflict decision is made in the
+are ready. The L1 and the pipeline refuse lookups of single lines (a line
+with an L1 fill or a missed drain in progress, a same-set pass), so the
+lookup pick moves to the next waiting entry in every cycle, and a refused
+line holds back no other. Lookup passes go ahead of update passes at P0,
+which cannot starve because each entry makes one lookup. The conflict decision is made in the
 cycle the L2 result arrives, and the CRU is called only on a conflict. Ack and
 Nack may leave before the L1 act while the L1 line stays locked, and so may
 the AckData of a forward whose L1 copy was not M at the look, or had W set

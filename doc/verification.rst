@@ -248,7 +248,8 @@ Testbench           Tests                            Checks
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
                     ``l2_directed``                  DR-1 to DR-10 at unit level, one SNP per cycle,
-                                                     an L1 look answered 256 epochs late
+                                                     a conflicting forward behind a look the L1
+                                                     refuses, an L1 look answered 256 epochs late
 ``tb_l2_mshr``      ``l2m_mixed``, ``l2m_sparse``,   request and writeback entries, REQ fields, Nacks,
                     ``l2m_contended``,               stale Puts, DAT stalls, random initial state
                     ``l2m_nack_heavy``,

@@ -233,13 +233,16 @@ module bft_snoop
     end
   end
 
+  // The pick moves on in every cycle, also when its look or pass is refused.
+  // The L1 and the L2 pipeline hold lookups of single lines (a missed drain, a
+  // fill, a same-set pass), and such a line must not hold back the others.
   bft_rr_arb #(
     .Num (SnpEntries)
   ) u_lookup_arb (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .req_i     (lookup_ready),
-    .advance_i (lookup_fire != '0),
+    .advance_i (lookup_ready != '0),
     .gnt_o     (lookup_pick)
   );
 

@@ -112,6 +112,9 @@ module tb_l2_snoop;
   fab_flit_t       snp_fab_rsp;
   logic            snp_l1_look_valid;
   logic            l1_snp_look_ready;
+  logic            look_ready_draw;
+  logic            look_block;
+  line_addr_t      look_block_line;
   probe_look_t     snp_l1_look;
   logic            l1_snp_look_valid;
   probe_look_rsp_t l1_snp_look;
@@ -371,6 +374,10 @@ module tb_l2_snoop;
     ac_gang.abort_clear   = abort_now || decide_abort;
   end
 
+  // The L1 refuses looks of one line, as it does for a missed drain
+  assign l1_snp_look_ready = look_ready_draw
+                          && !(look_block && (snp_l1_look.line == look_block_line));
+
   // Conflict decision: combinational like the CRU
   bit     cru_nack_draw;
   level_t cru_level_draw;
@@ -601,7 +608,7 @@ module tb_l2_snoop;
     l2m_l2p_wb_ready      <= 1'b0;
     fab_snp_valid         <= 1'b0;
     fab_snp_rsp_ready     <= 1'b0;
-    l1_snp_look_ready     <= 1'b0;
+    look_ready_draw       <= 1'b0;
     l1_snp_look_valid     <= 1'b0;
     l1_snp_act_ready      <= 1'b0;
     l1_snp_act_valid      <= 1'b0;
@@ -1084,7 +1091,7 @@ module tb_l2_snoop;
       l2m_l2p_alloc_ready <= !chance(stall_pct) && (stub_free_count > 1);
       l2m_l2p_wb_ready  <= !chance(stall_pct) && (wb_free_count > 1);
       fab_snp_rsp_ready <= !chance(stall_pct);
-      l1_snp_look_ready <= !chance(stall_pct) && (locked_count() < 4);
+      look_ready_draw   <= !chance(stall_pct) && (locked_count() < 4);
       l1_snp_act_ready  <= !chance(stall_pct);
       cru_nack_draw     <= chance(cru_nack_pct);
       cru_level_draw    <= '{valid: 1'b1, value: 6'($urandom_range(63, 0))};
@@ -1755,6 +1762,52 @@ module tb_l2_snoop;
     stall_pct = 20;
   endtask
 
+  // A conflicting forward behind a forward whose look the L1 refuses. Invs
+  // of lines not held go first, so that each round meets other entries and
+  // another lookup pick order.
+  task automatic test_look_block();
+    line_addr_t held;
+    line_addr_t target;
+    line_addr_t absent;
+    int unsigned worst;
+    stall_pct = 0;
+    worst     = 0;
+    for (int round = 0; round < 6; round++) begin
+      held   = line_at(13, 31 + 2 * round);
+      target = line_at(14, 32 + 2 * round);
+      fetch(held, ReqGetX, MesiE);
+      fetch(target, ReqGetS, MesiE);
+      tx_begin();
+      @(negedge clk);
+      l1[target].read_set = 1'b1;
+      cru_nack_pct        = 100;
+      look_block_line     = held;
+      look_block          = 1'b1;
+      for (int index = 0; index < round; index++) begin
+        absent = line_at(15, 80 + 8 * round + index);
+        void'(truth_of(absent));
+        snoop(MsgInv, absent, 1'b0);
+      end
+      snoop(MsgFwdGetS, held, 1'b1);
+      snoop(MsgFwdGetX, target, 1'b1);
+      wait_answer(target);
+      worst = (answer_latency[target] > worst) ? answer_latency[target] : worst;
+      expect_that(answer_latency[target] <= 8,
+                  $sformatf("round %0d: conflicting forward held behind a refused look", round));
+      expect_that(answer_msg[target] == MsgNack, "wrong conflict answer");
+      look_block = 1'b0;
+      wait_answer(held);
+      expect_that(answer_msg[held] == MsgAckData, "FwdGetS of an owned line not answered with data");
+      for (int index = 0; index < round; index++) begin
+        wait_answer(line_at(15, 80 + 8 * round + index));
+      end
+      tx_commit();
+    end
+    $display("conflicting forward behind a refused look: first RSP flit %0d cycles after acceptance at worst",
+             worst);
+    stall_pct = 20;
+  endtask
+
   // One Inv per cycle to lines not held, with RSP and the L1 always ready
   task automatic test_inv_rate();
     longint unsigned first;
@@ -1942,6 +1995,8 @@ module tb_l2_snoop;
     auto_home    = 1;
     hold_l1_fill = 0;
     hold_look    = 0;
+    look_block   = 1'b0;
+    look_block_line = '0;
     tx_epoch     = '0;
     decide_nacks = 0;
     worst_conflict_latency = 0;
@@ -2004,6 +2059,8 @@ module tb_l2_snoop;
       test_dr10(1'b0);
       $display("DR-2 stale hint");
       test_dr2();
+      $display("Look refused for one line");
+      test_look_block();
       $display("Look held across 256 epochs");
       test_epoch_wrap();
       $display("SNP rate");
