@@ -289,7 +289,9 @@ module tb_l2_snoop;
   int unsigned l1_locks [line_addr_t];
 
   // Transaction model; the pulses are also driven in the cycle of an abort
-  // decision, as the abort and commit engine does
+  // decision, as the abort and commit engine does. The epoch advances only
+  // when a pulse ends an active transaction, as in the CRU, so a capacity
+  // abort that comes after a commit leaves it alone.
   bit      tx_active;
   bit      tx_live;
   epoch_t  tx_epoch;
@@ -1013,7 +1015,7 @@ module tb_l2_snoop;
           l1[line].write_set = 1'b0;
         end
         tx_active <= 1'b0;
-        tx_epoch  <= tx_epoch + 1'b1;
+        tx_epoch  <= tx_epoch + (tx_active ? 1'b1 : 1'b0);
         stat_commits++;
       end else if (ac_gang.abort_clear) begin
         foreach (l1[line]) begin
@@ -1025,7 +1027,7 @@ module tb_l2_snoop;
           end
         end
         tx_active <= 1'b0;
-        tx_epoch  <= tx_epoch + 1'b1;
+        tx_epoch  <= tx_epoch + (tx_active ? 1'b1 : 1'b0);
         stat_aborts++;
       end
       commit_now <= 1'b0;
