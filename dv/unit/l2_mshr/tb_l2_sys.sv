@@ -1469,7 +1469,8 @@ module tb_l2_sys;
         l1_snp_look       <= rsp;
       end
 
-      // Gang operations of the cycle that ends now
+      // Gang operations of the cycle that ends now. The epoch advances only
+      // when a pulse ends an active transaction, as in the CRU.
       if (ac_gang.commit_clear) begin
         foreach (l1[line]) begin
           if (l1[line].write_set) begin
@@ -1479,7 +1480,7 @@ module tb_l2_sys;
           l1[line].write_set = 1'b0;
         end
         tx_active <= 1'b0;
-        tx_epoch  <= tx_epoch + 1'b1;
+        tx_epoch  <= tx_epoch + (tx_active ? 1'b1 : 1'b0);
         tracked_sure.delete();
         tracked_maybe.delete();
         stat_commits++;
@@ -1493,7 +1494,7 @@ module tb_l2_sys;
           end
         end
         tx_active <= 1'b0;
-        tx_epoch  <= tx_epoch + 1'b1;
+        tx_epoch  <= tx_epoch + (tx_active ? 1'b1 : 1'b0);
         tracked_sure.delete();
         tracked_maybe.delete();
         stat_aborts++;
