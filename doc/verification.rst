@@ -421,9 +421,9 @@ Tests                                            Case
 ``sr5_conflict_l1_data_latency``                 SR-5 with the answer from the L1, behind eight
                                                  forwards of lines held M
 ``sr5_two_conflict_nack``                         SR-5 with two conflicting forwards back to back
-                                                 after forwards of M lines and Invs, both Nacked,
-                                                 both answers waiting for RSP in one cycle at
-                                                 least once
+                                                 after forwards of E or M lines and Invs, both
+                                                 Nacked, both answers waiting for RSP in one
+                                                 cycle at least once
 ``sr5_two_conflict_abort``                       the same with the second answered from the L2
                                                  copy after the abort
 ``corner_nack_underflow`` and four more          the corner cases of Section 3.4

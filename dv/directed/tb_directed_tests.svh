@@ -636,19 +636,23 @@
   end
 
   // Two lines of the transaction are forwarded back to back after forwards of
-  // modified lines and Invs of lines not held, at several offsets, so that in
+  // owned lines and Invs of lines not held, at several offsets, so that in
   // some rounds the first answer waits for the second beat of a data answer
   // and both conflicting answers wait for RSP in one cycle. The Invs take no
-  // answer slot, which keeps SNP open. The first line has R set and is
-  // Nacked. The second is Nacked too, or with abort_second it has W set, its
-  // requester is non-transactional, and the L2 copy is answered after the
-  // abort. Modified lines are forwarded after them as well.
+  // answer slot, which keeps SNP open. The owned lines are held M in odd
+  // rounds and E in even ones, so their data comes from the L1 or the L2.
+  // The first line has R set and is Nacked. The second is Nacked too, or
+  // with abort_second it has W set, its requester is non-transactional, and
+  // the L2 copy is answered after the abort. When that abort is decided
+  // first, the first line no longer conflicts and its answer is not timed.
   task automatic sr5_two_conflict_latency(bit abort_second);
     int worst = 0;
+    int both  = 0;
 
-    for (int round = 0; round < 32; round++) begin
-      int         lead   = 1 + round % 4;
-      int         spacer = round / 4;
+    for (int round = 0; round < 64; round++) begin
+      bit         modified = round[0];
+      int         lead     = 1 + (round / 2) % 4;
+      int         spacer   = round / 8;
       line_addr_t owned [6];
       line_data_t value [6];
       line_addr_t absent [8];
@@ -665,8 +669,11 @@
         word_t stored = {16'h5E52, 8'(round), 8'(k), 32'h0000_0001};
         owned[k] = line_at(200 + 12 * round + k, k);
         fetch_line(owned[k], "owned line");
-        store(word_at(owned[k], 0), stored, 1'b0);
-        value[k] = with_word(memory_of(owned[k]), 0, stored);
+        value[k] = memory_of(owned[k]);
+        if (modified) begin
+          store(word_at(owned[k], 0), stored, 1'b0);
+          value[k] = with_word(value[k], 0, stored);
+        end
       end
       for (int i = 0; i < 2; i++) begin
         target[i] = line_at(206 + 12 * round + i, 10 + i);
@@ -691,30 +698,42 @@
       while (next < 6) void'(send_snp(MsgFwdGetX, owned[next++], HigherId, '0, 1'b0));
 
       for (int i = 0; i < 2; i++) begin
+        bit timed;
         wait_snp_accepted(number[i], accepted[i]);
         expect_rsp(target[i], answer);
         latency[i] = answer.cycle - accepted[i];
-        worst      = (latency[i] > worst) ? latency[i] : worst;
-        if (latency[i] > int'(SnoopLimit)) begin
-          fail($sformatf("round %0d: conflicting forward %0d answered after %0d cycles", round, i,
-                         latency[i]));
-        end
+        timed      = 1'b1;
         if (i == 1 && abort_second) begin
           if (answer.msg != MsgAckData || answer.data != target_value[1]) begin
             fail($sformatf("round %0d: aborting answer %s", round, msg_text(answer)));
           end
+        end else if (i == 0 && abort_second && answer.msg == MsgAckData) begin
+          timed = 1'b0;
+          if (answer.data != target_value[0]) fail($sformatf("round %0d: forward data", round));
         end else if (answer.msg != MsgNack || answer.level != lvl(32)) begin
           fail($sformatf("round %0d: conflict %0d answered %s", round, i, msg_text(answer)));
         end
+        if (timed) begin
+          worst = (latency[i] > worst) ? latency[i] : worst;
+          both += i;
+          if (latency[i] > int'(SnoopLimit)) begin
+            fail($sformatf("round %0d: conflicting forward %0d answered after %0d cycles", round,
+                           i, latency[i]));
+          end
+        end else begin
+          both--;
+        end
         home_after_snoop(answer, MsgFwdGetX);
       end
-      $display("SR-5 round %0d, %0d forwards and %0d Invs ahead: answered after %0d and %0d cycles",
-               round, lead, spacer, latency[0], latency[1]);
+      $display("SR-5 round %0d, %0d %s forwards and %0d Invs ahead: answered after %0d and %0d cycles",
+               round, lead, modified ? "M" : "E", spacer, latency[0], latency[1]);
 
       for (int k = 0; k < spacer; k++) expect_answer(absent[k], MsgAck, answer, "Inv");
       for (int k = 0; k < 6; k++) begin
         expect_answer(owned[k], MsgAckData, answer, "FwdGetX");
-        if (answer.data != value[k] || answer.state != MesiM) fail($sformatf("FwdGetX answer %0d", k));
+        if (answer.data != value[k] || answer.state != (modified ? MesiM : MesiE)) begin
+          fail($sformatf("FwdGetX answer %0d", k));
+        end
         home_after_snoop(answer, MsgFwdGetX);
       end
       if (abort_second) begin
@@ -724,8 +743,9 @@
       end
       check_quiet("sr5 two conflicts");
     end
-    $display("SR-5: two conflicting forwards, worst answer %0d cycles after SNP acceptance (limit %0d), %0d cycles with both answers waiting",
-             worst, SnoopLimit, two_urgent_cycles);
+    $display("SR-5: %0d rounds with two conflicting forwards, worst answer %0d cycles after SNP acceptance (limit %0d), %0d cycles with both answers waiting",
+             both, worst, SnoopLimit, two_urgent_cycles);
+    if (both == 0) fail("no round had both forwards conflict");
     if (!abort_second && two_urgent_cycles == 0) begin
       fail("no round had both conflicting answers waiting in one cycle");
     end
