@@ -10,8 +10,8 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
-- ``bank_transfer``: under the simulator core 7 answers a conflicting FwdGetS of line 0x300c (accepted in cycle 684) with a Nack after 14 cycles, against the limit of 8. The forward waited for the L1 fill of its own line (cycles 685 to 689) and then for the missed drain of that line (up to cycle 694), which Section 12 of the Interface Specification leaves unbound, but the conflict model times it because the Grant of the line came exactly 32 cycles before the forward, at the edge of the model's window. In the same run core 4 restarts with ``CauseNackOrder`` at cycle 713, which the conflict model does not allow there; that point was not traced. The Nack of line 0x3004 by core 8 after 10 cycles, seen before, came from the snoop handler's lookup pick, which stayed on the forward of 0x300f while the L1 refused its look; the pick now moves on. Under Verilator the test fails first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow, the second point above
+- ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below. This was seen before the snoop handler's lookup pick change and was not rerun under Verilator after it
+- ``bank_transfer``: under the simulator core 7 answers a conflicting FwdGetS of line 0x300c (accepted in cycle 684) with a Nack after 14 cycles, against the limit of 8. The forward waited for the L1 fill of its own line (cycles 685 to 689) and then for the missed drain of that line (up to cycle 694), which Section 12 of the Interface Specification leaves unbound, but the conflict model times it because the Grant of the line came exactly 32 cycles before the forward, at the edge of the model's window. In the same run core 4 restarts with ``CauseNackOrder`` at cycle 713, which the conflict model does not allow there; that point was not traced. The Nack of line 0x3004 by core 8 after 10 cycles, seen before, came from the snoop handler's lookup pick, which stayed on the forward of 0x300f while the L1 refused its look; the pick now moves on. Under Verilator, before the lookup pick change, the test failed first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow. It was not rerun under Verilator after that change, because the build of the top-level model did not finish in the time
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allows 2 to 3. It showed once the core models' fallback acquire window was made to grow, which moved the timing of this run; the test passes under the simulator, and whether the counter or the model's bound is wrong was not traced
 - run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit while it was failing. With the core models' growing acquire window it passes under Verilator in 36 s when run alone. The later steps (``make elab formal mutants coverage``) were then run on their own on the same tree and took 13.5 minutes. The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
