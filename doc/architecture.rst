@@ -508,8 +508,11 @@ S6    data beat 1
 ===== ===================================================================================
 
 The L1 look and the L2 lookup pass are offered together, and only when both
-are ready. Lookup passes go ahead of update passes at P0, which cannot starve
-because each entry makes one lookup. The conflict decision is made in the
+are ready. The L1 and the pipeline refuse lookups of single lines (a line
+with an L1 fill or a missed drain in progress, a same-set pass), so the
+lookup pick moves to the next waiting entry in every cycle, and a refused
+line holds back no other. Lookup passes go ahead of update passes at P0,
+which cannot starve because each entry makes one lookup. The conflict decision is made in the
 cycle the L2 result arrives, and the CRU is called only on a conflict. Ack and
 Nack may leave before the L1 act while the L1 line stays locked, and so may
 the AckData of a forward whose L1 copy was not M at the look, or had W set
@@ -533,15 +536,28 @@ only while a writeback entry is free (Section 5.4). At each message boundary
 on RSP the answers of conflicting forwards go first, then answers without
 data, then the other data answers. In the cycle before the L1 data of a
 conflicting forward arrives, no other data answer is started, so that the
-conflicting answer finds a boundary. The handler has 8 snoop entries and 4
-data answer slots, and an Inv takes no slot. SNP is held while every entry or
-every slot is in use, and in a cycle in which an L2 eviction enters. CompAck
-from the L2 MSHRs is merged into RSP at message boundaries.
+conflicting answer finds a boundary. Conflicting answers go in entry order.
+Two of them are ready in one cycle only when a Nack has waited for the second
+beat of a data answer while the next decision was taken, because the CRU
+takes one decision per cycle and an abort ends the transaction before the
+aborting answer is ready. The later one then waits a cycle. The handler has
+8 snoop entries and 4 data answer slots, and an Inv takes no slot. SNP is
+held while every entry or every slot is in use, and in a cycle in which an L2
+eviction enters. CompAck from the L2 MSHRs is merged into RSP at message
+boundaries.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other
 line is answered as a forward without conflict, with the L1 data when the L1
 holds it in M.
+
+The handler compares no epoch. Each entry has a live flag, which is set by
+its lookup pass and cleared when the transaction's active flag falls. The R,
+W and tracked bits of an entry's results count for a conflict only while its
+flag is set and a transaction is active, so results that wait across any
+number of commits and aborts, 256 among them, never match a later
+transaction. An entry whose decision aborted the transaction proceeds once
+the active flag has fallen.
 
 7. Transaction Control
 ======================
@@ -694,7 +710,7 @@ Writeback lines and flags (8 x 45)     L2 MSHRs       360       flops
 Put read stage beat                    L2 MSHRs       256       flops
 Snoop answer slots (4 x 512)           snoop handler  2,048     flops
 Snoop entries (8 x 60)                 snoop handler  480       flops
-Snoop entry fields and epochs          snoop handler  304       flops
+Snoop entry fields and flags           snoop handler  184       flops
 ====================================== ============== ========= =============
 
 No flop array is above the limit. The writeback line data is exactly at it,

@@ -25,12 +25,10 @@ built".
 The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
-- the snoop handler still compares 8-bit epochs, so the rule that work waiting from an earlier use of an epoch value never counts as current rests on its snoop entries not waiting across 256 epochs. It was not checked (found by reading, not run). The L1 MSHRs and the store buffer mark ended work by flags instead
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is never a certain member, and a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts. The Nack-received, retry and stall counters are therefore checked against a range. A Nack or a retry of a transactional GetS counts toward the low bound only once the transaction is seen active after the Nack could have been applied (a transactional load answered ``LdOk`` or the commit), because an abort that the ports show later, or never, may come first. A later request or Nack whose level only an applied Nack of a GetX or Upgrade could have given would narrow the range, and the model does not use it
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run, on the final RTL, met 2.5 ns by 80.3 ps at full size (L2 P2 operation register into the snoop act register) and 59.2 ps at layout size, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, an earlier one by 8.5 ps and 23.7 ps, and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
-- the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
-- the snoop handler offers one look at a time and keeps offering it while the L1 refuses it, and its round-robin pick does not follow the order of acceptance. A look refused because an L1 fill of its line has not yet installed (from two cycles after the L2 hands over the last beat until the install, longer when the fill first evicts a dirty victim) therefore also holds back the looks of other lines, and a conflicting forward of another line, which Section 12 of the Interface Specification binds to 8 cycles, can be answered later. This is how ``bank_transfer`` failed while the L1 still held the looks of a missed drain's line after its fill, and that hold is gone. Marking the line of the L1 fill in progress among the busy lines that the snoop handler skips would remove the rest (found by reading, not run)
+- the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), which was found by reading and not run. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model leaves a write-set Nack untimed for 16 cycles after a fill that follows the line's first store, because the L1 fill of a drain miss that the L2 answers, which writes the store and sets W, is not seen at the ports. A later fill of that kind is not covered by the window, and a forward that waits for it is timed although Section 12 of the Interface Specification leaves it outside the target (``bank_transfer@verilator`` above is most likely such a case)
 - the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
 - the pipeline model (``make model``) still sends a missed drain again after its fill, where the design writes the store with the install of that fill, so the merge and its abort cases are not explored by it (not run on this revision)

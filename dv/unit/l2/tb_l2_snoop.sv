@@ -49,6 +49,7 @@ module tb_l2_snoop;
   l2_fill_kind_e forced_answer [line_addr_t];
   mesi_e       forced_state [line_addr_t];
   bit          hold_l1_fill;
+  bit          hold_look;
   req_kind_e   last_alloc [line_addr_t];
   bit          trace_on;
 
@@ -113,6 +114,9 @@ module tb_l2_snoop;
   fab_flit_t       snp_fab_rsp;
   logic            snp_l1_look_valid;
   logic            l1_snp_look_ready;
+  logic            look_ready_draw;
+  logic            look_block;
+  line_addr_t      look_block_line;
   probe_look_t     snp_l1_look;
   logic            l1_snp_look_valid;
   probe_look_rsp_t l1_snp_look;
@@ -289,7 +293,9 @@ module tb_l2_snoop;
   int unsigned l1_locks [line_addr_t];
 
   // Transaction model; the pulses are also driven in the cycle of an abort
-  // decision, as the abort and commit engine does
+  // decision, as the abort and commit engine does. The epoch advances only
+  // when a pulse ends an active transaction, as in the CRU, so a capacity
+  // abort that comes after a commit leaves it alone.
   bit      tx_active;
   bit      tx_live;
   epoch_t  tx_epoch;
@@ -373,6 +379,10 @@ module tb_l2_snoop;
     ac_gang.commit_clear  = commit_now;
     ac_gang.abort_clear   = abort_now || decide_abort;
   end
+
+  // The L1 refuses looks of one line, as it does for a missed drain
+  assign l1_snp_look_ready = look_ready_draw
+                          && !(look_block && (snp_l1_look.line == look_block_line));
 
   // Conflict decision: combinational like the CRU
   bit     cru_nack_draw;
@@ -536,6 +546,8 @@ module tb_l2_snoop;
   line_data_t  push_data;
   probe_look_rsp_t look_rsp_next;
   bit          look_rsp_pending;
+  bit          look_held;
+  probe_look_rsp_t held_look;
   probe_act_rsp_t  act_rsp_next;
   bit          act_rsp_pending;
   line_addr_t  probe_line [SnpEntries];
@@ -585,6 +597,7 @@ module tb_l2_snoop;
     push_busy        = 0;
     own_busy         = 0;
     look_rsp_pending = 0;
+    look_held = 0;
     act_rsp_pending  = 0;
     rsp_second       = 0;
     tx_active        = 0;
@@ -601,7 +614,7 @@ module tb_l2_snoop;
     l2m_l2p_wb_ready      <= 1'b0;
     fab_snp_valid         <= 1'b0;
     fab_snp_rsp_ready     <= 1'b0;
-    l1_snp_look_ready     <= 1'b0;
+    look_ready_draw       <= 1'b0;
     l1_snp_look_valid     <= 1'b0;
     l1_snp_act_ready      <= 1'b0;
     l1_snp_act_valid      <= 1'b0;
@@ -991,8 +1004,17 @@ module tb_l2_snoop;
           rsp.write_set = l1[line].write_set;
         end
         l1_locks[line] = l1_locked(line) ? l1_locks[line] + 1 : 1;
+        if (hold_look) begin
+          held_look = rsp;
+          look_held = 1;
+        end else begin
+          l1_snp_look_valid <= 1'b1;
+          l1_snp_look       <= rsp;
+        end
+      end else if (look_held && !hold_look) begin
         l1_snp_look_valid <= 1'b1;
-        l1_snp_look       <= rsp;
+        l1_snp_look       <= held_look;
+        look_held = 0;
       end
 
       // Gang operations of the cycle that ends now
@@ -1005,7 +1027,7 @@ module tb_l2_snoop;
           l1[line].write_set = 1'b0;
         end
         tx_active <= 1'b0;
-        tx_epoch  <= tx_epoch + 1'b1;
+        tx_epoch  <= tx_epoch + (tx_active ? 1'b1 : 1'b0);
         stat_commits++;
       end else if (ac_gang.abort_clear) begin
         foreach (l1[line]) begin
@@ -1017,7 +1039,7 @@ module tb_l2_snoop;
           end
         end
         tx_active <= 1'b0;
-        tx_epoch  <= tx_epoch + 1'b1;
+        tx_epoch  <= tx_epoch + (tx_active ? 1'b1 : 1'b0);
         stat_aborts++;
       end
       commit_now <= 1'b0;
@@ -1083,7 +1105,7 @@ module tb_l2_snoop;
       l2m_l2p_alloc_ready <= !chance(stall_pct) && (stub_free_count > 1);
       l2m_l2p_wb_ready  <= !chance(stall_pct) && (wb_free_count > 1);
       fab_snp_rsp_ready <= !chance(stall_pct);
-      l1_snp_look_ready <= !chance(stall_pct) && (locked_count() < 4);
+      look_ready_draw   <= !chance(stall_pct) && (locked_count() < 4);
       l1_snp_act_ready  <= !chance(stall_pct);
       cru_nack_draw     <= chance(cru_nack_pct);
       cru_level_draw    <= '{valid: 1'b1, value: 6'($urandom_range(63, 0))};
@@ -1722,6 +1744,84 @@ module tb_l2_snoop;
     stall_pct = 20;
   endtask
 
+  // The L1 look of a FwdGetS that met W is answered 256 epochs later, in a
+  // transaction running under the same epoch value, and must not conflict
+  task automatic test_epoch_wrap();
+    line_addr_t  line;
+    int unsigned decides;
+    epoch_t      start;
+    stall_pct = 0;
+    line = line_at(12, 30);
+    fetch(line, ReqGetX, MesiE);
+    tx_begin();
+    store(line, 1'b1);
+    start        = tx_epoch;
+    decides      = stat_decides;
+    cru_nack_pct = 100;
+    hold_look    = 1;
+    snoop(MsgFwdGetS, line, 1'b1);
+    while (!look_held) @(negedge clk);
+    tx_commit();
+    for (int round = 1; round < 256; round++) begin
+      tx_begin();
+      tx_commit();
+    end
+    expect_that(tx_epoch == start, "epoch did not come back to its value");
+    tx_begin();
+    hold_look = 0;
+    wait_answer(line);
+    expect_that(stat_decides == decides, "look of an ended transaction taken as current");
+    expect_that(answer_msg[line] == MsgAckData, "FwdGetS of an M line not answered with data");
+    tx_commit();
+    stall_pct = 20;
+  endtask
+
+  // A conflicting forward behind a forward whose look the L1 refuses. Invs
+  // of lines not held go first, so that each round meets other entries and
+  // another lookup pick order.
+  task automatic test_look_block();
+    line_addr_t held;
+    line_addr_t target;
+    line_addr_t absent;
+    int unsigned worst;
+    stall_pct = 0;
+    worst     = 0;
+    for (int round = 0; round < 6; round++) begin
+      held   = line_at(13, 31 + 2 * round);
+      target = line_at(14, 32 + 2 * round);
+      fetch(held, ReqGetX, MesiE);
+      fetch(target, ReqGetS, MesiE);
+      tx_begin();
+      @(negedge clk);
+      l1[target].read_set = 1'b1;
+      cru_nack_pct        = 100;
+      look_block_line     = held;
+      look_block          = 1'b1;
+      for (int index = 0; index < round; index++) begin
+        absent = line_at(15, 80 + 8 * round + index);
+        void'(truth_of(absent));
+        snoop(MsgInv, absent, 1'b0);
+      end
+      snoop(MsgFwdGetS, held, 1'b1);
+      snoop(MsgFwdGetX, target, 1'b1);
+      wait_answer(target);
+      worst = (answer_latency[target] > worst) ? answer_latency[target] : worst;
+      expect_that(answer_latency[target] <= 8,
+                  $sformatf("round %0d: conflicting forward held behind a refused look", round));
+      expect_that(answer_msg[target] == MsgNack, "wrong conflict answer");
+      look_block = 1'b0;
+      wait_answer(held);
+      expect_that(answer_msg[held] == MsgAckData, "FwdGetS of an owned line not answered with data");
+      for (int index = 0; index < round; index++) begin
+        wait_answer(line_at(15, 80 + 8 * round + index));
+      end
+      tx_commit();
+    end
+    $display("conflicting forward behind a refused look: first RSP flit %0d cycles after acceptance at worst",
+             worst);
+    stall_pct = 20;
+  endtask
+
   // One Inv per cycle to lines not held, with RSP and the L1 always ready
   task automatic test_inv_rate();
     longint unsigned first;
@@ -1908,6 +2008,9 @@ module tb_l2_snoop;
     mid_reset    = 0;
     auto_home    = 1;
     hold_l1_fill = 0;
+    hold_look    = 0;
+    look_block   = 1'b0;
+    look_block_line = '0;
     tx_epoch     = '0;
     decide_nacks = 0;
     worst_conflict_latency = 0;
@@ -1970,6 +2073,10 @@ module tb_l2_snoop;
       test_dr10(1'b0);
       $display("DR-2 stale hint");
       test_dr2();
+      $display("Look refused for one line");
+      test_look_block();
+      $display("Look held across 256 epochs");
+      test_epoch_wrap();
       $display("SNP rate");
       test_inv_rate();
       $display("Fill into a set with every way pinned");
