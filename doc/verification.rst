@@ -378,7 +378,8 @@ Test                Simulator seeds       Verilator seeds  Failing (seed, simula
 =================== ===================== ================ ==================================
 
 Of the 56 runs, 9 failed. Each failing test and seed is kept as a line of
-``dv/top/tests.list`` and listed in the known issues: three restarts later
+``dv/top/tests.list``, and each was listed in the known issues until its fault
+was fixed: three restarts later
 than the 24 cycles of Section 4.5 of the specification (``random`` and
 ``randinit`` at seeds 2, 4 and 12), a conflicting forward answered with a Nack
 after 10 cycles (``bank_transfer`` at seed 3), the fallback lock-word fault
@@ -388,6 +389,33 @@ did, under both simulators. The latency tests, whose stimulus is fixed and
 whose delays follow the simulator's seed, were not swept.
 
 No ``RETRIES`` failure was seen in this sweep.
+
+The first sweep over all 20 seeds was started on revision 669f995, with the
+ten tests of the table above on seeds 1 to 20 under both simulators, 400 runs
+in all. Seed 1 is included, so its runs repeat the lines of ``make test``.
+The Verilator models were built without coverage, one at a time with one make
+job, and three runs or builds went at a time on the shared machine. Its load
+average stayed between 30 and 45, so a run under the simulator took 100 to
+640 s. The runs finished so far are given in the next table.
+
+=================== ===================== ================ ==================================
+Test                Simulator seeds       Verilator seeds  Failing (seed, simulator)
+=================== ===================== ================ ==================================
+``random_seed1``    1, 2                  none             none
+``reset_seed1``     1, 2                  none             none
+``randinit``        1                     none             none
+``bank_transfer``   1                     none             (1, sim.)
+``hot_counter``     1                     none             none
+``zipf_mix``        1                     none             none
+``contention``      1                     none             none
+``throughput``      1                     none             none
+``hot_counter_rw``  1                     none             none
+``layout_random``   1                     none             none
+=================== ===================== ================ ==================================
+
+Of the 12 runs finished, 11 passed. ``bank_transfer`` at seed 1 failed under
+the simulator with the late Nack and the ``CauseNackOrder`` restart already
+listed for its line of ``tests.list`` in the known issues, at the same cycles.
 
 3.3 Directed tests
 ------------------
