@@ -992,10 +992,13 @@ point, so a read in cycle ``r`` shows the aborts whose abort point is at or
 before cycle ``r-2``. A test can bound an abort point this way. ``NACKS_RECEIVED``
 counts the Nacks relayed for transactional load and drain misses of the active
 transaction, under either policy. Nacks of ownership requests and of ended
-transactions are not counted. ``FUTILE_STALL_CYCLES`` grows at the abort point
-by the stall cycles of the aborted transaction, including the abort cycle
-itself when the transaction was stalled in it. That cycle is also counted in
-``STALL_CYCLES``.
+transactions are not counted. A Nack is applied in a cycle from the one after
+its acceptance on DAT to 8 cycles after it, and it is counted only if that
+cycle comes before the abort point of its transaction. A Nack accepted up to 8
+cycles before an abort point may therefore go uncounted.
+``FUTILE_STALL_CYCLES`` grows at the abort point by the stall cycles of the
+aborted transaction, including the abort cycle itself when the transaction was
+stalled in it. That cycle is also counted in ``STALL_CYCLES``.
 
 The stall of a Nacked miss is not visible at the ports, so its extent is
 bounded from them. It begins in a cycle from the one after the Nack is

@@ -139,7 +139,12 @@ the number of checked and unchecked answers.
 ``NACKS_SENT`` is predicted exactly. ``NACKS_RECEIVED``, ``RETRIES``,
 ``STALL_CYCLES`` and ``FUTILE_STALL_CYCLES`` are predicted as a range, whose
 low end counts only the certain events and the certain part of each stall
-window, and they are read over APB at the end of every test.
+window, and they are read over APB at the end of every test. A relayed Nack
+taken 8 cycles or less before the earliest abort point of its transaction is
+not a certain event for ``NACKS_RECEIVED``, because the abort may be applied
+first (Section 10.3 of the specification). That point is taken as the
+acceptance of the SNP message for a lost conflict, of the command for an abort
+command, and as the BEGIN response for an abort that the model did not predict.
 
 The model also times, in every test, the restart of every abort. It is timed
 from the later of its port event and the last DAT flit against the 30-cycle

@@ -224,6 +224,7 @@ package bft_conflict_pkg;
     bit              nacked_load[line_addr_t];
     longint unsigned nacked_serial[line_addr_t];
     stall_t          stalls[$];
+    longint unsigned sure_nacks[$];
     longint unsigned last_dat;
 
     // Counters
@@ -265,6 +266,7 @@ package bft_conflict_pkg;
       nacked_load.delete();
       nacked_serial.delete();
       stalls.delete();
+      sure_nacks.delete();
       last_dat        = 0;
       clear_counts();
     endfunction
@@ -326,6 +328,7 @@ package bft_conflict_pkg;
       write_maybe.delete();
       write_filled.delete();
       stalls.delete();
+      sure_nacks.delete();
     endfunction
 
     function void begin_answered(bit ok);
@@ -389,11 +392,24 @@ package bft_conflict_pkg;
       stalls.delete();
     endfunction
 
+    // A Nack is applied up to StallStartMax cycles after DAT takes it, so one
+    // taken that close to the earliest abort point may find the transaction
+    // ended and go uncounted. Only a Nack that ends the transaction itself is
+    // surely applied.
+    function void drop_uncertain_nacks(longint unsigned earliest_abort, bit by_nack);
+      foreach (sure_nacks[i]) begin
+        if (by_nack && sure_nacks[i] == earliest_abort) continue;
+        if (sure_nacks[i] + StallStartMax >= earliest_abort) nacks_received.low--;
+      end
+      sure_nacks.delete();
+    endfunction
+
     function void commit_answered(bit ok);
       if (!open) return;
       if (ok) begin
         if (doomed) error($sformatf("commit answered OK after %s", doom_reason));
         close_stalls(cycle - 2, cycle - 2, 0);
+        sure_nacks.delete();
         previous_end = cycle - 2;
         open         = 0;
       end
@@ -449,9 +465,18 @@ package bft_conflict_pkg;
         end
       end
       // The abort point lies after the event of a predicted abort or an abort command
-      if (doomed && cause == doom_cause) close_stalls(doom_event, raised, 1);
-      else if (cause inside {CauseExplicit, CauseNesting} && command_event != 0) close_stalls(command_event, raised, 1);
-      else close_stalls(start_high, raised, 1);
+      if (doomed && cause == doom_cause) begin
+        close_stalls(doom_event, raised, 1);
+        // A capacity abort is only inferred, and may lie before its event
+        if (cause inside {CauseL1Capacity, CauseL2Capacity}) drop_uncertain_nacks(start_high, 0);
+        else drop_uncertain_nacks(doom_event, cause inside {CauseUnderflow, CauseNackOrder});
+      end else if (cause inside {CauseExplicit, CauseNesting} && command_event != 0) begin
+        close_stalls(command_event, raised, 1);
+        drop_uncertain_nacks(command_event, 0);
+      end else begin
+        close_stalls(start_high, raised, 1);
+        drop_uncertain_nacks(start_high, 0);
+      end
       previous_end = raised;
       open         = 0;
     endfunction
@@ -836,7 +861,10 @@ package bft_conflict_pkg;
       if (!applies_maybe) return;
 
       nacks_received.high++;
-      if (applies_sure) nacks_received.low++;
+      if (applies_sure) begin
+        nacks_received.low++;
+        sure_nacks.push_back(cycle);
+      end
       stall.line    = line;
       stall.sure    = applies_sure;
       stall.load    = request.msg == MsgGetS;
