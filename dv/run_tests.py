@@ -180,14 +180,14 @@ def build_command(coverage, file_list):
             + (COVERAGE_BUILD if coverage else []))
 
 
-def verilator_build(key, test, build_root, jobs, coverage):
+def verilator_build(key, test, build_root, jobs, coverage, timeout=3600):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
     command = build_command(coverage, test["file_list"]) + ["-j", str(jobs), "-Mdir", str(build),
                                          "--top-module", test["top"],
                                          "-f", test["file_list"], "-o", "Vtb"]
-    code, _, seconds, cpu = run(command, log, 3600)
+    code, _, seconds, cpu = run(command, log, timeout)
     if code == 0:
         print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
     return code == 0, build / "Vtb", log, seconds

@@ -42,6 +42,8 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="run the Verilator models already in the build folder, unbuilt")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=4 * 3600,
+                        help="seconds of each Verilator build, which a loaded machine stretches")
     parser.add_argument("--build", default="build/sweep")
     args = parser.parse_args()
 
@@ -108,7 +110,7 @@ def main():
                     kind for kind, _ in pending.values()]:
                 key = unbuilt.pop(0)
                 future = pool.submit(run_tests.verilator_build, key, builds[key], build_root,
-                                     args.build_jobs, False)
+                                     args.build_jobs, False, args.build_timeout)
                 pending[future] = ("build", key)
             while waiting and len(pending) < args.jobs:
                 index = next((index for index, (_, _, test, simulator) in enumerate(waiting)
