@@ -397,30 +397,59 @@ No ``RETRIES`` failure was seen in this sweep.
 
 The first sweep over all 20 seeds was started on revision 669f995, with the
 ten tests of the table above on seeds 1 to 20 under both simulators, 400 runs
-in all. Seed 1 is included, so its runs repeat the lines of ``make test``.
-The Verilator models were built without coverage, one at a time with one make
-job, and three runs or builds went at a time on the shared machine. Its load
-average stayed between 30 and 45, so a run under the simulator took 100 to
-640 s. The runs finished so far are given in the next table.
+in all. No other top-level test draws random stimulus (``smoke``,
+``registers``, ``restart_window``, ``unused_op``, ``layout_smoke`` and the
+three latency tests are directed). Seed 1 is included, so its runs repeat
+lines of ``make test``. The runs were made from a copy of that revision, so
+that the testbench changes made during the sweep did not reach them. The
+Verilator models were built without coverage with one make job. At most three
+runs or builds went at a time on the shared machine, whose load average
+stayed between 30 and 45. A run took 75 to 690 s under the simulator and 9 to
+110 s under Verilator, and the ``tb_top.f`` model took 90 minutes to build.
+The runner's build limit of one hour was too short at that load, so that
+model was built outside the runner and run with ``--reuse``, and the limit is
+now the ``--build-timeout`` option of ``sweep_seeds.py``. The runs finished
+by the time of writing are given in the next table.
 
 =================== ===================== ================ ==================================
 Test                Simulator seeds       Verilator seeds  Failing (seed, simulator)
 =================== ===================== ================ ==================================
-``random_seed1``    1, 2                  none             none
-``reset_seed1``     1, 2                  none             none
-``randinit``        1                     none             none
-``bank_transfer``   1                     none             (1, sim.)
-``hot_counter``     1                     none             none
-``zipf_mix``        1                     none             none
-``contention``      1                     none             none
-``throughput``      1                     none             none
-``hot_counter_rw``  1                     none             none
-``layout_random``   1                     none             none
+``random_seed1``    1 to 4                1 to 3           none
+``reset_seed1``     1 to 3                1, 2             none
+``randinit``        1 to 3                1, 2             none
+``bank_transfer``   1 to 3                1, 2             (1, sim.), (2, sim.), (1, Ver.), (2, Ver.)
+``hot_counter``     1 to 3                1, 2             none
+``zipf_mix``        1 to 3                1, 2             (2, Ver.)
+``contention``      1 to 3                1, 2             none
+``throughput``      1 to 3                1, 2             none
+``hot_counter_rw``  1 to 3                1, 2             none
+``layout_random``   1 to 3                none             none
 =================== ===================== ================ ==================================
 
-Of the 12 runs finished, 11 passed. ``bank_transfer`` at seed 1 failed under
-the simulator with the late Nack and the ``CauseNackOrder`` restart already
-listed for its line of ``tests.list`` in the known issues, at the same cycles.
+Of these 50 runs, 5 failed, all in ``bank_transfer`` and ``zipf_mix``.
+
+- ``bank_transfer`` at seed 1 failed under both simulators with the late
+  Nacks and the ``CauseNackOrder`` restart listed for its own line of
+  ``tests.list`` in the known issues, at the same cycles.
+- ``bank_transfer`` at seed 2 failed under the simulator because
+  ``NACKS_RECEIVED`` of core 12 read 1 where the conflict model allowed 2 to
+  7. The trace showed a Nack taken one cycle after an Inv that the core lost,
+  and the levels showed that the block applied the snoop decision first. The
+  model had counted that Nack as certain. It was a testbench fault, fixed as
+  described in Section 2.3, after which the run passes under the simulator.
+  It is kept as the line ``bank_transfer_seed2``.
+- ``bank_transfer`` at seed 2 failed under Verilator on a conflicting forward
+  of a write-set line answered with a Nack after 15 cycles, with nothing at
+  the ports to excuse it. It is listed in the known issues.
+- ``zipf_mix`` at seed 2 failed under Verilator as its line
+  ``zipf_mix_seed2`` does, on the ``NACKS_RECEIVED`` bound. Its trace shows
+  the same Nack pattern as ``bank_transfer`` at seed 2, but the Verilator
+  model was not rebuilt to confirm the fix.
+
+The runs not listed in the table had not been made at the time of writing.
+The sweep went on in the background on the same copy, one simulator run, one
+Verilator run and the layout model build at a time, and its later results
+are not recorded here.
 
 3.3 Directed tests
 ------------------
