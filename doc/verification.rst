@@ -404,7 +404,7 @@ lines of ``make test``. The runs were made from a copy of that revision, so
 that the testbench changes made during the sweep did not reach them. The
 Verilator models were built without coverage with one make job. At most three
 runs or builds went at a time on the shared machine, whose load average
-stayed between 30 and 45. A run took 75 to 690 s under the simulator and 9 to
+stayed between 28 and 45. A run took 75 to 690 s under the simulator and 7 to
 110 s under Verilator, and the ``tb_top.f`` model took 90 minutes to build.
 The runner's build limit of one hour was too short at that load, so that
 model was built outside the runner and run with ``--reuse``, and the limit is
@@ -414,19 +414,19 @@ by the time of writing are given in the next table.
 =================== ===================== ================ ==================================
 Test                Simulator seeds       Verilator seeds  Failing (seed, simulator)
 =================== ===================== ================ ==================================
-``random_seed1``    1 to 4                1 to 3           none
-``reset_seed1``     1 to 3                1, 2             none
-``randinit``        1 to 3                1, 2             none
-``bank_transfer``   1 to 3                1, 2             (1, sim.), (2, sim.), (1, Ver.), (2, Ver.)
-``hot_counter``     1 to 3                1, 2             none
-``zipf_mix``        1 to 3                1, 2             (2, Ver.)
-``contention``      1 to 3                1, 2             none
-``throughput``      1 to 3                1, 2             none
-``hot_counter_rw``  1 to 3                1, 2             none
+``random_seed1``    1 to 4                1 to 4           none
+``reset_seed1``     1 to 4                1 to 4           none
+``randinit``        1 to 4                1 to 4           none
+``bank_transfer``   1 to 4                1 to 4           (1, sim.), (2, sim.), (1, Ver.), (2, Ver.), (3, Ver.)
+``hot_counter``     1 to 4                1 to 4           none
+``zipf_mix``        1 to 3                1 to 4           (2, Ver.)
+``contention``      1 to 3                1 to 4           none
+``throughput``      1 to 3                1 to 4           none
+``hot_counter_rw``  1 to 3                1 to 3           none
 ``layout_random``   1 to 3                none             none
 =================== ===================== ================ ==================================
 
-Of these 50 runs, 5 failed, all in ``bank_transfer`` and ``zipf_mix``.
+Of these 70 runs, 6 failed, all in ``bank_transfer`` and ``zipf_mix``.
 
 - ``bank_transfer`` at seed 1 failed under both simulators with the late
   Nacks and the ``CauseNackOrder`` restart listed for its own line of
@@ -441,6 +441,9 @@ Of these 50 runs, 5 failed, all in ``bank_transfer`` and ``zipf_mix``.
 - ``bank_transfer`` at seed 2 failed under Verilator on a conflicting forward
   of a write-set line answered with a Nack after 15 cycles, with nothing at
   the ports to excuse it. It is listed in the known issues.
+- ``bank_transfer`` at seed 3 failed under Verilator as its line
+  ``bank_transfer_seed3`` does, on a conflicting forward answered after 13
+  cycles.
 - ``zipf_mix`` at seed 2 failed under Verilator as its line
   ``zipf_mix_seed2`` does, on the ``NACKS_RECEIVED`` bound. Its trace shows
   the same Nack pattern as ``bank_transfer`` at seed 2, but the Verilator
