@@ -13,6 +13,9 @@ built".
 - ``bank_transfer_seed3@verilator``: under Verilator core 1 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 348) with a Nack after 13 cycles, against the limit of 8 (``make test`` at the revision with the L1 drain hold and the probe act change). The test passes under the simulator. It is the fault of ``bank_transfer`` below
 - ``bank_transfer``: under the simulator core 8 answers a conflicting FwdGetS of line 0x3004 (a write-set line, accepted in cycle 504) with a Nack after 10 cycles, against the limit of 8, two cycles after the Nack of line 0x300f, whose forward, accepted one cycle later, waited in the L1 probe for the missed drain of 0x300f (Section 9 of the Interface Specification, its Grant came in cycle 495). The stall of the 0x3004 forward behind it was not traced further. In the same run core 2 restarts with ``CauseNackOrder`` at cycle 723, which the conflict model does not allow there; that second point was not traced. The test passed before the drain hold and the probe act change were combined. Under Verilator the test fails first on a ``CauseNackOrder`` restart of core 3 (cycle 732) that the conflict model does not allow, the second point above
 - ``bank_transfer_seed2@verilator``: under Verilator core 9 answers a conflicting FwdGetS of line 0x300e (a write-set line, accepted in cycle 508) with a Nack after 15 cycles, against the limit of 8, with no other SNP message, fill of the line or RSP backpressure in that time; its last fill was the Grant of cycle 433. Found by the 20-seed sweep on 669f995. The test passes under the simulator once the conflict model's NACKS_RECEIVED bound is fixed
+- ``random_seed6_sim6@verilator``: under Verilator core 6 answers a conflicting FwdGetS of line 0x1002 (accepted in cycle 5799) with a Nack after 15 cycles, against the limit of 8, the fault of ``bank_transfer_seed2@verilator``. Found by the 20-seed sweep on 669f995; seed 6 was not run under the simulator
+- ``randinit_seed6_sim6@verilator``: fails exactly as ``random_seed6_sim6@verilator``
+- ``bank_transfer_seed6@verilator``: under Verilator core 10 reads NACKS_RECEIVED (0x134) as 3 at cycle 8414 where the conflict model allowed exactly 4. The sweep ran the conflict model before its NACKS_RECEIVED fix, which may explain it; the run was not repeated with the fix and was not traced. Seed 6 was not run under the simulator
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allows 2 to 3. It showed once the core models' fallback acquire window was made to grow, which moved the timing of this run; the test passes under the simulator. ``bank_transfer_seed2`` failed the same way under the simulator, because the conflict model counted a Nack taken one cycle after a losing SNP as a certain event, and the model's low bound was lowered for such Nacks. The trace of this run shows the same pattern (a Nack of line 0x3416 taken at cycle 551, three cycles after a losing Inv of 0x340d), so the lowered bound should clear it, but the run was not repeated under Verilator with the change, because the model was not rebuilt
 - run time: ``.ci/run`` took 2,489 s on the CI machine in its last run before the present build settings. With them, its ``make test`` step took 53 minutes (208 minutes of CPU) on this 8-core machine, which other work kept at a load average of 30 to 45 throughout. In that run the ``tb_top.f`` model was built in 1,990 s (1,557 s of CPU), the ``tb_top_layout.f`` model in 2,226 s (1,793 s of CPU) and the directed testbench in 1,974 s (628 s of CPU), the longest run was ``random_seed3`` under the simulator (447 s), and ``hot_counter_rw`` under Verilator reached the runner's 900 s wall-clock limit while it was failing. With the core models' growing acquire window it passes under Verilator in 36 s when run alone. The later steps (``make elab formal mutants coverage``) were then run on their own on the same tree and took 13.5 minutes. The time of ``.ci/run`` on an unloaded machine and on a 2-core machine was not measured, and ``hot_counter_rw`` stays a single run, which splitting into parts would need testbench support for
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included

@@ -414,19 +414,19 @@ by the time of writing are given in the next table.
 =================== ===================== ================ ==================================
 Test                Simulator seeds       Verilator seeds  Failing (seed, simulator)
 =================== ===================== ================ ==================================
-``random_seed1``    1 to 4                1 to 4           none
-``reset_seed1``     1 to 4                1 to 4           none
-``randinit``        1 to 4                1 to 4           none
-``bank_transfer``   1 to 4                1 to 4           (1, sim.), (2, sim.), (1, Ver.), (2, Ver.), (3, Ver.)
-``hot_counter``     1 to 4                1 to 4           none
-``zipf_mix``        1 to 3                1 to 4           (2, Ver.)
-``contention``      1 to 3                1 to 4           none
-``throughput``      1 to 3                1 to 4           none
-``hot_counter_rw``  1 to 3                1 to 3           none
+``random_seed1``    1 to 4                1 to 6           (6, Ver.)
+``reset_seed1``     1 to 4                1 to 6           none
+``randinit``        1 to 4                1 to 6           (6, Ver.)
+``bank_transfer``   1 to 4                1 to 6           (1, sim.), (2, sim.), (1, Ver.), (2, Ver.), (3, Ver.), (6, Ver.)
+``hot_counter``     1 to 4                1 to 6           none
+``zipf_mix``        1 to 4                1 to 6           (2, Ver.)
+``contention``      1 to 4                1 to 6           none
+``throughput``      1 to 4                1 to 5           none
+``hot_counter_rw``  1 to 4                1 to 5           none
 ``layout_random``   1 to 3                none             none
 =================== ===================== ================ ==================================
 
-Of these 70 runs, 6 failed, all in ``bank_transfer`` and ``zipf_mix``.
+Of these 90 runs, 9 failed.
 
 - ``bank_transfer`` at seed 1 failed under both simulators with the late
   Nacks and the ``CauseNackOrder`` restart listed for its own line of
@@ -444,6 +444,10 @@ Of these 70 runs, 6 failed, all in ``bank_transfer`` and ``zipf_mix``.
 - ``bank_transfer`` at seed 3 failed under Verilator as its line
   ``bank_transfer_seed3`` does, on a conflicting forward answered after 13
   cycles.
+- ``random_seed1`` and ``randinit`` at seed 6 failed under Verilator on a
+  conflicting forward answered after 15 cycles, and ``bank_transfer`` at seed
+  6 on the ``NACKS_RECEIVED`` bound of the model before its fix. The three are
+  kept as lines of ``tests.list`` and listed in the known issues.
 - ``zipf_mix`` at seed 2 failed under Verilator as its line
   ``zipf_mix_seed2`` does, on the ``NACKS_RECEIVED`` bound. Its trace shows
   the same Nack pattern as ``bank_transfer`` at seed 2, but the Verilator
