@@ -14,6 +14,10 @@ built".
 - ``zipf_mix@simulator``: core 12 reads register 0x134 as 0 at cycles 7898 and 7956 where the conflict model allows 1 to 2. The only Nacked GetS of core 12, which the model takes as surely applied, is the transactional GetS of line 0x3402 (sent in cycle 327, Nack in 350), but core 12 lost a conflict on an Inv accepted in cycle 346 (Ack in 351, restart in 353), so its abort point may come before that Nack (traced with ``+verbose``, the model was not changed). It showed once the L1 wrote missed drains with their fill, which moved the timing of this run
 - ``zipf_mix_seed2@verilator``: under Verilator core 0 reads register 0x134 as 1 at cycle 7178 where the conflict model allowed 2 to 3. The model was wrong. It counted as certain the Nack of a transactional GetS of 0x3416 (accepted in cycle 551), although an Inv of 0x340d accepted in cycle 548 was lost (answered Ack in cycle 553), and that abort may be applied before the Nack, which then belongs to an ended transaction and is not counted. The model now counts a Nack as certain only once the transaction is seen active after the Nack could have been applied. With it the test passes under the simulator, and it was not run again under Verilator
 - run time: the last landing run of ``.ci/run`` took 1,972 s on the 8-core CI machine, against an aim of 30 minutes. A run of ``.ci/run`` on a fresh clone of the revision before the present work order and unit build settings, held to two cores of this machine, passed in 6,642 s (12,511 s of CPU), 9 minutes inside CI's limit of 120 minutes. It spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab``, 3.4 minutes in ``make formal``, 26.4 minutes in ``make mutants`` and 4 s in ``make coverage``. Its longest single run was ``random_seed2_sim2`` under the simulator (214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU, and all 83 unit tests passed with them (Section 9 of the Verification Plan). The five mutant rows of ``cru`` and ``l2_mshr`` took 127.8 s of CPU in ``make mutants`` against about 502 s for the builds of their models before, and all were killed. The top-level models keep their settings. Of the top-level tests only ``smoke`` was run with the present runner (it passed under Verilator), on a ``tb_top.f`` model built through ccache, which the runner no longer does for the top level. ``.ci/run`` was not run with the present settings on 2 or on 8 cores, so their effect on its total time is not measured
+- ``bank_transfer_seed2@verilator``: under Verilator core 9 answers a conflicting FwdGetS of line 0x300e (a write-set line, accepted in cycle 508) with a Nack after 15 cycles, against the limit of 8, with no other SNP message, fill of the line or RSP backpressure in that time; its last fill was the Grant of cycle 433. Found by the 20-seed sweep on 669f995. The test passes under the simulator once the conflict model's NACKS_RECEIVED bound is fixed
+- ``random_seed6_sim6@verilator``: under Verilator core 6 answers a conflicting FwdGetS of line 0x1002 (accepted in cycle 5799) with a Nack after 15 cycles, against the limit of 8, the fault of ``bank_transfer_seed2@verilator``. Found by the 20-seed sweep on 669f995; seed 6 was not run under the simulator
+- ``randinit_seed6_sim6@verilator``: fails exactly as ``random_seed6_sim6@verilator``
+- ``bank_transfer_seed6@verilator``: under Verilator core 10 reads NACKS_RECEIVED (0x134) as 3 at cycle 8414 where the conflict model allowed exactly 4. The sweep ran the conflict model before its NACKS_RECEIVED fix, which may explain it; the run was not repeated with the fix and was not traced. Seed 6 was not run under the simulator
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
 - mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built

@@ -206,7 +206,7 @@ def build_environment():
     return environment
 
 
-def verilator_build(key, test, build_root, jobs, coverage):
+def verilator_build(key, test, build_root, jobs, coverage, timeout=3600):
     build = build_root / "verilator" / key
     build.mkdir(parents=True, exist_ok=True)
     log = build_root / "logs" / f"build_{key}.log"
@@ -215,7 +215,7 @@ def verilator_build(key, test, build_root, jobs, coverage):
                + (CCACHE_MAKE if cached else [])
                + ["-j", str(jobs), "-Mdir", str(build), "--top-module", test["top"],
                   "-f", test["file_list"], "-o", "Vtb"])
-    code, _, seconds, cpu = run(command, log, 3600, environment=build_environment())
+    code, _, seconds, cpu = run(command, log, timeout, environment=build_environment())
     if code == 0:
         print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
     return code == 0, build / "Vtb", log, seconds
