@@ -29,6 +29,7 @@ type
   value_t : 0..NumValues-1;
   epoch_t : 0..1;
   entry_t : 0..SnpEntries-1;
+  entry_set_t : array [entry_t] of boolean;
 
   mesi_e  : enum { MI, MS, ME, MM };
   req_e   : enum { ReqGetS, ReqGetX, ReqUpgrade };
@@ -194,6 +195,7 @@ type
     after       : array [entry_t] of boolean;
     issued      : boolean;
     locked      : boolean;
+    l1lock      : boolean;
     epoch       : epoch_t;
     l2_done     : boolean;
     l2_hit      : boolean;
@@ -205,12 +207,14 @@ type
     l1_hit      : boolean;
     l1_r        : boolean;
     l1_w        : boolean;
+    l1_m        : boolean;
     decided     : boolean;
     nack        : boolean;
     abort_wait  : boolean;
     abort_epoch : epoch_t;
     conflict    : boolean;
     capacity    : boolean;
+    act_sent    : boolean;
     act_done    : boolean;
     dirty       : boolean;
     update      : boolean;
@@ -219,18 +223,7 @@ type
     answered    : boolean;
     beats       : boolean;
     value       : value_t;
-  end;
-
-  lock_t : record
-    line     : line_t;
-    idx      : entry_t;
-    resolved : boolean;
-    hit      : boolean;
-  end;
-
-  locks_t : record
-    count : 0..NumLocks;
-    slot  : array [0..NumLocks-1] of lock_t;
+    value1      : value_t;
   end;
 
   look_t : record
@@ -239,10 +232,36 @@ type
     line  : line_t;
   end;
 
-  act_rsp_t : record
+  -- Act offered from registers, and its answers
+  act_t : record
     valid : boolean;
     idx   : entry_t;
-    dirty : boolean;
+  end;
+
+  act_read_t : record
+    valid : boolean;
+    third : boolean;
+    idx   : entry_t;
+    value : value_t;
+  end;
+
+  beat_t : record
+    valid : boolean;
+    idx   : entry_t;
+    value : value_t;
+  end;
+
+  -- Drain hold of probe looks after a missed drain's fill
+  drain_hold_t : record
+    missed : boolean;
+    hold   : boolean;
+    line   : line_t;
+  end;
+
+  -- Second beat of a data answer on RSP
+  rsp_beat_t : record
+    valid : boolean;
+    idx   : entry_t;
     value : value_t;
   end;
 
@@ -250,10 +269,11 @@ type
   msg_e : enum { GetS, GetX, Upgrade, PutM, PutE, Ack, AckData, Nack, CompAck };
 
   msg_t : record
-    kind  : msg_e;
-    line  : line_t;
-    tx    : boolean;
-    value : value_t;
+    kind   : msg_e;
+    line   : line_t;
+    tx     : boolean;
+    value  : value_t;
+    value1 : value_t;
   end;
 
   req_q_t : record
@@ -305,9 +325,13 @@ type
     victim     : victim_t;
     fq         : fq_t;
     l1m        : array [line_t] of l1m_t;
-    locks      : locks_t;
     look       : look_t;
-    act_rsp    : act_rsp_t;
+    act        : act_t;
+    act_ans    : act_t;
+    act_read   : act_read_t;
+    act_beat   : beat_t;
+    rd_second  : boolean;
+    dh         : drain_hold_t;
     -- L2
     way        : array [way_t] of l2_way_t;
     current    : boolean;
@@ -321,6 +345,7 @@ type
     evict      : boolean;
     evict_line : line_t;
     snp        : array [entry_t] of snp_t;
+    rsp_beat   : rsp_beat_t;
     -- fabric
     req_q      : req_q_t;
     rsp_q      : rsp_q_t;
@@ -361,14 +386,37 @@ begin
   return o.l1.state != MI & o.l1.line = l;
 end;
 
+-- Lines held by a probe lock of the L1, from the look to the act
 function locked_line(o : sys_t; l : line_t) : boolean;
 begin
-  for i : 0..NumLocks-1 do
-    if i < o.locks.count then
-      if o.locks.slot[i].line = l then return true; endif;
+  for e : entry_t do
+    if o.snp[e].valid then
+      if o.snp[e].l1lock & o.snp[e].line = l then return true; endif;
     endif;
   endfor;
   return false;
+end;
+
+function any_l1lock(o : sys_t) : boolean;
+begin
+  for e : entry_t do
+    if o.snp[e].valid then
+      if o.snp[e].l1lock then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function l1locks(o : sys_t) : 0..SnpEntries;
+var c : 0..SnpEntries;
+begin
+  c := 0;
+  for e : entry_t do
+    if o.snp[e].valid then
+      if o.snp[e].l1lock then c := c + 1; endif;
+    endif;
+  endfor;
+  return c;
 end;
 
 -- Lines held by a snoop entry from its lookup pass to its update pass
@@ -508,13 +556,6 @@ begin
   q.count := q.count - 1;
 end;
 
-procedure pop_locks(var q : locks_t);
-begin
-  for i : 0..NumLocks-2 do q.slot[i] := q.slot[i+1]; endfor;
-  undefine q.slot[NumLocks-1];
-  q.count := q.count - 1;
-end;
-
 procedure push_req(var q : req_q_t; m : msg_t);
 begin
   if q.count = ReqDepth then error "REQ overflow"; endif;
@@ -582,11 +623,22 @@ begin
     s.home[l].others := ONone;
     s.home[l].busy := HIdle;
   endfor;
-  s.locks.count := 0;
   undefine s.look;
   s.look.valid := false;
-  undefine s.act_rsp;
-  s.act_rsp.valid := false;
+  undefine s.act;
+  s.act.valid := false;
+  undefine s.act_ans;
+  s.act_ans.valid := false;
+  undefine s.act_read;
+  s.act_read.valid := false;
+  undefine s.act_beat;
+  s.act_beat.valid := false;
+  s.rd_second := false;
+  undefine s.dh;
+  s.dh.missed := false;
+  s.dh.hold := false;
+  undefine s.rsp_beat;
+  s.rsp_beat.valid := false;
   for w : way_t do clear_way(s.way[w]); endfor;
   s.current := false;
   clear_stage(s.p1);
@@ -789,7 +841,9 @@ ruleset third : boolean do
     if m.kind = Ack & h.skind != KindInv then error "Ack in answer to a forward"; endif;
     if m.kind = AckData & h.skind = KindInv then error "AckData in answer to Inv"; endif;
     if m.kind = Nack & !h.stx then error "Nack to a non-transactional requester"; endif;
-    if m.kind = AckData & m.value != s.golden[l] then error "answer carries a stale or speculative value"; endif;
+    if m.kind = AckData & (m.value != s.golden[l] | m.value1 != s.golden[l]) then
+      error "answer carries a stale or speculative value";
+    endif;
     s.home[l].busy := HIdle;
     undefine s.home[l].skind;
     undefine s.home[l].stx;
@@ -822,7 +876,10 @@ begin
   if o.push.state != PushIdle | o.fu.state != FuIdle | o.victim.valid | o.fq.count > 0 then
     return true;
   endif;
-  if o.locks.count > 0 | o.look.valid | o.act_rsp.valid then return true; endif;
+  if o.look.valid | o.act.valid | o.act_ans.valid | o.act_read.valid | o.act_beat.valid | o.rd_second then
+    return true;
+  endif;
+  if o.dh.hold | o.rsp_beat.valid then return true; endif;
   if o.p1.valid | o.p2.valid | o.p3.valid | o.wbr.busy | o.evict | o.snp_q.count > 0 then
     return true;
   endif;
@@ -862,10 +919,136 @@ begin
   return n.l2_done & ((n.l2_hit & n.l2_state != MI) | n.wb_hit);
 end;
 
--- One choice serves the CRU decision and the requester rule of a Nack
-ruleset nack_pick : boolean; pick : way_t do
+-- P0 waits while the set is in P1 or P2, except behind a snoop pass of another
+-- line in P2, whose write P1 takes from the bypass
+function p0_free(o : sys_t; l : line_t) : boolean;
+begin
+  return !o.p1.valid &
+         (!o.p2.valid | ((o.p2.op = OpLook | o.p2.op = OpUpdate) & o.p2.line != l));
+end;
+
+-- L1 look ready: a free lock, no fill of the line between its first beat and
+-- its install, and no hold for a missed drain of the line
+function look_ready(o : sys_t; l : line_t) : boolean;
+begin
+  return l1locks(o) < NumLocks & !fill_busy(o, l) & !(o.dh.hold & o.dh.line = l);
+end;
+
+-- ---------------------------------------------------------------------------
+-- Decision and act pick, shared by the clock rule and its guard
+-- ---------------------------------------------------------------------------
+
+function l2_arrives(o : sys_t; e : entry_t) : boolean;
+begin
+  return o.p2.valid & o.p2.op = OpLook & o.p2.idx = e;
+end;
+
+function decide_ready(o : sys_t; e : entry_t) : boolean;
+begin
+  return o.snp[e].valid & o.snp[e].l1_done & (o.snp[e].l2_done | l2_arrives(o, e)) &
+         !o.snp[e].decided;
+end;
+
+function snp_conflict(o : sys_t; e : entry_t) : boolean;
+var n : snp_t; tracked : boolean; c : boolean;
+begin
+  n := o.snp[e];
+  if l2_arrives(o, e) then
+    tracked := o.p2.hit & o.p2.counted;
+  else
+    tracked := n.l2_done & n.l2_hit & n.l2_tracked;
+  endif;
+  if n.kind = KindFwdGetS then
+    c := n.l1_hit & n.l1_w;
+  elsif n.kind = KindEvict then
+    c := n.l1_hit & (n.l1_r | n.l1_w);
+  else
+    c := (n.l1_hit & (n.l1_r | n.l1_w)) | tracked;
+  endif;
+  return c & n.issued & tx_live(o, n.epoch);
+end;
+
+-- The CRU takes one conflict per cycle, the lowest entry first
+function cru_takes(o : sys_t; e : entry_t) : boolean;
+begin
+  if !(decide_ready(o, e) & snp_conflict(o, e) & o.snp[e].kind != KindEvict) then
+    return false;
+  endif;
+  for f : entry_t do
+    if f < e then
+      if decide_ready(o, f) & snp_conflict(o, f) & o.snp[f].kind != KindEvict then
+        return false;
+      endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+-- Acts that may be picked for the next cycle: those of conflicting decisions
+-- first, the others in any order
+function act_cands(o : sys_t) : entry_set_t;
+var
+  wanted : entry_set_t;
+  urgent : entry_set_t;
+  ready  : boolean;
+  clash  : boolean;
+  taken  : boolean;
+  cru    : boolean;
+begin
+  taken := false;
+  for e : entry_t do
+    ready := decide_ready(o, e);
+    clash := false;
+    if ready then clash := snp_conflict(o, e) & o.snp[e].kind != KindEvict; endif;
+    cru := ready & clash & !taken;
+    if cru then taken := true; endif;
+    wanted[e] := o.snp[e].valid & !o.snp[e].act_sent &
+                 (o.snp[e].decided | cru | (ready & !clash)) &
+                 !(o.act.valid & !o.rd_second & o.act.idx = e);
+    urgent[e] := wanted[e] & (o.snp[e].conflict | cru);
+  endfor;
+  if exists e : entry_t do urgent[e] endexists then
+    return urgent;
+  endif;
+  return wanted;
+end;
+
+-- With no act wanted only choice 0 is taken, so the choice adds no copies
+function act_ok(o : sys_t; choice : entry_t) : boolean;
+var c : entry_set_t;
+begin
+  c := act_cands(o);
+  if exists e : entry_t do c[e] endexists then
+    return c[choice];
+  endif;
+  return choice = 0;
+end;
+
+-- A Nack or abort choice only where the CRU decides or a Nack arrives
+function nack_matters(o : sys_t) : boolean;
+var l : line_t;
+begin
+  if exists e : entry_t do cru_takes(o, e) & o.snp[e].tx endexists then return true; endif;
+  if o.p2.valid & o.p2.op = OpFill then
+    l := o.p2.line;
+    return o.l2m[l].dat = DatNack & o.l1m[l].state = MWait & o.l2m[l].tx &
+           tx_live(o, o.l2m[l].epoch);
+  endif;
+  return false;
+end;
+
+-- nack_pick serves the CRU decision and the requester rule of a Nack, last_way
+-- breaks a tie between victim ways (either way of two), act_choice names the
+-- act picked for the next cycle, and expire ends a drain hold early, which
+-- stands for its 16-cycle limit. Each is taken only where it matters.
+ruleset nack_pick : boolean; last_way : boolean; act_choice : entry_t; expire : boolean do
 rule "clock"
-  work(s)
+  (!expire | s.dh.hold) &
+  (!last_way | s.p1.valid) &
+  (act_choice = 0 | (s.snp[act_choice].valid & !s.snp[act_choice].act_sent)) &
+  work(s) &
+  act_ok(s, act_choice) &
+  (!nack_pick | nack_matters(s))
 ==>
 var
   o            : sys_t;
@@ -877,10 +1060,6 @@ var
   look_fire    : boolean;
   look_idx     : entry_t;
   pass_fire    : boolean;
-  conflict     : array [entry_t] of boolean;
-  ready        : array [entry_t] of boolean;
-  live         : boolean;
-  tracked      : boolean;
   cru_done     : boolean;
   p            : stage_t;
   w            : way_t;
@@ -890,6 +1069,13 @@ var
   act_line     : line_t;
   act_fire     : boolean;
   act_arrive   : array [entry_t] of boolean;
+  act_end      : array [entry_t] of boolean;
+  act_dirty    : array [entry_t] of boolean;
+  act_hit      : boolean;
+  act_set      : entry_set_t;
+  rd_start     : boolean;
+  lookup_go    : boolean;
+  missed_pass  : boolean;
   chosen       : boolean;
   finishing    : array [entry_t] of boolean;
   mark_tracked : boolean;
@@ -910,6 +1096,7 @@ var
 begin
   o := s;
   gang_abort := false;
+  missed_pass := false;
   gang_commit := false;
   mark_tracked := false;
   nack_event := false;
@@ -935,6 +1122,7 @@ begin
     s.snp[arrive_idx].wb_hit := !o.p2.hit & o.wbe.valid & o.wbe.line = n.line;
     if !o.p2.hit & o.wbe.valid & o.wbe.line = n.line & is_forward(n.kind) then
       s.snp[arrive_idx].value := o.wbe.value;
+      s.snp[arrive_idx].value1 := o.wbe.value;
     endif;
     s.snp[arrive_idx].upgrade := o.l2m[n.line].valid & o.l2m[n.line].req = ReqUpgrade;
   endif;
@@ -945,34 +1133,9 @@ begin
 
   cru_done := false;
   for e : entry_t do
-    n := o.snp[e];
-    conflict[e] := false;
-    ready[e] := false;
-    if n.valid then
-      if l2_arrive & arrive_idx = e then
-        tracked := o.p2.hit & o.p2.counted;
-      else
-        tracked := n.l2_done & n.l2_hit & n.l2_tracked;
-      endif;
-      live := n.issued & tx_live(o, n.epoch);
-      ready[e] := n.l1_done & (n.l2_done | (l2_arrive & arrive_idx = e)) & !n.decided;
-      if ready[e] then
-        if n.kind = KindFwdGetS then
-          conflict[e] := n.l1_hit & n.l1_w;
-        elsif n.kind = KindEvict then
-          conflict[e] := n.l1_hit & (n.l1_r | n.l1_w);
-        else
-          conflict[e] := (n.l1_hit & (n.l1_r | n.l1_w)) | tracked;
-        endif;
-        conflict[e] := conflict[e] & live;
-      endif;
-    endif;
-  endfor;
-
-  for e : entry_t do
-    if ready[e] then
-      if conflict[e] & o.snp[e].kind != KindEvict then
-        if !cru_done then
+    if decide_ready(o, e) then
+      if snp_conflict(o, e) & o.snp[e].kind != KindEvict then
+        if cru_takes(o, e) then
           cru_done := true;
           s.snp[e].decided := true;
           s.snp[e].conflict := true;
@@ -995,58 +1158,104 @@ begin
         s.snp[e].conflict := false;
         s.snp[e].nack := false;
         s.snp[e].abort_wait := false;
-        s.snp[e].capacity := conflict[e];
-        if conflict[e] then s.l2cap := true; endif;
+        s.snp[e].capacity := snp_conflict(o, e);
+        if snp_conflict(o, e) then s.l2cap := true; endif;
       endif;
     endif;
   endfor;
 
   -- ===========================================================================
-  -- S4: act in look order
+  -- S4: act taken from the registered pick, and its answers
   -- ===========================================================================
 
-  act_fire := false;
-  for e : entry_t do act_arrive[e] := false; endfor;
-  if o.act_rsp.valid then
-    act_arrive[o.act_rsp.idx] := true;
+  for e : entry_t do
+    act_arrive[e] := false;
+    act_end[e] := false;
+    act_dirty[e] := false;
+  endfor;
+  rd_start := false;
+
+  -- answer of an act without data, one cycle after it
+  if o.act_ans.valid then
+    act_arrive[o.act_ans.idx] := true;
+    act_end[o.act_ans.idx] := true;
+    undefine s.act_ans;
+    s.act_ans.valid := false;
   endif;
 
-  if o.locks.count > 0 & !o.act_rsp.valid then
-    if o.locks.slot[0].resolved & proceed(o, o.locks.slot[0].idx) then
-      act_fire := true;
-      n := o.snp[o.locks.slot[0].idx];
-      act_line := o.locks.slot[0].line;
-      s.act_rsp.valid := true;
-      s.act_rsp.idx := o.locks.slot[0].idx;
-      s.act_rsp.dirty := o.locks.slot[0].hit & l1_has(o, act_line) & o.l1.state = MM &
-                         n.kind != KindInv & !n.nack & !n.capacity;
-      if s.act_rsp.dirty then
-        s.act_rsp.value := o.l1.value;
-      else
-        undefine s.act_rsp.value;
+  -- dirty answer: beat 0 when the line read ends, beat 1 a cycle later
+  if o.act_beat.valid then
+    act_end[o.act_beat.idx] := true;
+    act_dirty[o.act_beat.idx] := true;
+    if o.snp[o.act_beat.idx].kind != KindInv then
+      s.snp[o.act_beat.idx].value1 := o.act_beat.value;
+    endif;
+    undefine s.act_beat;
+    s.act_beat.valid := false;
+  endif;
+  if o.act_read.valid then
+    if o.act_read.third then
+      act_arrive[o.act_read.idx] := true;
+      s.snp[o.act_read.idx].dirty := true;
+      if o.snp[o.act_read.idx].kind != KindInv then
+        s.snp[o.act_read.idx].value := o.act_read.value;
       endif;
-      pop_locks(s.locks);
+      s.act_beat.valid := true;
+      s.act_beat.idx := o.act_read.idx;
+      s.act_beat.value := o.act_read.value;
+      undefine s.act_read;
+      s.act_read.valid := false;
+    else
+      s.act_read.third := true;
     endif;
-  endif;
-  if o.act_rsp.valid & !act_fire then
-    undefine s.act_rsp;
-    s.act_rsp.valid := false;
   endif;
 
-  -- Act answer: the data answer and the L2 update can go
-  if o.act_rsp.valid then
-    n := o.snp[o.act_rsp.idx];
-    s.snp[o.act_rsp.idx].act_done := true;
-    s.snp[o.act_rsp.idx].dirty := o.act_rsp.dirty;
-    if o.act_rsp.dirty & n.kind != KindInv then
-      s.snp[o.act_rsp.idx].value := o.act_rsp.value;
-    endif;
-    if (n.l2_hit & !n.nack & !n.capacity) | (o.act_rsp.dirty & n.kind = KindFwdGetS) then
-      s.snp[o.act_rsp.idx].update := true;
+  -- The L1 takes no act in the second cycle of a line read
+  act_fire := o.act.valid & !o.rd_second;
+  act_hit := false;
+  if act_fire then
+    n := o.snp[o.act.idx];
+    act_line := n.line;
+    act_hit := n.l1_hit & l1_has(o, act_line) &
+               !(o.p2.valid & o.p2.op = OpVictim & o.l1.leaving);
+    s.snp[o.act.idx].act_sent := true;
+    s.snp[o.act.idx].l1lock := false;
+    if act_hit & o.l1.state = MM & n.kind != KindInv & !n.nack & !n.capacity then
+      rd_start := true;
+      s.act_read.valid := true;
+      s.act_read.third := false;
+      s.act_read.idx := o.act.idx;
+      s.act_read.value := o.l1.value;
     else
-      s.snp[o.act_rsp.idx].locked := false;
+      s.act_ans.valid := true;
+      s.act_ans.idx := o.act.idx;
     endif;
   endif;
+
+  -- next act, conflicting forwards first, any order among the rest
+  act_set := act_cands(o);
+  if exists e : entry_t do act_set[e] endexists then
+    s.act.valid := true;
+    s.act.idx := act_choice;
+  else
+    undefine s.act;
+    s.act.valid := false;
+  endif;
+
+  for e : entry_t do
+    n := o.snp[e];
+    if act_arrive[e] then
+      s.snp[e].act_done := true;
+    endif;
+    -- the update waits for the last beat of dirty data
+    if act_end[e] then
+      if (n.l2_hit & !n.nack & !n.capacity) | (act_dirty[e] & n.kind = KindFwdGetS) then
+        s.snp[e].update := true;
+      else
+        s.snp[e].locked := false;
+      endif;
+    endif;
+  endfor;
 
   -- ===========================================================================
   -- Answers and finish
@@ -1062,8 +1271,12 @@ begin
         s.snp[e].answer := true;
         s.snp[e].answer_data := false;
       endif;
+      -- An L1 copy that was not M at the look adds no data, and neither does a
+      -- write-set copy that the decision's abort has discarded, so these
+      -- answers may leave before the act.
       if proceed(o, e) & !n.answered & is_forward(n.kind) & holds &
-         (n.act_done | act_arrive[e]) & (!(n.l2_hit & n.l2_state != MI) | n.beats) then
+         (n.act_done | act_arrive[e] | !n.l1_m | (n.conflict & !n.nack & n.l1_w)) &
+         (!(n.l2_hit & n.l2_state != MI) | n.beats) then
         s.snp[e].answered := true;
         s.snp[e].answer := true;
         s.snp[e].answer_data := true;
@@ -1074,40 +1287,43 @@ begin
     endif;
   endfor;
 
-  -- RSP: dataless answers and CompAck first, then conflicting data answers
-  if o.rsp_q.count < RspDepth then
+  -- RSP: at a message boundary conflicting answers first, then answers
+  -- without data and CompAck, then the other data answers. Beat 1 of a data
+  -- answer is read from its slot in the cycle after beat 0.
+  if o.rsp_beat.valid then
+    msg := make_msg(AckData, o.snp[o.rsp_beat.idx].line);
+    msg.value := o.rsp_beat.value;
+    msg.value1 := o.snp[o.rsp_beat.idx].value1;
+    push_rsp(s.rsp_q, msg);
+    s.snp[o.rsp_beat.idx].answer := false;
+    undefine s.rsp_beat;
+    s.rsp_beat.valid := false;
+  elsif o.rsp_q.count < RspDepth then
     chosen := false;
-    for e : entry_t do
-      if !chosen & o.snp[e].valid & o.snp[e].answer & !o.snp[e].answer_data then
-        chosen := true;
-        msg := make_msg(o.snp[e].nack ? Nack : Ack, o.snp[e].line);
-        push_rsp(s.rsp_q, msg);
-        s.snp[e].answer := false;
-      endif;
-    endfor;
-    for k : line_t do
-      if !chosen & o.l2m[k].valid & o.l2m[k].compack then
-        chosen := true;
-        push_rsp(s.rsp_q, make_msg(CompAck, k));
-        clear_l2m(s.l2m[k]);
-      endif;
-    endfor;
-    for e : entry_t do
-      if !chosen & o.snp[e].valid & o.snp[e].answer & o.snp[e].answer_data & o.snp[e].conflict then
-        chosen := true;
-        msg := make_msg(AckData, o.snp[e].line);
-        msg.value := o.snp[e].value;
-        push_rsp(s.rsp_q, msg);
-        s.snp[e].answer := false;
-      endif;
-    endfor;
-    for e : entry_t do
-      if !chosen & o.snp[e].valid & o.snp[e].answer & o.snp[e].answer_data then
-        chosen := true;
-        msg := make_msg(AckData, o.snp[e].line);
-        msg.value := o.snp[e].value;
-        push_rsp(s.rsp_q, msg);
-        s.snp[e].answer := false;
+    for pass : 0..2 do
+      for e : entry_t do
+        n := o.snp[e];
+        if !chosen & n.valid & n.answer &
+           ((pass = 0 & n.conflict) | (pass = 1 & !n.answer_data) | pass = 2) then
+          chosen := true;
+          if n.answer_data then
+            s.rsp_beat.valid := true;
+            s.rsp_beat.idx := e;
+            s.rsp_beat.value := n.value;
+          else
+            push_rsp(s.rsp_q, make_msg(n.nack ? Nack : Ack, n.line));
+            s.snp[e].answer := false;
+          endif;
+        endif;
+      endfor;
+      if pass = 1 then
+        for k : line_t do
+          if !chosen & o.l2m[k].valid & o.l2m[k].compack then
+            chosen := true;
+            push_rsp(s.rsp_q, make_msg(CompAck, k));
+            clear_l2m(s.l2m[k]);
+          endif;
+        endfor;
       endif;
     endfor;
   endif;
@@ -1140,20 +1356,7 @@ begin
     s.snp[o.look.idx].l1_r := (hit & o.l1.rset) |
       ((o.ld.stage = LdL0 | o.ld.stage = LdL1) & o.ld.tx & o.ld.line = l & tx_live(o, o.ld.epoch));
     s.snp[o.look.idx].l1_w := hit & o.l1.wset;
-    for i : 0..NumLocks-1 do
-      if i < o.locks.count then
-        if o.locks.slot[i].idx = o.look.idx & !o.locks.slot[i].resolved then
-          -- the act above may have shifted the list
-          if act_fire then
-            s.locks.slot[i-1].resolved := true;
-            s.locks.slot[i-1].hit := hit;
-          else
-            s.locks.slot[i].resolved := true;
-            s.locks.slot[i].hit := hit;
-          endif;
-        endif;
-      endif;
-    endfor;
+    s.snp[o.look.idx].l1_m := hit & o.l1.state = MM;
     undefine s.look;
     s.look.valid := false;
   endif;
@@ -1169,9 +1372,9 @@ begin
       endfor;
     elsif o.p3.dest = DestSnoop then
       s.snp[o.p3.idx].beats := true;
-      if !(o.act_rsp.valid & o.act_rsp.idx = o.p3.idx & o.act_rsp.dirty) &
-         !o.snp[o.p3.idx].dirty then
+      if !s.snp[o.p3.idx].dirty then
         s.snp[o.p3.idx].value := o.p3.value;
+        s.snp[o.p3.idx].value1 := o.p3.value;
       endif;
     else
       s.wbr.ready := true;
@@ -1426,13 +1629,13 @@ begin
           case 2: p.vkind := VictimHinted;
           else    p.vkind := VictimTracked;
           endswitch;
-          if cand[pick] then
-            p.vway := pick;
-          else
-            for v : way_t do
-              if cand[v] then p.vway := v; endif;
-            endfor;
-          endif;
+          chosen := false;
+          for v : way_t do
+            if cand[v] & (last_way | !chosen) then
+              p.vway := v;
+              chosen := true;
+            endif;
+          endfor;
         endif;
       endif;
     endfor;
@@ -1448,11 +1651,42 @@ begin
   look_fire := false;
   pass_fire := false;
   credit := o.fq.count < FqDepth;
-  if !o.p1.valid & !o.p2.valid then
+
+  -- lookup pass together with the L1 look, ahead of update passes; a look
+  -- held for its line does not hold the lookups of other lines
+  lookup_go := false;
+  for e : entry_t do
+    n := o.snp[e];
+    if !lookup_go & n.valid & !n.issued & !busy_line(o, n.line) &
+       (forall f : entry_t do !n.after[f] endforall) & look_ready(o, n.line) then
+      lookup_go := true;
+      look_idx := e;
+    endif;
+  endfor;
+  if lookup_go then
+    n := o.snp[look_idx];
+    if p0_free(o, n.line) then
+      pass_fire := true;
+      look_fire := true;
+      s.snp[look_idx].issued := true;
+      s.snp[look_idx].locked := true;
+      s.snp[look_idx].l1lock := true;
+      s.snp[look_idx].epoch := o.epoch;
+      clear_stage(p);
+      p.valid := true;
+      p.op := OpLook;
+      p.line := n.line;
+      p.idx := look_idx;
+      s.p1 := p;
+      s.look.valid := true;
+      s.look.idx := look_idx;
+      s.look.line := n.line;
+    endif;
+  else
     -- update pass
     for e : entry_t do
       n := o.snp[e];
-      if !pass_fire & n.valid & n.update then
+      if !pass_fire & n.valid & n.update & p0_free(o, n.line) then
         pass_fire := true;
         s.snp[e].update := false;
         s.snp[e].locked := false;
@@ -1479,73 +1713,43 @@ begin
         s.p1 := p;
       endif;
     endfor;
+  endif;
 
-    -- lookup pass together with the L1 look
-    if !pass_fire & o.locks.count < NumLocks then
-      for e : entry_t do
-        n := o.snp[e];
-        if !pass_fire & n.valid & !n.issued & !busy_line(o, n.line) &
-           (forall f : entry_t do !n.after[f] endforall) then
-          pass_fire := true;
-          look_fire := true;
-          look_idx := e;
-          s.snp[e].issued := true;
-          s.snp[e].locked := true;
-          s.snp[e].epoch := o.epoch;
-          clear_stage(p);
-          p.valid := true;
-          p.op := OpLook;
-          p.line := n.line;
-          p.idx := e;
-          s.p1 := p;
-          s.look.valid := true;
-          s.look.idx := e;
-          s.look.line := n.line;
-          s.locks.slot[s.locks.count].line := n.line;
-          s.locks.slot[s.locks.count].idx := e;
-          s.locks.slot[s.locks.count].resolved := false;
-          undefine s.locks.slot[s.locks.count].hit;
-          s.locks.count := s.locks.count + 1;
-        endif;
-      endfor;
+  -- fills, victims and pushes, then L1 misses
+  if !pass_fire then
+    clear_stage(p);
+    for k : line_t do
+      if !pass_fire & o.l2m[k].valid & o.l2m[k].dat != DatNone & !o.fill_wait & credit &
+         !snp_any_locked(o) & p0_free(o, k) then
+        pass_fire := true;
+        p.op := OpFill;
+        p.line := k;
+      endif;
+    endfor;
+    if !pass_fire & o.fu.state = FuSend & o.victim.valid then
+      if !snp_locked(o, o.victim.line) & p0_free(o, o.victim.line) then
+        pass_fire := true;
+        p.op := OpVictim;
+        p.line := o.victim.line;
+      endif;
     endif;
-
-    -- fills, victims and pushes, then L1 misses
-    if !pass_fire then
-      clear_stage(p);
-      for k : line_t do
-        if !pass_fire & o.l2m[k].valid & o.l2m[k].dat != DatNone & !o.fill_wait & credit &
-           !snp_any_locked(o) then
-          pass_fire := true;
-          p.op := OpFill;
-          p.line := k;
-        endif;
-      endfor;
-      if !pass_fire & o.fu.state = FuSend & o.victim.valid then
-        if !snp_locked(o, o.victim.line) then
-          pass_fire := true;
-          p.op := OpVictim;
-          p.line := o.victim.line;
-        endif;
+    if !pass_fire & o.push.state = PushSend then
+      if !snp_locked(o, o.push.line) & p0_free(o, o.push.line) then
+        pass_fire := true;
+        p.op := OpPush;
+        p.line := o.push.line;
       endif;
-      if !pass_fire & o.push.state = PushSend then
-        if !snp_locked(o, o.push.line) then
-          pass_fire := true;
-          p.op := OpPush;
-          p.line := o.push.line;
-        endif;
+    endif;
+    for k : line_t do
+      if !pass_fire & o.l1m[k].state = MSend & credit & !snp_locked(o, k) & p0_free(o, k) then
+        pass_fire := true;
+        p.op := OpReq;
+        p.line := k;
       endif;
-      for k : line_t do
-        if !pass_fire & o.l1m[k].state = MSend & credit & !snp_locked(o, k) then
-          pass_fire := true;
-          p.op := OpReq;
-          p.line := k;
-        endif;
-      endfor;
-      if pass_fire then
-        p.valid := true;
-        s.p1 := p;
-      endif;
+    endfor;
+    if pass_fire then
+      p.valid := true;
+      s.p1 := p;
     endif;
   endif;
 
@@ -1592,6 +1796,8 @@ begin
       s.snp[e].conflict := false;
       s.snp[e].abort_wait := false;
       s.snp[e].wb_hit := false;
+      s.snp[e].l1lock := false;
+      s.snp[e].act_sent := false;
     endif;
   endfor;
 
@@ -1645,7 +1851,7 @@ begin
       endif;
     endif;
   case FuChoose:
-    if o.locks.count > 0 then
+    if any_l1lock(o) then
       -- wait for the probes of the set
     elsif l1_has(o, o.fu.line) then
       if !o.l1.leaving then s.fu.state := FuWrite; endif;
@@ -1662,12 +1868,16 @@ begin
       s.fu.state := FuVictim;
     endif;
   case FuVictim:
-    s.victim.valid := true;
-    s.victim.mesi := o.l1.state;
-    s.victim.rset := o.l1.rset;
-    s.victim.epoch := o.epoch;
-    if o.l1.state = MM then s.victim.value := o.l1.value; endif;
-    s.fu.state := FuSend;
+    -- an M victim waits for the line read, which an act takes first
+    if o.l1.state != MM | !(o.rd_second | rd_start) then
+      if o.l1.state = MM then rd_start := true; endif;
+      s.victim.valid := true;
+      s.victim.mesi := o.l1.state;
+      s.victim.rset := o.l1.rset;
+      s.victim.epoch := o.epoch;
+      if o.l1.state = MM then s.victim.value := o.l1.value; endif;
+      s.fu.state := FuSend;
+    endif;
   case FuSend:
     -- the L2 takes the victim in P2
   case FuWrite:
@@ -1780,6 +1990,14 @@ begin
     else
       dec := DecRetry;
     endif;
+    missed_pass := o.dh.missed & l = o.dh.line & dec != DecRetry;
+    if dec = DecMiss then
+      s.dh.missed := true;
+      s.dh.line := l;
+    elsif missed_pass then
+      s.dh.missed := false;
+      undefine s.dh.line;
+    endif;
     s.sb.stage := SbD2;
     s.sb.decision := dec;
     s.sb.tx_write := o.sb.tx | (hit & o.l1.wset & o.active);
@@ -1821,14 +2039,26 @@ begin
   else
   endswitch;
 
-  if o.push.state = PushRead then
+  if o.push.state = PushRead & !(o.rd_second | rd_start) then
     if !l1_has(o, o.push.line) then error "push of a line not in the L1"; endif;
+    rd_start := true;
     s.push.value := o.l1.value;
     s.push.state := PushSend;
   endif;
+  s.rd_second := rd_start;
+
+  -- ===========================================================================
+  -- Probe hold after the fill of a missed drain
+  -- ===========================================================================
+
+  if missed_pass | expire then
+    s.dh.hold := false;
+  elsif o.dh.missed & o.fu.state = FuWrite & o.fu.line = o.dh.line then
+    s.dh.hold := true;
+  endif;
 
   -- A probe act on the line keeps the answer from marking it clean
-  if act_fire & o.push.state != PushIdle then
+  if act_hit & o.push.state != PushIdle then
     if o.push.line = act_line then s.push.clean := false; endif;
   endif;
 
@@ -1836,9 +2066,9 @@ begin
   -- L1 probe act, applied after the other state writes
   -- ===========================================================================
 
-  if act_fire & o.locks.slot[0].hit & l1_has(o, act_line) then
-    n := o.snp[o.locks.slot[0].idx];
-    if l1_has(s, act_line) & !n.nack & !n.capacity & n.l1_hit then
+  if act_hit then
+    n := o.snp[o.act.idx];
+    if l1_has(s, act_line) & !n.nack & !n.capacity then
       if n.kind = KindFwdGetS then
         s.l1.state := MS;
       else
@@ -1953,3 +2183,46 @@ invariant "counted tracked bits belong to the active read set"
   forall w : way_t do
     (way_valid(s.way[w]) & s.way[w].tracked & s.current) -> (s.active & s.rs[s.way[w].line])
   endforall;
+
+invariant "acts name a held lock whose look has answered"
+  s.act.valid ->
+    (s.snp[s.act.idx].valid & s.snp[s.act.idx].l1lock & s.snp[s.act.idx].l1_done &
+     !s.snp[s.act.idx].act_sent);
+
+invariant "a held probe lock keeps its line out of the drain write"
+  forall e : entry_t do
+    (s.snp[e].valid & s.snp[e].l1lock) ->
+      !(s.sb.stage = SbD2 & s.sb.decision = DecWrite & s.sb.line = s.snp[e].line &
+        s.snp[e].l1_done)
+  endforall;
+
+-- =============================================================================
+-- Covers: each must be reached, or the run reports an error
+-- =============================================================================
+
+cover "act taken while another probe lock is held"
+  s.act.valid & !s.rd_second &
+  exists f : entry_t do
+    f != s.act.idx & s.snp[f].valid & s.snp[f].l1lock & s.snp[f].l1_done
+  endexists;
+
+cover "look held for a missed drain"
+  s.dh.hold &
+  exists e : entry_t do s.snp[e].valid & !s.snp[e].issued & s.snp[e].line = s.dh.line endexists;
+
+cover "operation of another line waits for P0 behind a snoop pass in P2"
+  s.p2.valid & (s.p2.op = OpLook | s.p2.op = OpUpdate) & !s.p1.valid &
+  exists k : line_t do
+    k != s.p2.line &
+    (s.l1m[k].state = MSend |
+     exists e : entry_t do s.snp[e].valid & s.snp[e].update & s.snp[e].line = k endexists)
+  endexists;
+
+cover "dirty L1 data answered beat by beat"
+  s.rsp_beat.valid & s.snp[s.rsp_beat.idx].dirty;
+
+cover "forward answered with L2 data before its act"
+  exists e : entry_t do
+    s.snp[e].valid & s.snp[e].answer & s.snp[e].answer_data & !s.snp[e].act_done &
+    s.snp[e].l1_hit
+  endexists;
