@@ -121,11 +121,12 @@ mutants: tools-check
 
 # -----------------------------------------------------------------------------
 # Rumur models (outside CI): each configuration must finish within five minutes
+# of CPU time on one core
 # -----------------------------------------------------------------------------
 
-MODEL_LIMIT := 300
-MODELS      := protocol_mixed protocol_tx3 pipeline_two pipeline_evict
-MODEL_THREADS ?= 2
+MODEL_LIMIT   := 300
+MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict
+MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants
 MODEL_SRC_pipeline_two   := model/pipeline.m
@@ -145,11 +146,15 @@ model:
 	@$(foreach name,$(MODELS),echo "model $(name)"; \
 	  sed $(or $(MODEL_SED_$(name)),-e '') $(or $(MODEL_SRC_$(name)),model/protocol.m) \
 	    > $(BUILD)/model/$(name).m; \
-	  rumur --threads $(MODEL_THREADS) $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread; \
-	  timeout $(MODEL_LIMIT) $(BUILD)/model/$(name) > $(BUILD)/model/$(name).log 2>&1 \
-	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or ran past $(MODEL_LIMIT) s"; exit 1; }; \
-	  grep -q "No error found" $(BUILD)/model/$(name).log; tail -2 $(BUILD)/model/$(name).log;)
+	  rm -f $(BUILD)/model/$(name); \
+	  rumur --threads $(MODEL_THREADS) $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c \
+	    && cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread \
+	    || { echo "model $(name) did not build"; exit 1; }; \
+	  ( ulimit -t $(MODEL_LIMIT); $(BUILD)/model/$(name) ) > $(BUILD)/model/$(name).log 2>&1 \
+	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or used more than $(MODEL_LIMIT) s of CPU"; exit 1; }; \
+	  grep -q "No error found" $(BUILD)/model/$(name).log \
+	    || { echo "model $(name) gave no result"; exit 1; }; \
+	  tail -2 $(BUILD)/model/$(name).log;)
 
 # -----------------------------------------------------------------------------
 # Register header
