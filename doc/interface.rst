@@ -849,7 +849,8 @@ Probe and store drain              A drain past its permission check writes befo
 Drain miss and snoop after fill    A probe of the line waits from the L1 install of the Data or Grant of a
                                    missed drain until that drain has passed its permission check, for at
                                    most 16 cycles, so a snoop sent after the CompAck sees the store. Loads
-                                   of other cores therefore cannot hold a store back.
+                                   of other cores therefore cannot hold a store back. Probes of other
+                                   lines are not held.
 Clean-copy push and snoop          The L2 accepts a push only if the line is still owned and in the L1 at
                                    its update stage. A probe cancels a pending push. The store then checks
                                    permission again, so it never writes a line another core holds.
@@ -1063,7 +1064,7 @@ Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of i
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data
                                 answers, and ``fab_rsp_ready_i`` high. A forward that waits for an
-                                L1 fill of its line or a missed drain (Section 9) is not bound.
+                                L1 fill or a missed drain of its line (Section 9) is not bound.
 Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
                                 one commit in every 4,000-cycle window
 =============================== ================================================================== =========================
