@@ -805,28 +805,76 @@ transaction each cannot form. That rule is proved instead by the formal
 harnesses of the conflict resolution unit (Section 6).
 
 A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
-cycle by cycle, with the L1 probe, drain and fill paths, one L1 set and one L2
-set of two lines each. ``make model`` runs it in two configurations: two lines
-with two accesses and one request of another core per round, and three lines
-with three accesses and none. They explored 335,166 and 819,431 states in 38 s
-and 94 s with no error. It has given two cases, written up in
-``dv/tests/cases``. In the first, a clean-copy push answered in the cycle the
-L2 takes it was lost by the drain. The RTL takes that answer, so the model was
-corrected to match, and ``l1_pipe_push`` and ``dr3_push_vs_fwdgets`` cover
-it. In the second, a fill victim is chosen in the cycle a transactional store
-passes D1, which the design avoids by holding the drains of that set. Two
-deliberate faults were caught by the model: the probe lock dropped against
-the drain, and a tracked bit set without the epoch check.
+cycle by cycle, with the L1 probe, drain and fill paths, one L1 set of one way
+and one L2 set of two ways. Lookup passes go ahead of update passes, and a
+lookup whose L1 look is held does not hold the lookups of other lines. An
+operation of another line may enter P0 while a snoop pass is in P2, and P1
+then reads the set as the pass wrote it. The L1 holds looks of a missed
+drain's line from the install of its fill until the resent drain passes D1.
+The 16-cycle limit of that hold is modelled as a free choice to end it in any
+cycle.
+
+Probe acts name the lock of their entry. The act of the next cycle is picked
+from the entries decided by then, including those deciding in that cycle, and
+the pick is a free choice among them, limited to entries with a conflicting
+decision when there is one, so every act order that the Interface
+Specification allows is explored. The L1 takes no act in the second cycle of
+a line read. An act without data is answered in the next cycle. An act on an
+M line that asks for data starts a line read and is answered with beat 0 two
+cycles later and beat 1 in the cycle after. A data answer leaves RSP as two
+beats, the second read from the answer slot in its own cycle, and the home
+checks both. A forward whose L1 copy was not M at the look, or had W set when
+its decision aborted the transaction, is answered from the L2 copy before its
+act.
+
+``make model`` runs the pipeline model in the configurations below. Each run
+counts states and CPU time on one core, and five covers must be hit (an act
+taken while another lock is held, a look held for a missed drain, an
+operation waiting behind a snoop pass of another line, dirty L1 data answered
+by beat, and a forward answered from the L2 before its act).
+
+=================== ================================================ ============ ========
+Configuration       Size                                             States       CPU
+=================== ================================================ ============ ========
+``pipeline_two``    two lines, two accesses, one other request       363,978      70 s
+``pipeline_evict``  three lines, three accesses, no other request    897,896      180 s
+=================== ================================================ ============ ========
+
+These figures come from the configurations built and run one at a time with
+the steps of ``make model`` on the final model. ``pipeline_two`` reached
+every cover except the two that need two probes at once, which one request of
+another core cannot make, and ``pipeline_evict``, which has no forwards,
+reached the drain hold cover. The covers that a configuration cannot reach
+hold trivially there.
+
+The model has given two cases, written up in ``dv/tests/cases``. In the
+first, a clean-copy push answered in the cycle the L2 takes it was lost by the
+drain. The RTL takes that answer, so the model was corrected to match, and
+``l1_pipe_push`` and ``dr3_push_vs_fwdgets`` cover it. In the second, a fill
+victim is chosen in the cycle a transactional store passes D1, which the
+design avoids by holding the drains of that set. Two deliberate faults were
+caught by the model: the probe lock dropped against the drain, and a tracked
+bit set without the epoch check.
+
+A copy of the model that picks the lookup as the snoop handler's RTL does, the
+first waiting entry whatever its look ready, failed a check that no lookup of
+a line with a ready look waits behind a held one. In its trace a forward of a
+line just installed for a missed drain is held by the drain hold, and a
+forward of another line waits behind it. This is a design fault against
+Section 9 of the Interface Specification and is listed in the known issues.
 
 The pipeline model leaves out the ownership requests of the store buffer, the
 second load port and the depths of the load queue and store buffer (one load
 and one store are in flight), all but one L1 MSHR per line and one writeback
-entry, the RSP beats, the L2 recent-use bits (a tie between victims goes
-either way), the CRU levels (a decision is Nack or abort by free choice),
-backoff timing, restart, reset and the sweep. Other cores are abstract, and
-each round runs one transaction from a cold start. It also predates two later
-changes of the snoop handler: lookup passes ahead of update passes, and early
-data answers of forwards whose L1 copy was not M.
+entry, the L2 recent-use bits (a tie between victims goes either way), the
+CRU levels (a decision is Nack or abort by free choice), backoff timing,
+restart, reset and the sweep. It also leaves out the round-robin order of
+lookups (the lowest waiting entry goes first), the four answer slots, the rule
+that starts no other data answer in the cycle before the L1 data of a
+conflicting forward, and the beats of L2 data, which reach the snoop entry
+whole one cycle after P2, so an answer from the L2 is raised in the same cycle
+as in the design. Other cores are abstract, and each round runs one
+transaction from a cold start.
 
 8. Status
 =========
