@@ -1706,8 +1706,9 @@ begin
           p.ustate := n.dirty ? MM : n.l2_state;
           p.uclear := true;
         case KindInv:
+          -- a hit in I is a copy kept by an earlier Inv round, and it stays kept
           p.ustate := MI;
-          p.ukept := n.upgrade & n.l2_state = MS;
+          p.ukept := n.upgrade & (n.l2_state = MS | n.l2_state = MI);
         else
           p.ustate := MI;
         endswitch;
