@@ -125,16 +125,19 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT   := 300
-MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict
+MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_acts
 MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants
 MODEL_SRC_pipeline_two   := model/pipeline.m
 MODEL_SRC_pipeline_evict := model/pipeline.m
+MODEL_SRC_pipeline_acts  := model/pipeline.m
 MODEL_SED_protocol_mixed :=
 MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
                             -e 's/Accesses   : 2;/Accesses   : 3;/' \
                             -e 's/FabBudget  : 1;/FabBudget  : 0;/'
+MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
+                            -e 's/NumTx      : 1;/NumTx      : 0;/'
 MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \

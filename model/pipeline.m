@@ -2205,12 +2205,13 @@ invariant "a held probe lock keeps its line out of the drain write"
 -- so those covers hold trivially in smaller configurations.
 -- =============================================================================
 
-cover "act taken while another probe lock is held"
+cover "two acts due at once"
   FabBudget < 2 |
-  s.act.valid & !s.rd_second &
-  exists f : entry_t do
-    f != s.act.idx & s.snp[f].valid & s.snp[f].l1lock & s.snp[f].l1_done
-  endexists;
+  exists e : entry_t do exists f : entry_t do
+    e != f &
+    s.snp[e].valid & s.snp[e].decided & !s.snp[e].act_sent &
+    s.snp[f].valid & s.snp[f].decided & !s.snp[f].act_sent
+  endexists endexists;
 
 cover "look held for a missed drain"
   s.dh.hold &
