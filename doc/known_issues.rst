@@ -33,5 +33,5 @@ no failing test yet. Each is a line and a reason.
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), or when two conflicting answers are ready in the same cycle (found by reading, not run)
 - a forward of a line whose missed drain has just been filled waits in the L1 probe until that drain has passed its permission check (up to 16 cycles), so it can meet W and answer Nack after more than 8 cycles (9 were seen in ``reset_seed1`` and ``zipf_mix`` under the simulator). Section 12 of the Interface Specification leaves such a forward outside the 8-cycle target, together with one that waits for an L1 fill. That scope was written after those results were seen, and the conflict model leaves a write-set Nack untimed for 32 cycles after a fill that follows the line's first store, so fewer forwards are timed than before (in ``zipf_mix`` 8 where there were 10)
 - the snoop handler picks its next lookup without regard to the L1 look ready, which depends on the looked line, so a look held for an L1 fill or for the missed drain of one line stops the lookups of every other line, for up to 16 cycles in the second case. Section 9 of the Interface Specification holds only probes of that line. Found with a copy of the pipeline model that picks lookups as the RTL does (not simulated). A conflicting forward of another line can then miss the 8-cycle target, which may be the stall of the 0x3004 forward in ``bank_transfer`` above
-- the pipeline model (``make model``) reaches two probe locks held at once only with two requests of other cores, which it runs without a transaction, so act orders between two held locks are checked without conflicts, Nacks or aborts; with a transaction that configuration ran past five minutes of CPU
+- ``make model`` fails in its configuration ``pipeline_acts`` on two covers (two acts due at once, a forward answered before its act). The pipeline model has one L2 set, so a second lookup enters P0 only as the first reaches P2, and the first act is taken before the second lookup is decided. Acts out of look order are therefore not explored, which needs a second L2 set in the model, and ``pipeline_acts`` runs without a transaction because with one it ran past five minutes of CPU
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

@@ -828,24 +828,43 @@ its decision aborted the transaction, is answered from the L2 copy before its
 act.
 
 ``make model`` runs the pipeline model in the configurations below. Each run
-counts states and CPU time on one core, and five covers must be hit (an act
-taken while another lock is held, a look held for a missed drain, an
+counts states and CPU time on one core, and five covers must be hit (acts
+due for two entries at once, a look held for a missed drain, an
 operation waiting behind a snoop pass of another line, dirty L1 data answered
 by beat, and a forward answered from the L2 before its act).
 
 =================== ================================================ ============ ========
 Configuration       Size                                             States       CPU
 =================== ================================================ ============ ========
-``pipeline_two``    two lines, two accesses, one other request       363,978      70 s
+``pipeline_two``    two lines, two accesses, one other request       363,978      60 s
 ``pipeline_evict``  three lines, three accesses, no other request    897,896      180 s
+``pipeline_acts``   two lines, two accesses, two other requests,     247,242      57 s
+                    no transaction
 =================== ================================================ ============ ========
 
 These figures come from the configurations built and run one at a time with
-the steps of ``make model`` on the final model. ``pipeline_two`` reached
-every cover except the two that need two probes at once, which one request of
-another core cannot make, and ``pipeline_evict``, which has no forwards,
-reached the drain hold cover. The covers that a configuration cannot reach
-hold trivially there.
+the steps of ``make model`` (one thread, CPU time measured) on the final
+model, except that ``pipeline_evict`` was run before its covers were limited
+to what it can reach. A complete ``make model`` was not run on it.
+``pipeline_two`` found no error. ``pipeline_evict`` found none apart from
+covers it cannot reach, and reached the drain hold cover.
+``pipeline_acts`` is meant to have two probes in flight at once. With a
+transaction it ran past five minutes of CPU, so it runs without one. It found
+no error of the design, but in its run, with an earlier form of the first
+cover (an act taken while another lock is held), it reached neither that
+cover nor the forward answered before its act, so ``make model`` fails
+there. The model has
+one L2 set, so a second lookup waits while the first is in P1 and enters P0
+as the first reaches P2. The first act is then taken before the second
+lookup is decided, and the free choice of the act order is never used. Acts
+out of look order therefore need a model with a second L2 set. The covers
+that a configuration cannot reach hold trivially there.
+
+In ``pipeline_acts`` the model first failed on a fault of its own. An Inv
+that met a copy kept for a pending Upgrade by an earlier Inv round dropped it,
+where the snoop handler keeps it, and the Grant then found no copy. The model
+was corrected. One Inv round per line, as in the other two configurations,
+never reaches that case.
 
 The model has given two cases, written up in ``dv/tests/cases``. In the
 first, a clean-copy push answered in the cycle the L2 takes it was lost by the
