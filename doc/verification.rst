@@ -844,16 +844,15 @@ Configuration       Size                                             States     
 
 These figures come from the configurations built and run one at a time with
 the steps of ``make model`` (one thread, CPU time measured) on the final
-model, except that ``pipeline_evict`` was run before its covers were limited
-to what it can reach. A complete ``make model`` was not run on it.
-``pipeline_two`` found no error. ``pipeline_evict`` found none apart from
-covers it cannot reach, and reached the drain hold cover.
+model. ``make model`` with only these three configurations was then run on
+the final model: ``pipeline_two`` and ``pipeline_evict`` passed with the
+state counts above and every cover they can reach (81 s and 205 s of wall-clock time on the loaded
+machine). The protocol configurations were not run on the final revision.
 ``pipeline_acts`` is meant to have two probes in flight at once. With a
 transaction it ran past five minutes of CPU, so it runs without one. It found
-no error of the design, but in its run, with an earlier form of the first
-cover (an act taken while another lock is held), it reached neither that
-cover nor the forward answered before its act, so ``make model`` fails
-there. The model has
+no error of the design, but in that ``make model`` run (46 s) it reached
+neither the cover of two acts due at once nor that of a forward answered
+before its act, so ``make model`` fails there. The model has
 one L2 set, so a second lookup waits while the first is in P1 and enters P0
 as the first reaches P2. The first act is then taken before the second
 lookup is decided, and the free choice of the act order is never used. Acts
