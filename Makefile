@@ -121,19 +121,23 @@ mutants: tools-check
 
 # -----------------------------------------------------------------------------
 # Rumur models (outside CI): each configuration must finish within five minutes
+# of CPU time on one core
 # -----------------------------------------------------------------------------
 
-MODEL_LIMIT := 300
-MODELS      := protocol_mixed protocol_tx3 pipeline_two pipeline_evict
-MODEL_THREADS ?= 2
+MODEL_LIMIT   := 300
+MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_acts
+MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants
 MODEL_SRC_pipeline_two   := model/pipeline.m
 MODEL_SRC_pipeline_evict := model/pipeline.m
+MODEL_SRC_pipeline_acts  := model/pipeline.m
 MODEL_SED_protocol_mixed :=
 MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
                             -e 's/Accesses   : 2;/Accesses   : 3;/' \
                             -e 's/FabBudget  : 1;/FabBudget  : 0;/'
+MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
+                            -e 's/NumTx      : 1;/NumTx      : 0;/'
 MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \
@@ -145,11 +149,15 @@ model:
 	@$(foreach name,$(MODELS),echo "model $(name)"; \
 	  sed $(or $(MODEL_SED_$(name)),-e '') $(or $(MODEL_SRC_$(name)),model/protocol.m) \
 	    > $(BUILD)/model/$(name).m; \
-	  rumur --threads $(MODEL_THREADS) $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread; \
-	  timeout $(MODEL_LIMIT) $(BUILD)/model/$(name) > $(BUILD)/model/$(name).log 2>&1 \
-	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or ran past $(MODEL_LIMIT) s"; exit 1; }; \
-	  grep -q "No error found" $(BUILD)/model/$(name).log; tail -2 $(BUILD)/model/$(name).log;)
+	  rm -f $(BUILD)/model/$(name); \
+	  rumur --threads $(MODEL_THREADS) $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c \
+	    && cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread \
+	    || { echo "model $(name) did not build"; exit 1; }; \
+	  ( ulimit -t $(MODEL_LIMIT); $(BUILD)/model/$(name) ) > $(BUILD)/model/$(name).log 2>&1 \
+	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or used more than $(MODEL_LIMIT) s of CPU"; exit 1; }; \
+	  grep -q "No error found" $(BUILD)/model/$(name).log \
+	    || { echo "model $(name) gave no result"; exit 1; }; \
+	  tail -2 $(BUILD)/model/$(name).log;)
 
 # -----------------------------------------------------------------------------
 # Register header
