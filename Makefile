@@ -137,7 +137,9 @@ MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
                             -e 's/Accesses   : 2;/Accesses   : 3;/' \
                             -e 's/FabBudget  : 1;/FabBudget  : 0;/'
 MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
-                            -e 's/NumTx      : 1;/NumTx      : 0;/'
+                            -e 's/L2Sets     : 1;/L2Sets     : 2;/' \
+                            -e 's/L2Ways     : 2;/L2Ways     : 1;/' \
+                            -e 's/PlainOthers : true;/PlainOthers : false;/'
 MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \

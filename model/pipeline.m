@@ -7,9 +7,10 @@
 -- =============================================================================
 
 const
-  NumLines   : 2;     -- lines of the one L1 set and the one L2 set
-  L2Ways     : 2;
-  NumValues  : 3;     -- data values modulo 3
+  NumLines   : 2;     -- lines of the one L1 set
+  L2Sets     : 1;     -- line l is in L2 set l mod L2Sets
+  L2Ways     : 2;     -- ways of each L2 set
+  NumValues  : 3;     -- data values, counted modulo their number
   Accesses   : 2;     -- loads and stores of the core per round
   FabBudget  : 1;     -- requests of other cores per round
   NumTx      : 1;     -- transactions per round
@@ -19,6 +20,7 @@ const
   ReqDepth   : 3;
   RspDepth   : 2;
   SnpDepth   : 2;
+  PlainOthers : true;  -- other cores also make non-transactional requests
 
 -- =============================================================================
 -- Types
@@ -26,7 +28,7 @@ const
 
 type
   line_t  : 0..NumLines-1;
-  way_t   : scalarset(L2Ways);
+  way_t   : scalarset(L2Sets * L2Ways);  -- ways of every set, held in one pool
   value_t : 0..NumValues-1;
   epoch_t : 0..1;
   entry_t : 0..SnpEntries-1;
@@ -117,7 +119,7 @@ type
     epoch : epoch_t;
   end;
 
-  -- L2 side, one set
+  -- L2 side
   l2_way_t : record
     state    : mesi_e;
     kept     : boolean;
@@ -252,13 +254,6 @@ type
     value : value_t;
   end;
 
-  -- Drain hold of probe looks after a missed drain's fill
-  drain_hold_t : record
-    missed : boolean;
-    hold   : boolean;
-    line   : line_t;
-  end;
-
   -- Second beat of a data answer on RSP
   rsp_beat_t : record
     valid : boolean;
@@ -332,7 +327,6 @@ type
     act_read   : act_read_t;
     act_beat   : beat_t;
     rd_second  : boolean;
-    dh         : drain_hold_t;
     -- L2
     way        : array [way_t] of l2_way_t;
     current    : boolean;
@@ -385,6 +379,24 @@ end;
 function l1_has(o : sys_t; l : line_t) : boolean;
 begin
   return o.l1.state != MI & o.l1.line = l;
+end;
+
+function same_set(a : line_t; b : line_t) : boolean;
+begin
+  return a % L2Sets = b % L2Sets;
+end;
+
+-- A free way of the pool counts for a set only while the set has one left
+function set_full(o : sys_t; l : line_t) : boolean;
+var c : 0..L2Sets * L2Ways;
+begin
+  c := 0;
+  for w : way_t do
+    if way_valid(o.way[w]) then
+      if same_set(o.way[w].line, l) then c := c + 1; endif;
+    endif;
+  endfor;
+  return c >= L2Ways;
 end;
 
 -- Lines held by a probe lock of the L1, from the look to the act
@@ -635,9 +647,6 @@ begin
   undefine s.act_beat;
   s.act_beat.valid := false;
   s.rd_second := false;
-  undefine s.dh;
-  s.dh.missed := false;
-  s.dh.hold := false;
   undefine s.rsp_beat;
   s.rsp_beat.valid := false;
   for w : way_t do clear_way(s.way[w]); endfor;
@@ -726,7 +735,7 @@ endrule;
 
 ruleset l : line_t; write : boolean; tx : boolean do
   rule "other request"
-    s.fab_left > 0 & s.home[l].busy = HIdle & s.snp_q.count < SnpDepth
+    s.fab_left > 0 & s.home[l].busy = HIdle & s.snp_q.count < SnpDepth & (tx | PlainOthers)
   ==>
   var h : home_t; m : snp_msg_t;
   begin
@@ -880,7 +889,7 @@ begin
   if o.look.valid | o.act.valid | o.act_ans.valid | o.act_read.valid | o.act_beat.valid | o.rd_second then
     return true;
   endif;
-  if o.dh.hold | o.rsp_beat.valid then return true; endif;
+  if o.rsp_beat.valid then return true; endif;
   if o.p1.valid | o.p2.valid | o.p3.valid | o.wbr.busy | o.evict | o.snp_q.count > 0 then
     return true;
   endif;
@@ -924,15 +933,33 @@ end;
 -- line in P2, whose write P1 takes from the bypass
 function p0_free(o : sys_t; l : line_t) : boolean;
 begin
-  return !o.p1.valid &
-         (!o.p2.valid | ((o.p2.op = OpLook | o.p2.op = OpUpdate) & o.p2.line != l));
+  return !(o.p1.valid & same_set(o.p1.line, l)) &
+         (!(o.p2.valid & same_set(o.p2.line, l)) |
+          ((o.p2.op = OpLook | o.p2.op = OpUpdate) & o.p2.line != l));
 end;
 
--- L1 look ready: a free lock, no fill of the line between its first beat and
--- its install, and no hold for a missed drain of the line
+-- Snoop lookup waiting, with no fill or writeback of its line in the L2
+function lookup_ready(o : sys_t; e : entry_t) : boolean;
+begin
+  return o.snp[e].valid & !o.snp[e].issued & !busy_line(o, o.snp[e].line) &
+         (forall f : entry_t do !o.snp[e].after[f] endforall);
+end;
+
+-- L1 look ready: a free lock and no fill of the line between its first beat
+-- and its install
 function look_ready(o : sys_t; l : line_t) : boolean;
 begin
-  return l1locks(o) < NumLocks & !fill_busy(o, l) & !(o.dh.hold & o.dh.line = l);
+  return l1locks(o) < NumLocks & !fill_busy(o, l);
+end;
+
+-- The lookup pick moves on in every cycle, so any waiting entry may be the
+-- one offered. The choice is taken only with two waiting.
+function look_ok(o : sys_t; choice : entry_t) : boolean;
+begin
+  if exists e : entry_t do lookup_ready(o, e) endexists then
+    return lookup_ready(o, choice);
+  endif;
+  return choice = 0;
 end;
 
 -- ---------------------------------------------------------------------------
@@ -1040,15 +1067,15 @@ end;
 
 -- nack_pick serves the CRU decision and the requester rule of a Nack, last_way
 -- breaks a tie between victim ways (either way of two), act_choice names the
--- act picked for the next cycle, and expire ends a drain hold early, which
--- stands for its 16-cycle limit. Each is taken only where it matters.
-ruleset nack_pick : boolean; last_way : boolean; act_choice : entry_t; expire : boolean do
+-- act picked for the next cycle and look_choice the lookup offered in this
+-- one. Each is taken only where it matters.
+ruleset nack_pick : boolean; last_way : boolean; act_choice : entry_t; look_choice : entry_t do
 rule "clock"
-  (!expire | s.dh.hold) &
   (!last_way | s.p1.valid) &
   (act_choice = 0 | (s.snp[act_choice].valid & !s.snp[act_choice].act_sent)) &
   work(s) &
   act_ok(s, act_choice) &
+  look_ok(s, look_choice) &
   (!nack_pick | nack_matters(s))
 ==>
 var
@@ -1076,7 +1103,6 @@ var
   act_set      : entry_set_t;
   rd_start     : boolean;
   lookup_go    : boolean;
-  missed_pass  : boolean;
   chosen       : boolean;
   finishing    : array [entry_t] of boolean;
   mark_tracked : boolean;
@@ -1097,7 +1123,6 @@ var
 begin
   o := s;
   gang_abort := false;
-  missed_pass := false;
   gang_commit := false;
   mark_tracked := false;
   nack_event := false;
@@ -1464,6 +1489,18 @@ begin
         s.p3.valid := true;
         s.p3.dest := DestFill;
         s.l1m[l].state := MWait;
+      elsif o.l1m[l].tx & !tx_live(o, o.l1m[l].epoch) then
+        -- handed back: an ended transaction sends nothing on REQ, and the
+        -- entry is sent again only for its non-transactional work
+        keep_retry := (o.l1m[l].ld & o.ld.stage = LdMiss & !o.ld.tx) |
+                      (o.l1m[l].st & o.sb.stage != SbIdle & !o.sb.tx);
+        if keep_retry then
+          s.l1m[l].tx := false;
+        else
+          if o.l1m[l].ld & o.ld.stage = LdMiss then clear_load(s.ld); endif;
+          if o.l1m[l].st & o.sb.stage = SbMiss then clear_store(s.sb); endif;
+          clear_l1m(s.l1m[l]);
+        endif;
       elsif !o.l2m[l].valid & o.req_q.count < ReqDepth then
         s.l1m[l].state := MWait;
         s.l2m[l].valid := true;
@@ -1609,8 +1646,13 @@ begin
       if p.vkind = VictimNone then
         for v : way_t do
           if pass = 0 then
-            found := !way_valid(o.way[v]);
-          elsif way_valid(o.way[v]) & !o.way[v].inflight & !o.way[v].kept then
+            -- the pool way that a fill of another set takes in P2 is not free
+            found := !way_valid(o.way[v]) & !set_full(o, p.line) &
+                     !(o.p2.valid & o.p2.op = OpFill & !o.p2.hit & o.p2.vkind = VictimFree &
+                       o.p2.vway = v);
+          elsif !way_valid(o.way[v]) then
+            found := false;
+          elsif same_set(o.way[v].line, p.line) & !o.way[v].inflight & !o.way[v].kept then
             if pass = 1 then
               found := !o.way[v].hint & !(o.way[v].tracked & o.current);
             elsif pass = 2 then
@@ -1653,17 +1695,14 @@ begin
   pass_fire := false;
   credit := o.fq.count < FqDepth;
 
-  -- lookup pass together with the L1 look, ahead of update passes; a look
-  -- held for its line does not hold the lookups of other lines
+  -- lookup pass together with the L1 look, ahead of update passes
   lookup_go := false;
-  for e : entry_t do
-    n := o.snp[e];
-    if !lookup_go & n.valid & !n.issued & !busy_line(o, n.line) &
-       (forall f : entry_t do !n.after[f] endforall) & look_ready(o, n.line) then
+  if lookup_ready(o, look_choice) then
+    if look_ready(o, o.snp[look_choice].line) then
       lookup_go := true;
-      look_idx := e;
+      look_idx := look_choice;
     endif;
-  endfor;
+  endif;
   if lookup_go then
     n := o.snp[look_idx];
     if p0_free(o, n.line) then
@@ -1775,7 +1814,9 @@ begin
         s.snp[e].kind := o.snp_q.slot[0].kind;
         s.snp[e].line := o.snp_q.slot[0].line;
         s.snp[e].tx := o.snp_q.slot[0].tx;
-        for j : 0..SnpDepth-2 do s.snp_q.slot[j] := s.snp_q.slot[j+1]; endfor;
+        for j : 0..SnpDepth-1 do
+          if j < SnpDepth-1 then s.snp_q.slot[j] := s.snp_q.slot[j+1]; endif;
+        endfor;
         undefine s.snp_q.slot[SnpDepth-1];
         s.snp_q.count := s.snp_q.count - 1;
       endif;
@@ -1895,7 +1936,7 @@ begin
     s.l1.leaving := false;
     undefine s.fu;
     s.fu.state := FuIdle;
-    -- fill done: answer the merged load, wake the drain
+    -- fill done: answer the merged load, write the missed drain's store
     if o.l1m[l].state != MFree then
       if o.l1m[l].ld & o.ld.stage = LdMiss then
         if o.ld.tx & !tx_live(o, o.ld.epoch) then
@@ -1905,7 +1946,23 @@ begin
         endif;
       endif;
       if o.l1m[l].st & o.sb.stage = SbMiss then
-        s.sb.stage := SbReady;
+        if o.sb.line != l then error "missed drain woken by the fill of another line"; endif;
+        -- An S fill or an ended transaction leaves the store to be sent again
+        if owned(o.fu.mesi) & !(o.sb.tx & !tx_live(o, o.sb.epoch)) then
+          if o.home[l].blk != HO then error "store written without ownership"; endif;
+          s.l1.state := MM;
+          s.l1.value := next_value(o.fu.value);
+          if o.sb.tx then
+            -- an abort in this cycle invalidates the line with the gang
+            s.l1.wset := true;
+            s.ws[l] := true;
+          else
+            s.golden[l] := next_value(o.fu.value);
+          endif;
+          clear_store(s.sb);
+        else
+          s.sb.stage := SbReady;
+        endif;
       endif;
       clear_l1m(s.l1m[l]);
     endif;
@@ -1992,14 +2049,6 @@ begin
     else
       dec := DecRetry;
     endif;
-    missed_pass := o.dh.missed & l = o.dh.line & dec != DecRetry;
-    if dec = DecMiss then
-      s.dh.missed := true;
-      s.dh.line := l;
-    elsif missed_pass then
-      s.dh.missed := false;
-      undefine s.dh.line;
-    endif;
     s.sb.stage := SbD2;
     s.sb.decision := dec;
     s.sb.tx_write := o.sb.tx | (hit & o.l1.wset & o.active);
@@ -2048,16 +2097,6 @@ begin
     s.push.state := PushSend;
   endif;
   s.rd_second := rd_start;
-
-  -- ===========================================================================
-  -- Probe hold after the fill of a missed drain
-  -- ===========================================================================
-
-  if missed_pass | expire then
-    s.dh.hold := false;
-  elsif o.dh.missed & o.fu.state = FuWrite & o.fu.line = o.dh.line then
-    s.dh.hold := true;
-  endif;
 
   -- A probe act on the line keeps the answer from marking it clean
   if act_hit & o.push.state != PushIdle then
@@ -2201,8 +2240,9 @@ invariant "a held probe lock keeps its line out of the drain write"
 -- =============================================================================
 -- Covers: each must be reached, or the run reports an error. Two probes hold
 -- locks at once only with two requests of other cores, and without requests
--- of other cores there are no forwards and no miss waits behind a snoop pass,
--- so those covers hold trivially in smaller configurations.
+-- of other cores there are no forwards, no aborts by conflict and no miss
+-- waits behind a snoop pass, so those covers hold trivially in smaller
+-- configurations.
 -- =============================================================================
 
 cover "two acts due at once"
@@ -2213,9 +2253,18 @@ cover "two acts due at once"
     s.snp[f].valid & s.snp[f].decided & !s.snp[f].act_sent
   endexists endexists;
 
-cover "look held for a missed drain"
-  s.dh.hold &
-  exists e : entry_t do s.snp[e].valid & !s.snp[e].issued & s.snp[e].line = s.dh.line endexists;
+cover "missed drain written with the install of its fill"
+  s.fu.state = FuWrite & s.sb.stage = SbMiss & s.sb.line = s.fu.line & owned(s.fu.mesi);
+
+cover "look waits for the install of a missed drain's fill"
+  FabBudget = 0 |
+  s.fu.state != FuIdle & s.sb.stage = SbMiss & s.sb.line = s.fu.line &
+  exists e : entry_t do s.snp[e].valid & !s.snp[e].issued & s.snp[e].line = s.fu.line endexists;
+
+cover "miss of an ended transaction handed back"
+  NumTx = 0 | FabBudget = 0 |
+  s.p2.valid & s.p2.op = OpReq & !s.p2.hit & s.l1m[s.p2.line].tx &
+  !tx_live(s, s.l1m[s.p2.line].epoch);
 
 cover "operation of another line waits for P0 behind a snoop pass in P2"
   FabBudget = 0 |
