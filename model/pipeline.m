@@ -1493,12 +1493,12 @@ begin
         -- handed back: an ended transaction sends nothing on REQ, and the
         -- entry is sent again only for its non-transactional work
         keep_retry := (o.l1m[l].ld & o.ld.stage = LdMiss & !o.ld.tx) |
-                      (o.l1m[l].st & o.sb.stage != SbIdle & !o.sb.tx);
+                      (o.l1m[l].st & o.sb.stage != SbIdle & o.sb.line = l & !o.sb.tx);
         if keep_retry then
           s.l1m[l].tx := false;
         else
           if o.l1m[l].ld & o.ld.stage = LdMiss then clear_load(s.ld); endif;
-          if o.l1m[l].st & o.sb.stage = SbMiss then clear_store(s.sb); endif;
+          if o.l1m[l].st & o.sb.stage = SbMiss & o.sb.line = l then clear_store(s.sb); endif;
           clear_l1m(s.l1m[l]);
         endif;
       elsif !o.l2m[l].valid & o.req_q.count < ReqDepth then
@@ -1535,12 +1535,12 @@ begin
           else
             -- ended transaction: retried only for non-transactional work
             keep_retry := (o.l1m[l].ld & o.ld.stage = LdMiss & !o.ld.tx) |
-                          (o.l1m[l].st & o.sb.stage != SbIdle & !o.sb.tx);
+                          (o.l1m[l].st & o.sb.stage != SbIdle & o.sb.line = l & !o.sb.tx);
             if keep_retry then
               s.l1m[l].tx := false;
             else
               if o.l1m[l].ld & o.ld.stage = LdMiss then clear_load(s.ld); endif;
-              if o.l1m[l].st & o.sb.stage = SbMiss then clear_store(s.sb); endif;
+              if o.l1m[l].st & o.sb.stage = SbMiss & o.sb.line = l then clear_store(s.sb); endif;
               clear_l1m(s.l1m[l]);
             endif;
           endif;
@@ -1945,8 +1945,8 @@ begin
           load_ok(s, o, l, o.fu.value, false);
         endif;
       endif;
-      if o.l1m[l].st & o.sb.stage = SbMiss then
-        if o.sb.line != l then error "missed drain woken by the fill of another line"; endif;
+      -- the st mark of an ended transaction's store outlives the store
+      if o.l1m[l].st & o.sb.stage = SbMiss & o.sb.line = l then
         -- An S fill or an ended transaction leaves the store to be sent again
         if owned(o.fu.mesi) & !(o.sb.tx & !tx_live(o, o.sb.epoch)) then
           if o.home[l].blk != HO then error "store written without ownership"; endif;
