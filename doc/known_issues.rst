@@ -20,7 +20,7 @@ built".
 - ``bank_transfer_seed6@verilator``: under Verilator core 10 reads NACKS_RECEIVED (0x134) as 3 at cycle 8414 where the conflict model allowed exactly 4. The sweep ran the conflict model before its NACKS_RECEIVED fix, which may explain it; the run was not repeated with the fix and was not traced. Seed 6 was not run under the simulator
 - coverage: none open. ``make coverage``, run over the data of the last ``make test`` on the final RTL, passed with 99.9 % of lines (2,718 of 2,721), 99.5 % of branches (1,154 of 1,160) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
 - mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI
-- model: ``make model`` fails in its configuration ``pipeline_acts`` on two covers (two acts due at once, a forward answered before its act). The pipeline model has one L2 set, so a second lookup enters P0 only as the first reaches P2, and the first act is taken before the second lookup is decided. Acts out of look order are therefore not explored, which needs a second L2 set in the model, and ``pipeline_acts`` runs without a transaction because with one it ran past five minutes of CPU
+- model: ``make model`` fails in its configuration ``pipeline_acts`` on two covers (two acts due at once, a forward answered with L2 data before its act). Its two lines are now in two L2 sets, so two lookups are decided in consecutive cycles, but the first act is still taken in the cycle the second is decided, because the model's L1 has one way and no line read can hold that act while both lines are looked at. Reaching the covers needs an L1 set of two ways and a third line, which was not built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 
@@ -35,6 +35,5 @@ no failing test yet. Each is a line and a reason.
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), which was found by reading and not run. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model leaves a write-set Nack untimed for 16 cycles after a fill that follows the line's first store, because the L1 fill of a drain miss that the L2 answers, which writes the store and sets W, is not seen at the ports. A later fill of that kind is not covered by the window, and a forward that waits for it is timed although Section 12 of the Interface Specification leaves it outside the target (``bank_transfer@verilator`` above is most likely such a case)
-- the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
-- the pipeline model (``make model``) still holds probe looks of a missed drain's line after its fill and sends the drain again, where the design writes the store with the install of that fill, so the merge and its abort cases are not explored by it
+- the pipeline model (``make model``) takes probe acts in look order, which is one of the orders the design may take, so acts out of look order are not explored by it. Its configuration with two probes (``pipeline_acts``) also has only transactional requests of other cores and no L2 victim
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

@@ -899,14 +899,25 @@ transaction each cannot form. That rule is proved instead by the formal
 harnesses of the conflict resolution unit (Section 6).
 
 A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
-cycle by cycle, with the L1 probe, drain and fill paths, one L1 set of one way
-and one L2 set of two ways. Lookup passes go ahead of update passes, and a
-lookup whose L1 look is held does not hold the lookups of other lines. An
-operation of another line may enter P0 while a snoop pass is in P2, and P1
-then reads the set as the pass wrote it. The L1 holds looks of a missed
-drain's line from the install of its fill until the resent drain passes D1.
-The 16-cycle limit of that hold is modelled as a free choice to end it in any
-cycle.
+cycle by cycle, with the L1 probe, drain and fill paths and one L1 set of one
+way. The L2 has one or two sets, and line l is placed in set l modulo their
+number. The ways of all sets are held in one pool, and a set takes a free way
+only while it holds fewer lines than its number of ways. Lookup passes go
+ahead of update passes. The lookup offered in a cycle is a free choice among
+the waiting entries, which includes every order that the design's pick,
+moving on in every cycle, can give, so a look refused for its line never
+holds the lookups of other lines. P0 waits while the set is in P1 or P2,
+except behind a snoop pass of another line in P2, whose write P1 then reads.
+
+The store of a missed drain is written by the L1 install of the fill that
+answers its miss, with W set for a transactional store, and the store buffer
+entry is then done. A fill that brings S, or a transactional store whose
+transaction has ended, leaves the store to be sent again. A look of the line
+waits for the install, as for every fill, and no look is held after it. A
+transactional miss of an ended transaction that misses in the L2 is handed
+back at P2 and never reaches REQ. Its entry is sent again only for a
+non-transactional load or drain merged into it. A fill of an ended
+transaction is installed without set bits whenever it arrives.
 
 Probe acts name the lock of their entry. The act of the next cycle is picked
 from the entries decided by then, including those deciding in that cycle, and
@@ -921,43 +932,62 @@ checks both. A forward whose L1 copy was not M at the look, or had W set when
 its decision aborted the transaction, is answered from the L2 copy before its
 act.
 
-``make model`` runs the pipeline model in the configurations below. Each run
-counts states and CPU time on one core, and five covers must be hit (acts
-due for two entries at once, a look held for a missed drain, an
-operation waiting behind a snoop pass of another line, dirty L1 data answered
-by beat, and a forward answered from the L2 before its act).
+``make model`` runs the pipeline model in the configurations below, each with
+one transaction per round. Each run counts states and CPU time on one core,
+and seven covers must be hit (acts due for two entries at once, a missed
+drain written with the install of its fill, a look waiting for that install,
+a miss of an ended transaction handed back, an operation waiting behind a
+snoop pass of another line, dirty L1 data answered by beat, and a forward
+answered from the L2 before its act). A cover that a configuration cannot
+reach holds trivially there.
 
-=================== ================================================ ============ ========
-Configuration       Size                                             States       CPU
-=================== ================================================ ============ ========
-``pipeline_two``    two lines, two accesses, one other request       363,978      60 s
-``pipeline_evict``  three lines, three accesses, no other request    897,896      180 s
-``pipeline_acts``   two lines, two accesses, two other requests,     247,242      57 s
-                    no transaction
-=================== ================================================ ============ ========
+=================== ============================================== ============ ========
+Configuration       Size                                           States       CPU
+=================== ============================================== ============ ========
+``pipeline_two``    two lines, one L2 set of two ways, two         217,094      46 s
+                    accesses, one other request
+``pipeline_evict``  three lines, one L2 set of two ways, three     578,219      118 s
+                    accesses, no other request
+``pipeline_acts``   two lines, two L2 sets of one way, two         722,241      170 s
+                    accesses, two transactional other requests
+=================== ============================================== ============ ========
 
-These figures come from the configurations built and run one at a time with
-the steps of ``make model`` (one thread, CPU time measured) on the final
-model. ``make model`` with only these three configurations was then run on
-the final model: ``pipeline_two`` and ``pipeline_evict`` passed with the
-state counts above and every cover they can reach (81 s and 205 s of wall-clock time on the loaded
-machine). The protocol configurations were not run on the final revision.
-``pipeline_acts`` is meant to have two probes in flight at once. With a
-transaction it ran past five minutes of CPU, so it runs without one. It found
-no error of the design, but in that ``make model`` run (46 s) it reached
-neither the cover of two acts due at once nor that of a forward answered
-before its act, so ``make model`` fails there. The model has
-one L2 set, so a second lookup waits while the first is in P1 and enters P0
-as the first reaches P2. The first act is then taken before the second
-lookup is decided, and the free choice of the act order is never used. Acts
-out of look order therefore need a model with a second L2 set. The covers
-that a configuration cannot reach hold trivially there.
+The figures come from one ``make model`` run of the three pipeline
+configurations on the final model, one at a time on one core, with the time
+that Rumur reports. ``pipeline_two`` and ``pipeline_evict`` found no error and
+hit every cover. ``pipeline_acts`` found no error other than the two covers
+below that it does not reach. The two message model configurations passed in
+a ``make model`` run of the same revision before the last fix of the pipeline
+model, which does not touch ``model/protocol.m``.
 
-In ``pipeline_acts`` the model first failed on a fault of its own. An Inv
-that met a copy kept for a pending Upgrade by an earlier Inv round dropped it,
-where the snoop handler keeps it, and the Grant then found no copy. The model
-was corrected. One Inv round per line, as in the other two configurations,
-never reaches that case.
+``pipeline_acts`` is the configuration with two probes in flight. Its two
+lines are in different L2 sets, so the second lookup enters P0 in the cycle
+after the first and is decided one cycle after it. Its sets of one way never
+choose an L2 victim, which ``pipeline_evict`` covers. With requests of other
+cores of both kinds it ran past five minutes of CPU (910,000 states in 266 s,
+with the queue still growing), so the other cores make only transactional
+requests there, and each conflict is decided either way.
+
+``pipeline_acts`` reaches every cover except two (two acts due at once, a
+forward answered from the L2 before its act), so ``make model`` fails there.
+The first act is taken in the cycle the second lookup is decided unless a
+line read holds it. The L1 of the model has one way, and a read of its line
+(a push, a victim or a dirty act) cannot start in that cycle, because the two
+looks hold the drains of both lines and a fill of either line holds its look.
+A forward that hits a clean L1 copy and waits for its act needs that read to
+be of a second L1 line. Both covers therefore need an L1 set of two ways and a
+third line, and acts out of look order are not yet explored.
+
+The model has failed on faults of its own, which were corrected. An Inv that
+met a copy kept for a pending Upgrade by an earlier Inv round dropped it,
+where the snoop handler keeps it, and the Grant then found no copy. With two
+L2 sets, a fill in P1 took the pool way that a fill of the other set was
+taking in P2 in the same cycle, and the L1 then held a line that the L2 did
+not. P1 now leaves that way out. In ``pipeline_evict``, the fill of a line
+whose transactional drain miss had been dropped by an abort met a later
+missed drain of another line, because the store mark of the MSHR entry
+outlived the dropped store. A fill now takes only a missed drain of its own
+line.
 
 The model has given two cases, written up in ``dv/tests/cases``. In the
 first, a clean-copy push answered in the cycle the L2 takes it was lost by the
@@ -966,27 +996,25 @@ drain. The RTL takes that answer, so the model was corrected to match, and
 victim is chosen in the cycle a transactional store passes D1, which the
 design avoids by holding the drains of that set. Two deliberate faults were
 caught by the model: the probe lock dropped against the drain, and a tracked
-bit set without the epoch check.
-
-A copy of the model that picks the lookup as the snoop handler's RTL does, the
-first waiting entry whatever its look ready, failed a check that no lookup of
-a line with a ready look waits behind a held one. In its trace a forward of a
-line just installed for a missed drain is held by the drain hold, and a
-forward of another line waits behind it. This is a design fault against
-Section 9 of the Interface Specification and is listed in the known issues.
+bit set without the epoch check. A copy of an earlier model that picked the
+first waiting lookup, as the snoop handler then did, showed a forward held
+after a missed drain's fill holding back a forward of another line. The
+design has since dropped that hold and moves its pick on in every cycle, and
+the model follows both.
 
 The pipeline model leaves out the ownership requests of the store buffer, the
 second load port and the depths of the load queue and store buffer (one load
 and one store are in flight), all but one L1 MSHR per line and one writeback
 entry, the L2 recent-use bits (a tie between victims goes either way), the
 CRU levels (a decision is Nack or abort by free choice), backoff timing,
-restart, reset and the sweep. It also leaves out the round-robin order of
-lookups (the lowest waiting entry goes first), the four answer slots, the rule
-that starts no other data answer in the cycle before the L1 data of a
-conflicting forward, and the beats of L2 data, which reach the snoop entry
-whole one cycle after P2, so an answer from the L2 is raised in the same cycle
-as in the design. Other cores are abstract, and each round runs one
-transaction from a cold start.
+restart, reset and the sweep. It also leaves out the cycle between the
+install of a missed drain's store and its report to the store buffer, the L1
+MSHRs taking a request back from their output register (the hand-back at P2
+stands for both), the four answer slots, the rule that starts no other data
+answer in the cycle before the L1 data of a conflicting forward, and the
+beats of L2 data, which reach the snoop entry whole one cycle after P2, so an
+answer from the L2 is raised in the same cycle as in the design. Other cores
+are abstract, and each round runs one transaction from a cold start.
 
 8. Status
 =========
@@ -1012,10 +1040,10 @@ Top-level tests                 ``tb_top`` with 30 tests, the fixed seeds of the
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passes on the final
                                 RTL, the snoop job bounded at depth 18
-Message model                   both configurations pass (``make model``, run on
-                                an earlier revision)
-Pipeline model                  both configurations pass (``make model``, run on
-                                an earlier revision, probe acts in look order)
+Message model                   both configurations pass (``make model``)
+Pipeline model                  ``pipeline_two`` and ``pipeline_evict`` pass,
+                                ``pipeline_acts`` misses two covers and fails
+                                (``make model``, probe acts in look order)
 Mutation runs                   table of 30 rows, all run by ``make mutants`` on
                                 the final RTL and all killed
 Coverage                        ``make coverage`` passes on the final RTL with
