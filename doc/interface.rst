@@ -1074,8 +1074,10 @@ Abort to restart, 24 cycles     later of the abort point and the last DAT flit o
 Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of its answer valid by ``+test=snoop_latency``
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data
-                                answers, and ``fab_rsp_ready_i`` high. A forward that waits for an
-                                L1 fill of its line (Section 9) is not bound.
+                                answers, and ``fab_rsp_ready_i`` high. A line absent from the L1
+                                when the SNP is accepted, with its fill not yet installed, does
+                                not hit. A line held in the L1 while a fill of it is on its way
+                                (an Upgrade or a drain miss answered by the L2) hits.
 Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
                                 one commit in every 4,000-cycle window
 =============================== ================================================================== =========================
