@@ -429,12 +429,12 @@ Test                Simulator seeds       Verilator seeds  Failing (seed, simula
 ``hot_counter``     1 to 4                1 to 6           none
 ``zipf_mix``        1 to 4                1 to 6           (2, Ver.)
 ``contention``      1 to 4                1 to 6           none
-``throughput``      1 to 4                1 to 5           none
-``hot_counter_rw``  1 to 4                1 to 5           none
+``throughput``      1 to 4                1 to 6           none
+``hot_counter_rw``  1 to 4                1 to 6           none
 ``layout_random``   1 to 3                none             none
 =================== ===================== ================ ==================================
 
-Of these 90 runs, 9 failed.
+Of these 93 runs, 9 failed.
 
 - ``bank_transfer`` at seed 1 failed under both simulators with the late
   Nacks and the ``CauseNackOrder`` restart listed for its own line of
@@ -461,10 +461,24 @@ Of these 90 runs, 9 failed.
   the same Nack pattern as ``bank_transfer`` at seed 2, but the Verilator
   model was not rebuilt to confirm the fix.
 
-The runs not listed in the table had not been made at the time of writing.
-The sweep went on in the background on the same copy, one simulator run, one
-Verilator run and the layout model build at a time, and its later results
-are not recorded here.
+The sweep was stopped after these 93 runs, because the design had changed
+under it. A second copy of the same revision ran under the simulator alone on
+two otherwise idle cores: all ten tests on seeds 12 and 13 and
+``random_seed1`` on seed 14, 21 runs, of which 3 failed. ``bank_transfer`` at
+seed 12 answered a conflicting FwdGetS with a Nack after 9 cycles,
+``layout_random`` at seed 13 one after 12 cycles, and ``bank_transfer`` at
+seed 13 failed on the ``NACKS_RECEIVED`` bound of the model before its fix.
+They are kept as the lines ``bank_transfer_seed12``,
+``bank_transfer_seed13`` and ``layout_random_seed13``. On the revision with
+the missed drain written at its install the two ``bank_transfer`` lines pass
+under the simulator. The other 286 runs of the 400 were not made on 669f995.
+
+A sweep of the final revision (RTL as in 0ba3876) was then started under the
+simulator alone, on two cores, seed by seed from seed 1. By the time of
+writing it had passed every run of seeds 1 to 3 except ``bank_transfer`` at
+seed 2, which is the line ``bank_transfer_seed2`` and is listed in the known
+issues. The 20 seeds under both simulators were therefore not completed on
+any one revision.
 
 3.3 Directed tests
 ------------------
