@@ -469,14 +469,13 @@ seed 12 answered a conflicting FwdGetS with a Nack after 9 cycles,
 ``layout_random`` at seed 13 one after 12 cycles, and ``bank_transfer`` at
 seed 13 failed on the ``NACKS_RECEIVED`` bound of the model before its fix.
 They are kept as the lines ``bank_transfer_seed12``,
-``bank_transfer_seed13`` and ``layout_random_seed13``. On the revision with
-the missed drain written at its install the two ``bank_transfer`` lines pass
-under the simulator. The other 286 runs of the 400 were not made on 669f995.
+``bank_transfer_seed13`` and ``layout_random_seed13``, and all three pass
+under the simulator on the final revision. The other 286 runs of the 400 were not made on 669f995.
 
 A sweep of the final revision (RTL as in 0ba3876) was then started under the
 simulator alone, on two cores, seed by seed from seed 1. By the time of
-writing it had passed every run of seeds 1 to 3 except ``bank_transfer`` at
-seed 2, which is the line ``bank_transfer_seed2`` and is listed in the known
+writing it had made 35 runs, all ten tests on seeds 1 to 3 and five on seed
+4, and every one passed except ``bank_transfer`` at seed 2, which is the line ``bank_transfer_seed2`` and is listed in the known
 issues. The 20 seeds under both simulators were therefore not completed on
 any one revision.
 
