@@ -16,7 +16,7 @@ built".
 - run time: the last landing run of ``.ci/run`` took 1,972 s on the 8-core CI machine, against an aim of 30 minutes. A run of ``.ci/run`` on a fresh clone of the revision before the present work order and unit build settings, held to two cores of this machine, passed in 6,642 s (12,511 s of CPU), 9 minutes inside CI's limit of 120 minutes. It spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab``, 3.4 minutes in ``make formal``, 26.4 minutes in ``make mutants`` and 4 s in ``make coverage``. Its longest single run was ``random_seed2_sim2`` under the simulator (214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU, and all 83 unit tests passed with them (Section 9 of the Verification Plan). The five mutant rows of ``cru`` and ``l2_mshr`` took 127.8 s of CPU in ``make mutants`` against about 502 s for the builds of their models before, and all were killed. The top-level models keep their settings. Of the top-level tests only ``smoke`` was run with the present runner (it passed under Verilator), on a ``tb_top.f`` model built through ccache, which the runner no longer does for the top level. ``.ci/run`` was not run with the present settings on 2 or on 8 cores, so their effect on its total time is not measured
 - coverage: none open. ``make coverage``, run over the data of a ``make test`` of the final RTL, passed with 99.9 % of lines (2,801 of 2,804), 99.5 % of branches (1,193 of 1,199) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
 - mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI
-- model: ``make model`` fails in its configuration ``pipeline_acts`` on two covers (two acts due at once, a forward answered before its act). The pipeline model has one L2 set, so a second lookup enters P0 only as the first reaches P2, and the first act is taken before the second lookup is decided. Acts out of look order are therefore not explored, which needs a second L2 set in the model, and ``pipeline_acts`` runs without a transaction because with one it ran past five minutes of CPU
+- model: ``make model`` fails in its configuration ``pipeline_acts`` on two covers (two acts due at once, a forward answered with L2 data before its act). Its two lines are now in two L2 sets, so two lookups are decided in consecutive cycles, but the first act is still taken in the cycle the second is decided, because the model's L1 has one way and no line read can hold that act while both lines are looked at. Reaching the covers needs an L1 set of two ways and a third line, which was not built
 - feature: place and route of the layout build (make pnr) and equivalence of the routed netlist: not yet built
 - feature: gate-level simulation of the synthesized netlist from unknown state: not yet built
 
@@ -31,6 +31,5 @@ no failing test yet. Each is a line and a reason.
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. It can be exceeded when its look waits because all four probe locks are held (an Inv in flight beside three forwards waiting for their line reads), which was found by reading and not run. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model leaves a write-set Nack untimed for 16 cycles after a fill that follows the line's first store, because it cannot tell at the ports whether the line is in the L1. Section 12 of the Interface Specification binds a forward of a line held in the L1 while an Upgrade or a drain miss of it is answered by the L2, so the model can pass a forward that misses the target inside that window. The forward that fails ``bank_transfer_seed2`` came after the window had closed
-- the pipeline model (``make model``) still takes probe acts in look order, which is one of the orders the design may now take, so acts out of look order are not explored by it
-- the pipeline model (``make model``) still holds probe looks of a missed drain's line after its fill and sends the drain again, where the design writes the store with the install of that fill, so the merge and its abort cases are not explored by it
+- the pipeline model (``make model``) takes probe acts in look order, which is one of the orders the design may take, so acts out of look order are not explored by it. Its configuration with two probes (``pipeline_acts``) also has only transactional requests of other cores and no L2 victim
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
