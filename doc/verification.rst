@@ -469,8 +469,10 @@ seed 12 answered a conflicting FwdGetS with a Nack after 9 cycles,
 ``layout_random`` at seed 13 one after 12 cycles, and ``bank_transfer`` at
 seed 13 failed on the ``NACKS_RECEIVED`` bound of the model before its fix.
 They are kept as the lines ``bank_transfer_seed12``,
-``bank_transfer_seed13`` and ``layout_random_seed13``, and all three pass
-under the simulator on the final revision. The other 286 runs of the 400 were not made on 669f995.
+``bank_transfer_seed13`` and ``layout_random_seed13``. On the final
+revision all three pass under the simulator, and under Verilator
+``bank_transfer_seed13`` fails on a conflicting forward answered after 9
+cycles, which is listed in the known issues. The other 286 runs of the 400 were not made on 669f995.
 
 A sweep of the final revision (RTL as in 0ba3876) was then started under the
 simulator alone, on two cores, seed by seed from seed 1. By the time of
