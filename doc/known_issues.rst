@@ -14,6 +14,7 @@ built".
 - ``zipf_mix@verilator``: core 0 answers a conflicting FwdGetX of line 0x3402 (accepted in cycle 254) with a Nack after 9 cycles, against the limit of 8 (``make test``). Not traced. The test passes under the simulator
 - ``bank_transfer_seed3@verilator``: core 0 answers a conflicting FwdGetS of line 0x3003 (accepted in cycle 476) with a Nack after 12 cycles, against the limit of 8 (``make test``). Not traced. The test passes under the simulator
 - ``bank_transfer_seed13@verilator``: core 11 answers a conflicting FwdGetS of line 0x300d (accepted in cycle 439) with a Nack after 9 cycles, against the limit of 8 (run on the model built by ``make test``). Not traced. The test passes under the simulator
+- ``bank_transfer_seed5@simulator``: core 11 answers a conflicting FwdGetS of line 0x3002 (accepted in cycle 711) with a Nack after 10 cycles, against the limit of 8. Found by the sweep of the final revision. Not traced. The test passes under Verilator
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of the final RTL (revision 081c4c9) with an empty HOME it passed on this 8-core machine in 1,998 s (33.3 minutes, 11,663 s of CPU), while a simulator sweep kept two of the cores busy. Its ``make test`` step built the ``tb_top.f`` model in 1,388 s and the directed testbench in 1,521 s of wall time, and those two builds set the length of the step. The landing run of the revision before took 1,972 s on the CI machine. That revision (669f995), before the present work order and unit build settings, held to two cores of this machine, passed in 6,642 s (110.7 minutes, 12,511 s of CPU), inside CI's limit of 120 minutes. It spent 80 minutes in ``make test`` (4,944 s of CPU for the 21 models and 4,054 s for the 344 runs), 4 s in ``make elab``, 3.4 minutes in ``make formal``, 26.4 minutes in ``make mutants`` and 4 s in ``make coverage``, and its longest single run was ``random_seed2_sim2`` under the simulator (230.5 s, 214.5 s of CPU). The present settings took the 18 unit models from 1,353 s to about 421 s of CPU. They were not run on two cores, so the two-core time of the final revision is not measured
 - coverage: none open. ``make coverage``, run over the data of a ``make test`` of the final RTL, passed with 99.9 % of lines (2,801 of 2,804), 99.5 % of branches (1,193 of 1,199) and 171 of 171 cover bins hit, the groups of every cover point of the verification plan included
 - mutants: none open. ``make mutants`` killed all 30 rows on the final RTL, and every unit's rows run in CI

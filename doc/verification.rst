@@ -475,10 +475,12 @@ revision all three pass under the simulator, and under Verilator
 cycles, which is listed in the known issues. The other 286 runs of the 400 were not made on 669f995.
 
 A sweep of the final revision (RTL as in 0ba3876) was then started under the
-simulator alone, on two cores, seed by seed from seed 1. By the time of
-writing it had made 35 runs, all ten tests on seeds 1 to 3 and five on seed
-4, and every one passed except ``bank_transfer`` at seed 2, which is the line ``bank_transfer_seed2`` and is listed in the known
-issues. The 20 seeds under both simulators were therefore not completed on
+simulator alone, on two cores, seed by seed from seed 1. It was stopped
+after 62 runs, all ten tests on seeds 1 to 6 and two on seed 7. Every run
+passed except ``bank_transfer`` at seeds 2 and 5, which answered a
+conflicting forward with a Nack after 9 and 10 cycles. They are the lines
+``bank_transfer_seed2`` and ``bank_transfer_seed5``, listed in the known
+issues, and both pass under Verilator. The 20 seeds under both simulators were therefore not completed on
 any one revision.
 
 3.3 Directed tests
