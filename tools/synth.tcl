@@ -2,8 +2,8 @@
 # synth.tcl : gatesyn synthesis of bft_top for ASAP7
 # =============================================================================
 
-# gatesyn tools/synth.tcl L1SETS L2SETS OUT_DIR SDC_FILE THREADS
-lassign $argv l1_sets l2_sets out_dir sdc_file threads
+# gatesyn tools/synth.tcl L1SETS L2SETS OUT_DIR SDC_FILE THREADS [STAGES_DIR]
+lassign $argv l1_sets l2_sets out_dir sdc_file threads stages_dir
 
 # -----------------------------------------------------------------------------
 # Platform
@@ -78,7 +78,14 @@ set_keep_hierarchy -across {
   bft_core_port bft_cru bft_abort_commit bft_backoff bft_store_buffer
   bft_l1_pipe bft_l1_mshr bft_l2_pipe bft_l2_mshr bft_snoop bft_apb_regs}
 
-set_design_rules -same_polarity
+# A netlist that eqcheck proves after two reset cycles keeps every register
+# whose power-up value can outlast them. Otherwise one that only ever loads a
+# constant is folded into it and differs from the RTL before its first load.
+set design_rules {-same_polarity}
+if {$stages_dir ne ""} {
+  lappend design_rules -keep_power_up 2
+}
+set_design_rules {*}$design_rules
 
 read_rtl -top bft_top \
   -define BFT_ASAP7_MACROS \
@@ -88,13 +95,20 @@ read_rtl -top bft_top \
   {*}[list_sources rtl/bft_top.f] \
   {*}[list_sources rtl/lib/macros/bft_macros.f]
 
+# The reset pins stay untimed in synthesis only, before a reset tree exists
+set sdc_stage synthesis
 read_sdc $sdc_file
 
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
 
-synthesize -effort medium
+# The stages guide eqcheck from the RTL to this netlist
+if {$stages_dir ne ""} {
+  synthesize -effort medium -stages $stages_dir
+} else {
+  synthesize -effort medium
+}
 
 write_netlist $out_dir/bft_top.v
 
