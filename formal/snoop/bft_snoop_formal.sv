@@ -32,7 +32,11 @@ module bft_snoop_formal
   input logic     compack_new,
   input logic     wb_hit,
   input logic     upgrade_pending,
-  input logic     fill_busy
+  input logic     fill_busy,
+  input logic     x_start_shared,
+  input logic     x_fill_new,
+  input logic     x_fill_tx,
+  input logic     x_fill_install
 );
 
   // ===========================================================================
@@ -90,7 +94,9 @@ module bft_snoop_formal
   snp_look_t                   look_l2;
   logic [1:0]                  beat_valid;
   snp_beat_t [1:0]             beats;
-  line_mark_t [BusyLines-1:0]  busy;
+  busy_mark_t [BusyLines-1:0]  busy;
+  logic                        cancel_valid;
+  line_addr_t                  cancel_line;
   logic                        evict_valid_q;
   line_addr_t                  evict_line_q;
   logic                        evict_ready;
@@ -139,6 +145,8 @@ module bft_snoop_formal
     .l2p_snp_beat_valid_i    (beat_valid),
     .l2p_snp_beat_i          (beats),
     .l2p_snp_busy_i          (busy),
+    .snp_l2p_cancel_valid_o  (cancel_valid),
+    .snp_l2p_cancel_line_o   (cancel_line),
     .l2p_snp_evict_valid_i   (evict_valid_q),
     .snp_l2p_evict_ready_o   (evict_ready),
     .l2p_snp_evict_i         (evict_line_q),
@@ -152,6 +160,9 @@ module bft_snoop_formal
 
   logic   active_q;
   epoch_t epoch_q;
+  logic   x_fill_q;
+  logic   x_fill_tx_q;
+  logic [1:0] x_outstanding_q;
   logic   abort_fire;
   logic   commit_fire;
 
@@ -170,8 +181,9 @@ module bft_snoop_formal
     end
   end
 
+  // No transactional drain store is outstanding at a commit
   assign abort_fire  = decide_valid && decision.abort_self;
-  assign commit_fire = active_q && tx_commit && !decide_valid;
+  assign commit_fire = active_q && tx_commit && !decide_valid && !(x_fill_q && x_fill_tx_q);
 
   // The epoch moves by a free amount at each end, which stands for any number
   // of short transactions in between, 256 of them included
@@ -194,16 +206,52 @@ module bft_snoop_formal
   logic       x_present_q;
   mesi_e      x_state_q;
   logic       x_write_q;
+  logic       x_fill_fire;
+  logic       x_cancel;
+  logic       x_given_q;
   logic [3:0] x_locks_q;
   line_addr_t act_line_q [SnpEntries];
   logic       act_on_x;
 
   assign act_on_x = act_line_q[act.tag] == LineX;
 
+  // A granted permission fill of the held line X, with a transactional store
+  // or not. It installs only while no probe holds X, and a probe that takes X
+  // cancels it. It is granted only while no snoop of X is open, as the home
+  // and the L2 line lock ensure.
+  logic x_l2_locked;
+
+  always_comb begin
+    x_l2_locked = 1'b0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      x_l2_locked |= locks[entry].valid && (locks[entry].line == LineX);
+    end
+  end
+
+  assign x_cancel    = act_valid && act_ready && act_on_x && act.cancel_fill;
+  assign x_fill_fire = x_fill_q && x_fill_install && (x_locks_q == '0) && !x_cancel
+                    && !(look_valid && look_ready && (look.line == LineX));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_fill_q    <= 1'b0;
+      x_fill_tx_q <= 1'b0;
+    end else if (x_cancel || x_fill_fire) begin
+      x_fill_q    <= 1'b0;
+      x_fill_tx_q <= 1'b0;
+    end else if (!x_fill_q && x_fill_new && x_present_q && (x_state_q == MesiS)
+                 && !x_l2_locked && (x_outstanding_q == '0)) begin
+      x_fill_q    <= 1'b1;
+      x_fill_tx_q <= x_fill_tx && active_q && !abort_fire && !commit_fire;
+    end else if (abort_fire || commit_fire) begin
+      x_fill_tx_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       x_present_q      <= 1'b1;
-      x_state_q        <= MesiM;
+      x_state_q        <= x_start_shared ? MesiS : MesiM;
       x_write_q        <= 1'b0;
       x_locks_q        <= '0;
       look_rsp_valid_q <= 1'b0;
@@ -261,6 +309,9 @@ module bft_snoop_formal
       end else if (act_valid && act_ready && act_on_x && x_present_q
                    && (act.action == ProbeDowngrade)) begin
         x_state_q <= MesiS;
+      end else if (x_fill_fire) begin
+        x_state_q <= MesiM;
+        x_write_q <= x_fill_tx_q;
       end else if (tx_store && active_q && x_present_q && (x_locks_q == '0)
                    && !(look_valid && look_ready && (look.line == LineX))
                    && (x_state_q != MesiS)) begin
@@ -306,6 +357,10 @@ module bft_snoop_formal
     look_l2.hit     = l2_hit;
     look_l2.state   = l2_modified ? MesiM : MesiE;
     look_l2.tracked = l2_tracked;
+    if (stage_line_q[1] == LineX) begin
+      look_l2.fill_pending = x_fill_q;
+      look_l2.fill_write   = x_fill_q && x_fill_tx_q;
+    end
   end
 
   // A lookup with a hit reads the committed copy, whose bit 0 is clear
@@ -322,7 +377,8 @@ module bft_snoop_formal
 
   always_comb begin
     busy    = '0;
-    busy[0] = '{valid: fill_busy, line: LineY};
+    busy[0] = '{valid: fill_busy, permission: 1'b0, line: LineY};
+    busy[1] = '{valid: x_fill_q, permission: 1'b1, line: LineX};
     wb_look          = '0;
     wb_look.wb_hit   = wb_hit;
     wb_look.mshr_hit = upgrade_pending;
@@ -333,7 +389,6 @@ module bft_snoop_formal
   // SNP, evictions and CompAck with their valids held until taken
   // ===========================================================================
 
-  logic [1:0] x_outstanding_q;
   logic [1:0] y_outstanding_q;
   logic       snp_take;
   logic       answer_done;
@@ -407,7 +462,33 @@ module bft_snoop_formal
                         && rsp.data[0];
 
   no_answer_over_write_set : assert property (@(posedge clk)
-    !(hands_x_away && x_write_q && active_q));
+    !(hands_x_away && (x_write_q || x_fill_tx_q) && active_q));
+
+  // A fill of X never installs once an answer has handed X away
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_given_q <= 1'b0;
+    end else if (hands_x_away && x_fill_q) begin
+      x_given_q <= 1'b1;
+    end else if (!x_fill_q) begin
+      x_given_q <= 1'b0;
+    end
+  end
+
+  no_install_after_answer : assert property (@(posedge clk)
+    !(rst_n && x_given_q && x_fill_fire));
+
+  cancel_only_granted_fill : assert property (@(posedge clk)
+    !(rst_n && act_valid && act_ready && act.cancel_fill && !(act_on_x && x_fill_q)));
+
+  cancel_matches_l2 : assert property (@(posedge clk)
+    !(rst_n && cancel_valid && (cancel_line != LineX)));
+
+  fill_cancelled : cover property (@(posedge clk) rst_n && x_cancel);
+
+  nack_over_fill : cover property (@(posedge clk)
+    rst_n && rsp_valid && (rsp.hdr.addr == LineX) && (rsp.hdr.msg == MsgNack) && x_fill_q
+    && x_fill_tx_q);
 
   no_speculative_data : assert property (@(posedge clk) !speculative_out);
 

@@ -17,7 +17,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top bft_snoop_formal bft_pkg.sv bft_l2_pkg.sv bft_fp_arb.sv bft_rr_arb.sv bft_snoop_rsp.sv bft_snoop.sv bft_snoop_formal.sv
+read_slang --top bft_snoop_formal bft_pkg.sv bft_l2_pkg.sv bft_fp_arb.sv bft_rr_arb.sv bft_snoop_entry.sv bft_snoop_look.sv bft_snoop_decide.sv bft_snoop_slot.sv bft_snoop_rsp.sv bft_snoop.sv bft_snoop_formal.sv
 prep -top bft_snoop_formal
 memory_map
 opt -fast
@@ -27,6 +27,10 @@ rtl/pkg/bft_pkg.sv
 rtl/pkg/bft_l2_pkg.sv
 rtl/lib/bft_fp_arb.sv
 rtl/lib/bft_rr_arb.sv
+rtl/l2/bft_snoop_entry.sv
+rtl/l2/bft_snoop_look.sv
+rtl/l2/bft_snoop_decide.sv
+rtl/l2/bft_snoop_slot.sv
 rtl/l2/bft_snoop_rsp.sv
 rtl/l2/bft_snoop.sv
 formal/snoop/bft_snoop_formal.sv

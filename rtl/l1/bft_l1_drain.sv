@@ -68,8 +68,8 @@ module bft_l1_drain
   output logic                            merge_tx_o,
   input  logic                            merge_install_i,
   input  logic                            merge_kill_i,
-  input  logic                            install_valid_i,
-  input  line_addr_t                      install_line_i,
+  input  logic                            fill_end_valid_i,
+  input  line_addr_t                      fill_end_line_i,
   output logic                            l1_sb_merge_valid_o,
   output sb_ptr_t                         l1_sb_merge_ptr_o,
 
@@ -270,11 +270,12 @@ module bft_l1_drain
   logic       missed_pass;
   logic       merge_done;
 
-  // The first install of the line after the miss ends the offer, merged or not. A later
-  // fill of the line may come while the woken drain is already on its way again.
+  // The first fill of the line to end after the miss ends the offer, installed or
+  // cancelled, merged or not. A later fill of the line may come while the woken drain
+  // is already on its way again.
   assign missed_pass = (d1_valid_q && (d1_line == word_to_line(missed_req_q.addr))
                         && (decision != DecRetry))
-                       || (install_valid_i && (install_line_i == word_to_line(missed_req_q.addr)));
+                       || (fill_end_valid_i && (fill_end_line_i == word_to_line(missed_req_q.addr)));
   assign merge_done  = merge_install_i && !merge_kill_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -35,6 +35,7 @@ module bft_l1_fill
   input  set_state_t                     set_state_i,
   input  plru_t                          plru_i,
   input  logic                           line_locked_i,
+  input  logic                           line_locked_q_i,
   input  way_mask_t                      ways_locked_i,
   input  way_mask_t                      ways_busy_i,
 
@@ -48,11 +49,13 @@ module bft_l1_fill
   output logic                           merge_install_o,
   output logic                           merge_kill_o,
 
-  // Probe action on the victim before its offer
+  // Probe action on the victim before its offer, and a fill cancelled by a probe
   input  logic                           act_valid_i,
   input  logic [SetWidth-1:0]            act_set_i,
   input  l1_way_t                        act_way_i,
   input  probe_action_e                  act_action_i,
+  input  logic                           act_cancel_i,
+  input  line_addr_t                     act_line_i,
 
   // Victim line read
   output logic                           line_rd_req_o,
@@ -80,6 +83,7 @@ module bft_l1_fill
   output l1_way_t                        leave_way_o,
   output logic                           gone_valid_o,
   output logic                           install_valid_o,
+  output logic                           end_valid_o,
   output mesi_e                          install_state_o,
   output logic                           install_read_set_o,
   output logic                           install_write_set_o,
@@ -117,7 +121,10 @@ module bft_l1_fill
   mesi_e               grant_q;
   beat_t [BeatsPerLine-1:0] beat_q;
   logic                beat1_have_q;
-  logic                half_q;
+  logic                second_q;
+  logic                swap_q;
+  logic                wr_half;
+  logic                cancel_q;
   l1_way_t             way_q;
   logic [L1Ways-1:0][TagWidth-1:0] set_tags_q;
   logic                victim_read_pending_q;
@@ -209,12 +216,15 @@ module bft_l1_fill
     end
   end
 
-  assign merge_sel = (state_q == FillWrite) && merge_hit_q
-                     && (half_q == merge_word_i[WordIdxWidth-1]);
+  // The beat with the store is written last, together with the install, so an
+  // earlier beat write leaves the held line's data as it was
+  assign wr_half   = second_q ^ swap_q;
+  assign merge_sel = (state_q == FillWrite) && merge_hit_q && !cancel_q
+                     && (wr_half == merge_word_i[WordIdxWidth-1]);
   assign merged    = merge_written_q || merge_sel;
 
   always_comb begin
-    merged_beat = beat_q[half_q];
+    merged_beat = beat_q[wr_half];
     for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
       if (merge_mask_i[lane]) begin
         merged_beat[32'(merge_word_i[1:0])*WordWidth + lane*8 +: 8] = merge_data_i[lane*8 +: 8];
@@ -225,18 +235,20 @@ module bft_l1_fill
   // A transactional store merged into a beat before or with an abort belongs to the
   // aborted transaction. The line is then dropped in the cycle after its install,
   // while loads, drains and looks of it still wait for the fill.
-  assign merge_install_o = write_fire && half_q && merged;
+  assign merge_install_o = write_fire && second_q && merged && !cancel_q;
   assign merge_kill_o    = merge_install_o && merge_tx_i && (merge_tainted_q || abort_clear_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_written_q <= 1'b0;
       merge_tainted_q <= 1'b0;
+      swap_q          <= 1'b0;
       kill_q          <= 1'b0;
     end else begin
       if (state_q == FillChoose) begin
         merge_written_q <= 1'b0;
         merge_tainted_q <= abort_clear_i;
+        swap_q          <= merge_hit_q && !merge_word_i[WordIdxWidth-1];
       end else begin
         if (write_fire && merge_sel) begin
           merge_written_q <= 1'b1;
@@ -253,7 +265,29 @@ module bft_l1_fill
   // Sequence
   // ===========================================================================
 
-  assign write_fire = (state_q == FillWrite) && !bank_wr_stall_i && (!half_q || beat1_have_q);
+  // Both beats are in before the first write. The install waits while a probe
+  // holds the line, so a probe decides on the state before the install and
+  // can still cancel it. The lock flag is registered and a cycle late to clear.
+  // A cancelled fill writes nothing and only steps through to its done.
+  assign write_fire = (state_q == FillWrite) && beat1_have_q
+                      && (cancel_q || (!bank_wr_stall_i && !(second_q && line_locked_q_i)));
+
+  // ===========================================================================
+  // Cancel by a probe that took the held line
+  // ===========================================================================
+
+  // The cancel reaches a fill whose first beat arrives in the same cycle by the
+  // beat's line, and a queued fill by the flag on its beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_q <= 1'b0;
+    end else if (beat_fire && fill_start) begin
+      cancel_q <= l2_l1_fill_i.cancel || (act_cancel_i && (act_line_i == l2_l1_fill_i.line));
+    end else if (!fill_start) begin
+      cancel_q <= cancel_q || (beat_fire && l2_l1_fill_i.cancel)
+                  || (act_cancel_i && (act_line_i == line_q));
+    end
+  end
 
   // A probe act on the victim before the offer changes its payload, and an
   // invalidated victim is not offered at all. Once offered it keeps its payload.
@@ -273,7 +307,9 @@ module bft_l1_fill
         state_d = FillChoose;
       end
       FillChoose: begin
-        if (line_locked_i) begin
+        if (cancel_q) begin
+          state_d = FillWrite;
+        end else if (line_locked_i) begin
           state_d = FillLookup;
         end else if (tag_match_any) begin
           state_d = set_state_i[tag_match_way].leaving ? FillLookup : FillWrite;
@@ -299,7 +335,7 @@ module bft_l1_fill
         end
       end
       FillWrite: begin
-        if (write_fire && half_q) begin
+        if (write_fire && second_q) begin
           state_d = FillDone;
         end
       end
@@ -313,7 +349,7 @@ module bft_l1_fill
     if (!rst_ni) begin
       state_q               <= FillIdle;
       beat1_have_q          <= 1'b0;
-      half_q                <= 1'b0;
+      second_q              <= 1'b0;
       victim_read_pending_q <= 1'b0;
       capacity_q            <= 1'b0;
       done_valid_q          <= 1'b0;
@@ -328,9 +364,9 @@ module bft_l1_fill
       end
 
       if (state_q == FillChoose) begin
-        half_q <= 1'b0;
+        second_q <= 1'b0;
       end else if (write_fire) begin
-        half_q <= 1'b1;
+        second_q <= 1'b1;
       end
 
       if ((state_q == FillVictim) && (state_d == FillVictimRead)) begin
@@ -343,7 +379,7 @@ module bft_l1_fill
       if (gang_clear_i) begin
         capacity_q <= 1'b0;
       end else if (state_q == FillChoose) begin
-        capacity_q <= !line_locked_i && !tag_match_any && all_write_set;
+        capacity_q <= !cancel_q && !line_locked_i && !tag_match_any && all_write_set;
       end
     end
   end
@@ -389,14 +425,15 @@ module bft_l1_fill
   assign leave_way_o   = victim_way;
   assign gone_valid_o  = (state_q == FillVictimSend) && (l2_l1_victim_ready_i || victim_dropped);
 
-  assign bank_wr_valid_o = write_fire;
-  assign bank_wr_half_o  = half_q;
+  assign bank_wr_valid_o = write_fire && !cancel_q;
+  assign bank_wr_half_o  = wr_half;
   assign bank_wr_way_o   = way_q;
-  assign bank_wr_data_o  = merge_sel ? merged_beat : beat_q[half_q];
+  assign bank_wr_data_o  = merge_sel ? merged_beat : beat_q[wr_half];
 
-  assign tag_wr_valid_o     = write_fire && half_q;
+  assign tag_wr_valid_o     = write_fire && second_q && !cancel_q;
   assign tag_wr_tag_o       = line_q[LineAddrWidth-1:SetWidth];
-  assign install_valid_o    = write_fire && half_q;
+  assign install_valid_o    = write_fire && second_q && !cancel_q;
+  assign end_valid_o        = write_fire && second_q;
   assign install_state_o    = merged ? MesiM : grant_q;
   assign install_read_set_o = l1m_l1_tx_read_i[idx_q] && tx_active_i;
 
@@ -405,12 +442,12 @@ module bft_l1_fill
 
   assign l1_l1m_fill_done_valid_o     = done_valid_q;
   assign l1_l1m_fill_done_o.idx       = idx_q;
-  assign l1_l1m_fill_done_o.installed = 1'b1;
+  assign l1_l1m_fill_done_o.installed = !cancel_q;
   assign l1_l1m_fill_done_o.way       = way_q;
 
   assign fill_busy_o     = (state_q != FillIdle);
   assign fill_set_hold_o = (state_q == FillChoose) || (state_q == FillDone);
-  assign fill_tag_busy_o = (state_q == FillLookup) || (write_fire && half_q);
+  assign fill_tag_busy_o = (state_q == FillLookup);
 
   assign l1_ac_capacity_o = capacity_q;
 

@@ -1,9 +1,10 @@
 // =============================================================================
-// bft_l1_mshr.sv : L1 miss entries, merging and Nack retry
+// bft_l1_mshr.sv : L1 MSHR entries, Nack backoff and status
 // =============================================================================
 
 module bft_l1_mshr
   import bft_pkg::*;
+  import bft_l1_mshr_pkg::*;
 #(
   parameter int unsigned Entries = L1MshrEntries,
   parameter int unsigned LoadIds = 1 << LoadIdWidth
@@ -71,15 +72,10 @@ module bft_l1_mshr
 );
 
   localparam int unsigned NumHandoffs = 3;
-  localparam int unsigned IdWidth     = (LoadIds > 1) ? $clog2(LoadIds) : 1;
   localparam int unsigned Slots       = NumLoadPorts * LoadIds;
-  localparam int unsigned SlotWidth   = $clog2(Slots);
-  localparam int unsigned EntryWidth  = (Entries > 1) ? $clog2(Entries) : 1;
 
   typedef logic [Entries-1:0]     entry_vec_t;
   typedef logic [Slots-1:0]       slot_vec_t;
-  typedef logic [SlotWidth-1:0]   slot_idx_t;
-  typedef logic [EntryWidth-1:0]  entry_idx_t;
 
   typedef enum logic [2:0] {
     EntryFree    = 3'd0,
@@ -89,11 +85,6 @@ module bft_l1_mshr
     EntryBackoff = 3'd4,
     EntrySettle  = 3'd5
   } entry_state_e;
-
-  // Work of the current transaction
-  function automatic logic current(epoch_t epoch, logic tx_live, epoch_t tx_epoch);
-    return tx_live && (epoch == tx_epoch);
-  endfunction
 
   // The abort pulse already counts as the end of the transaction. Transactional
   // work is marked ended by flags at either gang pulse, so waiting work never
@@ -175,10 +166,13 @@ module bft_l1_mshr
       answered_now[entry] = l2m_l1m_answered_valid_i &&
                             (l2m_l1m_answered_i == l1_mshr_idx_t'(entry));
 
-      // A load merges only before the first beat, so every word it needs is still to come.
-      // Nothing merges in the cycle of a Nack or a hand-back, which may free the entry, and
-      // a drain not in the cycle of the install, whose release would miss its wake.
+      // A load merges only before the first beat, so every word it needs is still to come,
+      // and only into a GetS entry, because a snoop may cancel the fill of a drain's entry
+      // and that data is then older than the line. Nothing merges in the cycle of a Nack or
+      // a hand-back, which may free the entry, and a drain not in the cycle of the install,
+      // whose release would miss its wake.
       load_ok[entry]  = !dying[entry] && !nack_now[entry] && !cancel_now[entry] &&
+                        (req_q[entry] == ReqGetS) &&
                         ((state_q[entry] == EntryPend) || (state_q[entry] == EntryBackoff) ||
                          ((state_q[entry] == EntrySent) && !beat_now[entry]));
       drain_ok[entry] = working[entry] && !dying[entry] && !nack_now[entry] &&
@@ -197,153 +191,51 @@ module bft_l1_mshr
   // Miss hand-off
   // ===========================================================================
 
-  entry_vec_t first_free;
-  entry_vec_t second_free;
-  entry_vec_t third_free;
-
-  bft_fp_arb #(
-    .Num (Entries)
-  ) u_first_free (
-    .req_i (free_vec),
-    .gnt_o (first_free)
-  );
-
-  bft_fp_arb #(
-    .Num (Entries)
-  ) u_second_free (
-    .req_i (free_vec & ~first_free),
-    .gnt_o (second_free)
-  );
-
-  bft_fp_arb #(
-    .Num (Entries)
-  ) u_third_free (
-    .req_i (free_vec & ~first_free & ~second_free),
-    .gnt_o (third_free)
-  );
-
-  entry_vec_t                   match  [NumHandoffs];
-  entry_vec_t                   alloc  [NumHandoffs];
-  entry_vec_t                   target [NumHandoffs];
   logic       [NumHandoffs-1:0] is_load;
-  logic       [NumHandoffs-1:0] allocates;
   logic       [NumHandoffs-1:0] ack;
+  entry_vec_t                   target [NumHandoffs];
+  entry_vec_t                   alloc_now;
+  entry_vec_t                   set_ntx;
+  entry_vec_t                   set_tx;
+  entry_vec_t                   set_drain;
+  miss_t                        alloc_miss [Entries];
+  logic                         drain_tx;
+  epoch_t                       drain_epoch;
 
-  // Hand-offs are taken in index order. A later one that names the line of an earlier
-  // allocation merges into it when both are loads and waits otherwise.
-  for (genvar handoff = 0; handoff < NumHandoffs; handoff++) begin : gen_handoff
-    line_addr_t line;
-    logic       hit;
-    logic       sibling_merge;
-    logic       sibling_block;
-    entry_vec_t sibling_target;
-    logic [1:0] alloc_count;
-    entry_vec_t free_pick;
-    logic       ack_hit;
-    logic       ack_alloc;
-
-    assign line             = l1_l1m_miss_i[handoff].line;
-    assign is_load[handoff] = (l1_l1m_miss_i[handoff].kind == MissLoad);
-
-    always_comb begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        match[handoff][entry] = busy[entry] && (line_q[entry] == line);
-      end
-    end
-
-    assign hit = (match[handoff] != '0);
-
-    always_comb begin
-      alloc_count    = '0;
-      sibling_merge  = 1'b0;
-      sibling_block  = 1'b0;
-      sibling_target = '0;
-      for (int earlier = 0; earlier < int'(handoff); earlier++) begin
-        alloc_count += 2'(allocates[earlier]);
-        if (allocates[earlier] && (l1_l1m_miss_i[earlier].line == line)) begin
-          if (is_load[earlier] && is_load[handoff]) begin
-            sibling_merge  = 1'b1;
-            sibling_target = alloc[earlier];
-          end else begin
-            sibling_block = 1'b1;
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      unique case (alloc_count)
-        2'd0:    free_pick = first_free;
-        2'd1:    free_pick = second_free;
-        default: free_pick = third_free;
-      endcase
-    end
-
-    assign ack_hit   = is_load[handoff] ? ((match[handoff] & load_ok) != '0) :
-                                          (!drain_held && ((match[handoff] & drain_ok) != '0));
-    assign ack_alloc = !sibling_block && (free_pick != '0) && (is_load[handoff] || !drain_held);
-
-    assign alloc[handoff]     = free_pick;
-    assign allocates[handoff] = l1_l1m_miss_valid_i[handoff] && !hit && !sibling_merge &&
-                                ack_alloc;
-    assign ack[handoff]       = l1_l1m_miss_valid_i[handoff] &&
-                                (hit ? ack_hit : (sibling_merge || ack_alloc));
-    assign target[handoff]    = hit           ? match[handoff] :
-                                sibling_merge ? sibling_target : free_pick;
-  end
+  bft_l1_mshr_merge #(
+    .Entries (Entries)
+  ) u_merge (
+    .tx_state_i          (tx_state_i),
+    .tx_live_i           (tx_live),
+    .l1_l1m_miss_valid_i (l1_l1m_miss_valid_i),
+    .l1_l1m_miss_i       (l1_l1m_miss_i),
+    .busy_i              (busy),
+    .free_vec_i          (free_vec),
+    .line_i              (line_q),
+    .load_ok_i           (load_ok),
+    .drain_ok_i          (drain_ok),
+    .drain_held_i        (drain_held),
+    .is_load_o           (is_load),
+    .ack_o               (ack),
+    .target_o            (target),
+    .alloc_now_o         (alloc_now),
+    .set_ntx_o           (set_ntx),
+    .set_tx_o            (set_tx),
+    .set_drain_o         (set_drain),
+    .alloc_miss_o        (alloc_miss),
+    .drain_tx_o          (drain_tx),
+    .drain_epoch_o       (drain_epoch)
+  );
 
   assign l1m_l1_miss_ack_o = ack;
-
-  // Per-entry effect of the hand-offs
-  entry_vec_t alloc_now;
-  entry_vec_t set_ntx;
-  entry_vec_t set_tx;
-  entry_vec_t set_drain;
-  miss_t      alloc_miss   [Entries];
-  logic       drain_tx;
-  epoch_t     drain_epoch;
-
-  always_comb begin
-    drain_tx    = 1'b0;
-    drain_epoch = '0;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      alloc_now[entry]    = 1'b0;
-      set_ntx[entry]      = 1'b0;
-      set_tx[entry]       = 1'b0;
-      set_drain[entry]    = 1'b0;
-      alloc_miss[entry]   = l1_l1m_miss_i[0];
-      for (int unsigned handoff = 0; handoff < NumHandoffs; handoff++) begin
-        if (ack[handoff] && target[handoff][entry]) begin
-          if (allocates[handoff]) begin
-            alloc_now[entry]  = 1'b1;
-            alloc_miss[entry] = l1_l1m_miss_i[handoff];
-          end
-          if (!is_load[handoff]) begin
-            set_drain[entry] = 1'b1;
-            drain_tx         = l1_l1m_miss_i[handoff].tx;
-            drain_epoch      = l1_l1m_miss_i[handoff].epoch;
-          end else if (!l1_l1m_miss_i[handoff].tx) begin
-            set_ntx[entry] = 1'b1;
-          end else if (current(l1_l1m_miss_i[handoff].epoch, tx_live, tx_state_i.epoch)) begin
-            set_tx[entry] = 1'b1;
-          end
-        end
-      end
-    end
-  end
 
   // ===========================================================================
   // Request to the L2
   // ===========================================================================
 
-  logic         req_valid_q;
-  l1_req_t      req_out_q;
-  logic         req_retry_q;
   logic         req_load;
-  logic         withdraw;
   entry_vec_t   req_cand;
   entry_vec_t   req_grant;
-  entry_idx_t   req_idx;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -351,70 +243,27 @@ module bft_l1_mshr
     end
   end
 
-  assign req_load = (req_cand != '0) && (!req_valid_q || l2_l1m_req_ready_i);
-
-  // A transactional request still offered when its transaction ends is taken
-  // back and handed to its entry in the next cycle, as if the L2 had returned
-  // it, so the L2 never has to tell an ended request by its epoch. At a commit
-  // no transactional request can be waiting, and one loaded at an abort pulse
-  // is already plain.
-  assign withdraw = tx_end && req_valid_q && req_out_q.tx && !l2_l1m_req_ready_i;
-
-  bft_rr_arb #(
-    .Num (Entries)
-  ) u_req_arb (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .req_i     (req_cand),
-    .advance_i (req_load),
-    .gnt_o     (req_grant)
+  bft_l1_mshr_req #(
+    .Entries (Entries)
+  ) u_req (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .tx_state_i         (tx_state_i),
+    .tx_end_i           (tx_end),
+    .req_cand_i         (req_cand),
+    .line_i             (line_q),
+    .req_i              (req_q),
+    .live_tx_i          (live_tx),
+    .retried_i          (retried_q),
+    .l1m_l2_req_valid_o (l1m_l2_req_valid_o),
+    .l2_l1m_req_ready_i (l2_l1m_req_ready_i),
+    .l1m_l2_req_o       (l1m_l2_req_o),
+    .l1m_apb_retry_o    (l1m_apb_retry_o),
+    .req_load_o         (req_load),
+    .req_grant_o        (req_grant),
+    .withdrawn_o        (withdrawn_q),
+    .withdrawn_idx_o    (withdrawn_idx_q)
   );
-
-  always_comb begin
-    req_idx = '0;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (req_grant[entry]) begin
-        req_idx = entry_idx_t'(entry);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= 1'b1;
-    end else if (l2_l1m_req_ready_i || withdraw) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      withdrawn_q <= 1'b0;
-    end else begin
-      withdrawn_q <= withdraw;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    withdrawn_idx_q <= req_out_q.idx;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_load) begin
-      req_out_q.line  <= line_q[req_idx];
-      req_out_q.req   <= req_q[req_idx];
-      req_out_q.tx    <= live_tx[req_idx];
-      req_out_q.epoch <= tx_state_i.epoch;
-      req_out_q.idx   <= l1_mshr_idx_t'(req_idx);
-      req_retry_q     <= retried_q[req_idx];
-    end
-  end
-
-  assign l1m_l2_req_valid_o = req_valid_q;
-  assign l1m_l2_req_o       = req_out_q;
-  assign l1m_apb_retry_o    = req_valid_q && l2_l1m_req_ready_i && req_retry_q;
 
   // ===========================================================================
   // Entry transitions
@@ -595,229 +444,45 @@ module bft_l1_mshr
   end
 
   // ===========================================================================
-  // Load table
+  // Load slots and answers
   // ===========================================================================
 
-  // One slot per port and load ID, so every load that can be outstanding has a place
-  slot_vec_t                   slot_valid_q;
-  slot_vec_t                   slot_ready_q;
-  slot_vec_t                   slot_dead_q;
-  l1_mshr_idx_t [Slots-1:0]    slot_entry_q;
-  logic [WordIdxWidth-1:0]     slot_word_q  [Slots];
-  logic                        slot_tx_q    [Slots];
-  word_t                       slot_data_q  [Slots];
-  byte_mask_t                  slot_mask_q  [Slots];
+  slot_vec_t                slot_valid_q;
+  slot_vec_t                slot_dead_q;
+  logic                     slot_tx_q [Slots];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bound checker and the formal harness read these
+  slot_vec_t                slot_ready_q;
+  l1_mshr_idx_t [Slots-1:0] slot_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  slot_vec_t  slot_offer;
-  slot_vec_t  slot_write;
-  slot_vec_t  slot_answer;
-  miss_t      slot_miss    [Slots];
-  l1_mshr_idx_t slot_target [Slots];
-
-  function automatic l1_mshr_idx_t encode_entry(entry_vec_t onehot);
-    l1_mshr_idx_t index;
-    index = '0;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (onehot[entry]) begin
-        index = l1_mshr_idx_t'(entry);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic slot_idx_t slot_of(logic port, load_id_t id);
-    load_id_t low;
-    low = id & load_id_t'(LoadIds - 1);
-    return (port ? slot_idx_t'(LoadIds) : '0) + slot_idx_t'(low);
-  endfunction
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      slot_offer[slot]  = 1'b0;
-      slot_write[slot]  = 1'b0;
-      slot_miss[slot]   = l1_l1m_miss_i[0];
-      slot_target[slot] = '0;
-      for (int unsigned handoff = 0; handoff < NumHandoffs; handoff++) begin
-        if (l1_l1m_miss_valid_i[handoff] && is_load[handoff] &&
-            (slot_of(l1_l1m_miss_i[handoff].port, l1_l1m_miss_i[handoff].id) ==
-             slot_idx_t'(slot))) begin
-          slot_offer[slot]  = 1'b1;
-          slot_write[slot]  = ack[handoff];
-          slot_miss[slot]   = l1_l1m_miss_i[handoff];
-          slot_target[slot] = encode_entry(target[handoff]);
-        end
-      end
-    end
-  end
-
-  // Fill word of each slot's entry and beat
-  localparam int unsigned WordsPerBeat = BeatWidth / WordWidth;
-
-  word_t fill_word [WordsPerBeat];
-  word_t beat_word [Slots];
-  logic  slot_beat [Slots];
-
-  always_comb begin
-    for (int unsigned word = 0; word < WordsPerBeat; word++) begin
-      fill_word[word] = l2_l1_fill_i.data[word*WordWidth +: WordWidth];
-    end
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      beat_word[slot] = fill_word[slot_word_q[slot][1:0]];
-      slot_beat[slot] = l2_l1_fill_fire_i && slot_valid_q[slot] && !slot_ready_q[slot] &&
-                        (l2_l1_fill_i.idx == slot_entry_q[slot]) &&
-                        (l2_l1_fill_i.beat == slot_word_q[slot][WordIdxWidth-1]);
-    end
-  end
-
-  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot
-    logic released;
-
-    always_comb begin
-      released = 1'b0;
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (release_now[entry] && (slot_entry_q[slot] == l1_mshr_idx_t'(entry))) begin
-          released = 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_valid_q[slot] <= 1'b0;
-        slot_ready_q[slot] <= 1'b0;
-        slot_dead_q[slot]  <= 1'b0;
-      end else if (slot_write[slot]) begin
-        slot_valid_q[slot] <= 1'b1;
-        slot_ready_q[slot] <= 1'b0;
-        slot_dead_q[slot]  <= slot_miss[slot].tx &&
-                              (!current(slot_miss[slot].epoch, tx_live, tx_state_i.epoch) ||
-                               tx_end);
-      end else begin
-        if (slot_answer[slot]) begin
-          slot_valid_q[slot] <= 1'b0;
-          slot_ready_q[slot] <= 1'b0;
-        end else if (slot_valid_q[slot] && released) begin
-          slot_ready_q[slot] <= 1'b1;
-        end
-        if (tx_end && slot_tx_q[slot]) begin
-          slot_dead_q[slot] <= 1'b1;
-        end
-      end
-    end
-
-    // The fields load on every offer, acknowledged or not, to keep the abort and the
-    // merge decision off the enable of the data flops. An offered slot is always free.
-    always_ff @(posedge clk_i) begin
-      if (slot_offer[slot]) begin
-        slot_entry_q[slot] <= slot_target[slot];
-        slot_word_q[slot]  <= slot_miss[slot].word;
-        slot_tx_q[slot]    <= slot_miss[slot].tx;
-        slot_data_q[slot]  <= slot_miss[slot].fwd_data;
-        slot_mask_q[slot]  <= slot_miss[slot].fwd_mask;
-      end else if (slot_beat[slot]) begin
-        // Forwarded bytes win over the fill
-        for (int unsigned lane = 0; lane < ByteMaskWidth; lane++) begin
-          if (!slot_mask_q[slot][lane]) begin
-            slot_data_q[slot][lane*8 +: 8] <= beat_word[slot][lane*8 +: 8];
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Load answers
-  // ===========================================================================
-
-  logic    [NumLoadPorts-1:0] ans_valid_q;
-  ld_rsp_t                    ans_q [NumLoadPorts];
-  logic    [NumLoadPorts-1:0] ans_live_q;
-  logic    [NumLoadPorts-1:0] ans_ended_q;
-
-  for (genvar port = 0; port < NumLoadPorts; port++) begin : gen_answer
-    logic [LoadIds-1:0] cand;
-    logic [LoadIds-1:0] grant;
-    logic               load;
-    logic [IdWidth-1:0] pick_id;
-    slot_idx_t          pick;
-
-    always_comb begin
-      for (int unsigned id = 0; id < LoadIds; id++) begin
-        cand[id] = slot_valid_q[port*LoadIds+id] && slot_ready_q[port*LoadIds+id];
-      end
-    end
-
-    assign load = (cand != '0) && (!ans_valid_q[port] || l1_l1m_ans_ready_i[port]);
-
-    bft_rr_arb #(
-      .Num (LoadIds)
-    ) u_ans_arb (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .req_i     (cand),
-      .advance_i (load),
-      .gnt_o     (grant)
-    );
-
-    always_comb begin
-      pick_id = '0;
-      for (int unsigned id = 0; id < LoadIds; id++) begin
-        if (grant[id]) begin
-          pick_id = IdWidth'(id);
-        end
-      end
-    end
-
-    assign pick = slot_idx_t'(port * LoadIds) + slot_idx_t'(pick_id);
-
-    assign slot_answer[port*LoadIds +: LoadIds] = load ? grant : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ans_valid_q[port] <= 1'b0;
-      end else if (load) begin
-        ans_valid_q[port] <= 1'b1;
-      end else if (l1_l1m_ans_ready_i[port]) begin
-        ans_valid_q[port] <= 1'b0;
-      end
-    end
-
-    // A transactional load of an ended transaction is answered ABORTED with zero data.
-    // One taken while no transaction was live stays ABORTED even if a new transaction
-    // has since begun under the same epoch number.
-    always_ff @(posedge clk_i) begin
-      if (load) begin
-        ans_q[port].id <= load_id_t'(pick_id);
-        if (slot_dead_q[pick] || (slot_tx_q[pick] && !tx_live)) begin
-          ans_q[port].status <= LdAborted;
-          ans_q[port].data   <= '0;
-        end else begin
-          ans_q[port].status <= LdOk;
-          ans_q[port].data   <= slot_data_q[pick];
-        end
-      end
-    end
-
-    // A transactional answer given as LdOk is held stable, so the end of its
-    // transaction while it waits, or in the cycle it is taken, is flagged beside
-    // it and the L1 pipeline answers it LdAborted.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ans_live_q[port]  <= 1'b0;
-        ans_ended_q[port] <= 1'b0;
-      end else if (load) begin
-        ans_live_q[port]  <= slot_tx_q[pick] && !slot_dead_q[pick] && tx_live;
-        ans_ended_q[port] <= 1'b0;
-      end else if (ans_valid_q[port] && tx_end) begin
-        ans_ended_q[port] <= 1'b1;
-      end
-    end
-
-    assign l1m_l1_ans_valid_o[port] = ans_valid_q[port];
-    assign l1m_l1_ans_o[port]       = ans_q[port];
-    assign l1m_l1_ans_ended_o[port] = ans_valid_q[port] && ans_live_q[port] &&
-                                      (ans_ended_q[port] || tx_end);
-  end
+  bft_l1_mshr_load #(
+    .Entries (Entries),
+    .LoadIds (LoadIds)
+  ) u_load (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .tx_state_i          (tx_state_i),
+    .tx_live_i           (tx_live),
+    .tx_end_i            (tx_end),
+    .l1_l1m_miss_valid_i (l1_l1m_miss_valid_i),
+    .l1_l1m_miss_i       (l1_l1m_miss_i),
+    .is_load_i           (is_load),
+    .ack_i               (ack),
+    .target_i            (target),
+    .l2_l1_fill_fire_i   (l2_l1_fill_fire_i),
+    .l2_l1_fill_i        (l2_l1_fill_i),
+    .release_now_i       (release_now),
+    .l1m_l1_ans_valid_o  (l1m_l1_ans_valid_o),
+    .l1_l1m_ans_ready_i  (l1_l1m_ans_ready_i),
+    .l1m_l1_ans_o        (l1m_l1_ans_o),
+    .l1m_l1_ans_ended_o  (l1m_l1_ans_ended_o),
+    .slot_valid_o        (slot_valid_q),
+    .slot_ready_o        (slot_ready_q),
+    .slot_dead_o         (slot_dead_q),
+    .slot_entry_o        (slot_entry_q),
+    .slot_tx_o           (slot_tx_q)
+  );
 
   // ===========================================================================
   // Status

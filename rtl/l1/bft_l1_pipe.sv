@@ -87,8 +87,8 @@ module bft_l1_pipe
 
   localparam int unsigned SetWidth    = (L1Sets > 1) ? $clog2(L1Sets) : 1;
   localparam int unsigned TagWidth    = LineAddrWidth - SetWidth;
-  localparam int unsigned RowWidth    = SetWidth + 1;
   localparam int unsigned NumLocks    = ProbeLocks;
+  localparam int unsigned RowWidth    = SetWidth + 1;
   localparam int unsigned NumTagCopy  = 4;
   localparam int unsigned NumReads    = 6;
   localparam int unsigned BankWidth   = L1Ways * WordWidth;
@@ -118,23 +118,9 @@ module bft_l1_pipe
   // Declarations
   // ===========================================================================
 
-  // Load queues and issue
-  logic        [NumLoadPorts-1:0][LoadCands-1:0]                cand_valid;
-  load_entry_t [NumLoadPorts-1:0][LoadCands-1:0]                cand_entry;
-  logic        [NumLoadPorts-1:0][LoadCands-1:0][LoadCands-1:0] cand_older;
-  logic        [NumLoadPorts-1:0]                               issue_hold;
+  // Issued loads
   logic        [NumLoadPorts-1:0]                               issue_valid;
-  logic        [NumLoadPorts-1:0][LoadCands-1:0]                issue_onehot;
-  load_slot_t  [NumLoadPorts-1:0]                               issue_slot;
-  load_entry_t [NumLoadPorts-1:0]                               issue_entry;
-  logic        [NumLoadPorts-1:0]                               retire_valid;
-  logic        [NumLoadPorts-1:0]                               replay_valid;
-
-  // Load stage L1
-  logic        [NumLoadPorts-1:0]                               l1_valid_q;
-  load_stage_t [NumLoadPorts-1:0]                               l1_entry_q;
-  load_slot_t  [NumLoadPorts-1:0]                               l1_slot_q;
-  logic                                                         abort_seen_q;
+  word_addr_t  [NumLoadPorts-1:0]                               issue_addr;
 
   // Arrays
   logic        [NumTagCopy-1:0]                                 tag_rd_en;
@@ -168,6 +154,8 @@ module bft_l1_pipe
   logic        fill_set_hold;
   logic        fill_tag_busy;
   logic        fill_line_locked;
+  logic        fill_line_locked_q;
+  logic        fill_end_valid;
   way_mask_t   fill_ways_locked;
   way_mask_t   fill_ways_busy;
   logic        fill_bank_wr_valid;
@@ -226,6 +214,8 @@ module bft_l1_pipe
   logic        act_apply;
   l1_way_t     act_way;
   probe_action_e act_action;
+  logic        act_cancel;
+  line_addr_t  act_line;
   logic        look_fire;
   logic        [NumLocks-1:0] lock_valid;
   line_addr_t  [NumLocks-1:0] lock_line;
@@ -240,85 +230,113 @@ module bft_l1_pipe
   l1_way_t     [NumLineRd-1:0] line_rd_req_way;
   logic        line_rd_start;
   logic        line_rd_idle;
-  logic        line_rd_second_q;
-  logic        line_rd_third_q;
-  set_t        line_rd_set_q;
-  l1_way_t     line_rd_way_q;
-  l1_way_t     line_rd_way2_q;
-  logic        [NumLineRd-1:0] line_rd_src_q;
-  logic        [NumLineRd-1:0] line_rd_src2_q;
-  set_t        line_rd_set;
-  l1_way_t     line_rd_way;
-  beat_t       line_rd_beat0_q;
-  beat_t       line_rd_beat1;
+  logic        line_rd_second;
   line_data_t  line_rd_data;
 
   // ===========================================================================
-  // Load queues and scheduler
+  // Load pipelines
   // ===========================================================================
 
-  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_ldq
-    bft_l1_ldq u_ldq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .init_done_i        (init_done_i),
-      .tx_active_i        (tx_state_i.active),
-      .tx_epoch_i         (tx_state_i.epoch),
-      .core_l1_ld_valid_i (core_l1_ld_valid_i[port]),
-      .l1_core_ld_ready_o (l1_core_ld_ready_o[port]),
-      .core_l1_ld_i       (core_l1_ld_i[port]),
-      .sb_l1_tail_i       (sb_l1_tail_i),
-      .sb_l1_head_i       (sb_l1_head_i),
-      .cand_valid_o       (cand_valid[port]),
-      .cand_entry_o       (cand_entry[port]),
-      .cand_older_o       (cand_older[port]),
-      .issue_valid_i      (issue_valid[port]),
-      .issue_onehot_i     (issue_onehot[port]),
-      .issue_slot_o       (issue_slot[port]),
-      .issue_entry_o      (issue_entry[port]),
-      .retire_valid_i     (retire_valid[port]),
-      .retire_slot_i      (l1_slot_q[port]),
-      .replay_valid_i     (replay_valid[port]),
-      .replay_slot_i      (l1_slot_q[port])
-    );
-
-    // An MSHR answer that waits takes the response slot of the next cycle
-    assign issue_hold[port] = !init_done_i || line_rd_start || line_rd_second_q
-                              || (l1m_l1_ans_valid_i[port] && l1_valid_q[port]);
-  end
-
-  bft_l1_sched #(
+  bft_l1_load #(
     .L1Sets (L1Sets)
-  ) u_sched (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cand_valid_i   (cand_valid),
-    .cand_entry_i   (cand_entry),
-    .cand_older_i   (cand_older),
-    .hold_i         (issue_hold),
-    .issue_valid_o  (issue_valid),
-    .issue_onehot_o (issue_onehot)
+  ) u_load (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_done_i         (init_done_i),
+    .tx_active_i         (tx_state_i.active),
+    .tx_epoch_i          (tx_state_i.epoch),
+    .abort_clear_i       (ac_gang_i.abort_clear),
+    .commit_clear_i      (ac_gang_i.commit_clear),
+    .core_l1_ld_valid_i  (core_l1_ld_valid_i),
+    .l1_core_ld_ready_o  (l1_core_ld_ready_o),
+    .core_l1_ld_i        (core_l1_ld_i),
+    .l1_core_ld_valid_o  (l1_core_ld_valid_o),
+    .l1_core_ld_o        (l1_core_ld_o),
+    .l1_sb_fwd_valid_o   (l1_sb_fwd_valid_o),
+    .l1_sb_fwd_o         (l1_sb_fwd_o),
+    .sb_l1_fwd_i         (sb_l1_fwd_i),
+    .sb_l1_tail_i        (sb_l1_tail_i),
+    .sb_l1_head_i        (sb_l1_head_i),
+    .l1_l1m_miss_valid_o (l1_l1m_miss_valid_o[NumLoadPorts-1:0]),
+    .l1_l1m_miss_o       (l1_l1m_miss_o[NumLoadPorts-1:0]),
+    .l1m_l1_miss_ack_i   (l1m_l1_miss_ack_i[NumLoadPorts-1:0]),
+    .l1m_l1_ans_valid_i  (l1m_l1_ans_valid_i),
+    .l1_l1m_ans_ready_o  (l1_l1m_ans_ready_o),
+    .l1m_l1_ans_i        (l1m_l1_ans_i),
+    .l1m_l1_ans_ended_i  (l1m_l1_ans_ended_i),
+    .line_rd_start_i     (line_rd_start),
+    .line_rd_second_i    (line_rd_second),
+    .issue_valid_o       (issue_valid),
+    .issue_addr_o        (issue_addr),
+    .tag_rd_en_o         (tag_rd_en[NumLoadPorts-1:0]),
+    .tag_rd_set_o        (tag_rd_set[NumLoadPorts-1:0]),
+    .tag_rd_data_i       (tag_rd_data[NumLoadPorts-1:0]),
+    .bank_rd_data_i      (bank_rd_data),
+    .state_rd_set_o      (state_rd_set[NumLoadPorts-1:0]),
+    .state_rd_i          (state_rd[NumLoadPorts-1:0]),
+    .load_hit_valid_o    (load_hit_valid),
+    .load_hit_set_o      (load_hit_set),
+    .load_hit_way_o      (load_hit_way),
+    .load_hit_read_set_o (load_hit_read_set),
+    .lock_valid_i        (lock_valid),
+    .lock_line_i         (lock_line),
+    .fill_busy_i         (fill_busy),
+    .fill_line_i         (fill_line),
+    .fill_set_hold_i     (fill_set_hold),
+    .fill_set_i          (fill_set),
+    .look_line_i         (look_line),
+    .look_pending_read_o (look_pending_read)
   );
 
   // ===========================================================================
-  // Stage L0 reads and forwarding request
+  // Tag copies and data banks
   // ===========================================================================
-
-  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l0
-    assign tag_rd_en[port]  = issue_valid[port];
-    assign tag_rd_set[port] = issue_entry[port].req.addr[WordIdxWidth +: SetWidth];
-
-    assign l1_sb_fwd_valid_o[port]       = issue_valid[port];
-    assign l1_sb_fwd_o[port].addr        = issue_entry[port].req.addr;
-    assign l1_sb_fwd_o[port].tail        = issue_entry[port].tail;
-    assign l1_sb_fwd_o[port].no_older    = issue_entry[port].no_older;
-  end
 
   assign tag_rd_en[CopyDrain]  = drain_tag_rd_en;
   assign tag_rd_set[CopyDrain] = drain_tag_rd_set;
   assign tag_rd_en[CopyProbe]  = fill_tag_rd_en || probe_tag_rd_en;
   assign tag_rd_set[CopyProbe] = fill_tag_rd_en ? fill_set : probe_tag_rd_set;
 
+  bft_l1_bank_ports #(
+    .L1Sets    (L1Sets),
+    .NumLineRd (NumLineRd)
+  ) u_bank_ports (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .issue_valid_i     (issue_valid),
+    .issue_addr_i      (issue_addr),
+    .line_rd_req_i     (line_rd_req),
+    .line_rd_req_set_i (line_rd_req_set),
+    .line_rd_req_way_i (line_rd_req_way),
+    .line_rd_gnt_o     (line_rd_gnt),
+    .line_rd_done_o    (line_rd_done),
+    .line_rd_data_o    (line_rd_data),
+    .line_rd_idle_o    (line_rd_idle),
+    .line_rd_start_o   (line_rd_start),
+    .line_rd_second_o  (line_rd_second),
+    .fill_wr_valid_i   (fill_bank_wr_valid),
+    .fill_wr_set_i     (fill_set),
+    .fill_wr_half_i    (fill_bank_wr_half),
+    .fill_wr_way_i     (fill_bank_wr_way),
+    .fill_wr_data_i    (fill_bank_wr_data),
+    .drain_wr_valid_i  (drain_wr_valid),
+    .drain_wr_set_i    (drain_wr_set),
+    .drain_wr_half_i   (drain_wr_half),
+    .drain_wr_bank_i   (drain_wr_bank),
+    .drain_wr_way_i    (drain_wr_way),
+    .drain_wr_data_i   (drain_wr_data),
+    .drain_wr_mask_i   (drain_wr_mask),
+    .bank_rd_en_o      (bank_rd_en),
+    .bank_rd_row_o     (bank_rd_row),
+    .bank_rd_data_i    (bank_rd_data),
+    .bank_wr_en_o      (bank_wr_en),
+    .bank_wr_row_o     (bank_wr_row),
+    .bank_wr_data_o    (bank_wr_data),
+    .bank_wr_mask_o    (bank_wr_mask)
+  );
+
+  // RAM macros stay at this level, so their instance names do not change with
+  // the logic around them
   for (genvar copy = 0; copy < NumTagCopy; copy++) begin : g_tag
     bft_ram_1r1w #(
       .Depth     (L1Sets),
@@ -336,45 +354,6 @@ module bft_l1_pipe
     );
   end
 
-  // Bank read rows
-  always_comb begin
-    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
-      bank_rd_en[bank]  = 1'b0;
-      bank_rd_row[bank] = '0;
-      if (line_rd_start || line_rd_second_q) begin
-        bank_rd_en[bank]  = 1'b1;
-        bank_rd_row[bank] = {line_rd_set, line_rd_second_q};
-      end else begin
-        for (int unsigned port = NumLoadPorts; port > 0; port--) begin
-          if (issue_valid[port-1]
-              && (issue_entry[port-1].req.addr[1:0] == 2'(bank))) begin
-            bank_rd_en[bank]  = 1'b1;
-            bank_rd_row[bank] = issue_entry[port-1].req.addr[2 +: RowWidth];
-          end
-        end
-      end
-    end
-  end
-
-  // A drain write has the bank write ports, and a fill beat waits a cycle
-  always_comb begin
-    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
-      bank_wr_en[bank]   = 1'b0;
-      bank_wr_row[bank]  = {fill_set, fill_bank_wr_half};
-      bank_wr_data[bank] = {L1Ways{fill_bank_wr_data[bank*WordWidth +: WordWidth]}};
-      bank_wr_mask[bank] = BankMask'({ByteMaskWidth{1'b1}}) << (fill_bank_wr_way * ByteMaskWidth);
-      if (fill_bank_wr_valid) begin
-        bank_wr_en[bank] = 1'b1;
-      end
-      if (drain_wr_valid) begin
-        bank_wr_en[bank]   = (drain_wr_bank == 2'(bank));
-        bank_wr_row[bank]  = {drain_wr_set, drain_wr_half};
-        bank_wr_data[bank] = {L1Ways{drain_wr_data}};
-        bank_wr_mask[bank] = BankMask'(drain_wr_mask) << (drain_wr_way * ByteMaskWidth);
-      end
-    end
-  end
-
   for (genvar bank = 0; bank < L1Banks; bank++) begin : g_bank
     bft_ram_1r1w #(
       .Depth     (2 * L1Sets),
@@ -390,161 +369,6 @@ module bft_l1_pipe
       .wr_data_i (bank_wr_data[bank]),
       .wr_mask_i (bank_wr_mask[bank])
     );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      l1_valid_q   <= '0;
-      abort_seen_q <= 1'b0;
-    end else begin
-      l1_valid_q   <= issue_valid;
-      abort_seen_q <= ac_gang_i.abort_clear;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
-      if (issue_valid[port]) begin
-        l1_entry_q[port].req     <= issue_entry[port].req;
-        l1_entry_q[port].tx_live <= issue_entry[port].tx_live;
-        l1_entry_q[port].epoch   <= issue_entry[port].epoch;
-        l1_slot_q[port]  <= issue_slot[port];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage L1 hit, merge and miss hand-off
-  // ===========================================================================
-
-  logic       [NumLoadPorts-1:0] load_respond;
-  ld_rsp_t    [NumLoadPorts-1:0] load_rsp;
-  logic       [NumLoadPorts-1:0] l1_tx_pending;
-  line_addr_t [NumLoadPorts-1:0] l1_line;
-
-  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l1
-    load_stage_t load;
-    set_t        set;
-    way_mask_t   hit_ways;
-    logic        hit;
-    l1_way_t     hit_way;
-    word_t       line_word;
-    word_t       merged;
-    fwd_rsp_t    forward;
-    logic        aborted;
-    logic        full_forward;
-    logic        forward_only;
-    logic        stale_forward;
-    logic        locked;
-    logic        wait_line;
-    logic        miss;
-
-    assign load                = l1_entry_q[port];
-    assign l1_line[port]       = word_to_line(load.req.addr);
-    assign set                 = l1_line[port][SetWidth-1:0];
-    assign state_rd_set[port]  = set;
-    assign forward             = sb_l1_fwd_i[port];
-
-    always_comb begin
-      for (int unsigned way = 0; way < L1Ways; way++) begin
-        hit_ways[way] = (state_rd[port][way].state != MesiI)
-                        && (tag_rd_data[port][way] == l1_line[port][LineAddrWidth-1:SetWidth]);
-      end
-      hit       = |hit_ways;
-      hit_way   = way_first(hit_ways);
-      line_word = bank_rd_data[load.req.addr[1:0]][hit_way];
-      for (int unsigned byte_index = 0; byte_index < ByteMaskWidth; byte_index++) begin
-        merged[byte_index*8 +: 8] = forward.mask[byte_index]
-                                    ? forward.data[byte_index*8 +: 8]
-                                    : line_word[byte_index*8 +: 8];
-      end
-      locked = 1'b0;
-      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-        locked |= lock_valid[lock] && (lock_line[lock] == l1_line[port]);
-      end
-    end
-
-    // A transactional load still here at the commit point is answered after it
-    assign aborted      = load.req.tx && (!load.tx_live || !tx_state_i.active
-                                          || (load.epoch != tx_state_i.epoch)
-                                          || ac_gang_i.abort_clear || ac_gang_i.commit_clear);
-    // Bytes forwarded in the cycle of an abort may come from the dropped transactional
-    // stores, so such a load is issued again rather than answered or handed off
-    assign stale_forward = abort_seen_q && (forward.mask != '0);
-    assign full_forward  = &forward.mask;
-    // Only a plain load is answered from the store buffer alone. A transactional one
-    // still hits or misses, so its line joins the read set.
-    assign forward_only  = full_forward && !load.req.tx;
-    assign wait_line     = stale_forward || locked
-                           || (fill_busy && (fill_line == l1_line[port]))
-                           || (fill_set_hold && (fill_set == set))
-                           || (hit && state_rd[port][hit_way].leaving);
-    assign miss          = !aborted && !forward_only && !wait_line && !hit;
-
-    assign load_respond[port] = l1_valid_q[port]
-                                && (aborted || (forward_only && !stale_forward)
-                                    || (hit && !wait_line));
-    assign l1_l1m_miss_valid_o[port] = l1_valid_q[port] && miss;
-    assign retire_valid[port]  = load_respond[port]
-                                 || (l1_valid_q[port] && miss && l1m_l1_miss_ack_i[port]);
-    assign replay_valid[port]  = l1_valid_q[port] && !load_respond[port] && !retire_valid[port];
-
-    assign load_hit_valid[port]    = l1_valid_q[port] && !aborted && !forward_only
-                                     && hit && !wait_line;
-    assign load_hit_set[port]      = set;
-    assign load_hit_way[port]      = hit_way;
-    assign load_hit_read_set[port] = load.req.tx;
-
-    assign load_rsp[port].id     = load.req.id;
-    assign load_rsp[port].data   = aborted ? '0 : (forward_only ? forward.data : merged);
-    assign load_rsp[port].status = aborted ? LdAborted : LdOk;
-
-    always_comb begin
-      l1_l1m_miss_o[port]          = '0;
-      l1_l1m_miss_o[port].line     = l1_line[port];
-      l1_l1m_miss_o[port].word     = load.req.addr[WordIdxWidth-1:0];
-      l1_l1m_miss_o[port].kind     = MissLoad;
-      l1_l1m_miss_o[port].req      = ReqGetS;
-      l1_l1m_miss_o[port].port     = 1'(port);
-      l1_l1m_miss_o[port].id       = load.req.id;
-      l1_l1m_miss_o[port].tx       = load.req.tx;
-      l1_l1m_miss_o[port].epoch    = load.epoch;
-      l1_l1m_miss_o[port].fwd_data = forward.data;
-      l1_l1m_miss_o[port].fwd_mask = forward.mask;
-    end
-
-    assign l1_tx_pending[port] = l1_valid_q[port] && load.tx_live;
-  end
-
-  // ===========================================================================
-  // Stage L2 responses
-  // ===========================================================================
-
-  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_l2
-    logic ans_fire;
-
-    assign l1_l1m_ans_ready_o[port] = init_done_i && !l1_valid_q[port];
-    assign ans_fire                 = l1m_l1_ans_valid_i[port] && l1_l1m_ans_ready_o[port];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        l1_core_ld_valid_o[port] <= 1'b0;
-      end else begin
-        l1_core_ld_valid_o[port] <= load_respond[port] || ans_fire;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (load_respond[port]) begin
-        l1_core_ld_o[port] <= load_rsp[port];
-      end else if (ans_fire) begin
-        l1_core_ld_o[port] <= l1m_l1_ans_i[port];
-        if (l1m_l1_ans_ended_i[port]) begin
-          l1_core_ld_o[port].status <= LdAborted;
-          l1_core_ld_o[port].data   <= '0;
-        end
-      end
-    end
   end
 
   // ===========================================================================
@@ -619,6 +443,17 @@ module bft_l1_pipe
     end
   end
 
+  // Registered for the install, which waits while a probe holds its line. A
+  // look of this cycle counts, and a lock freed this cycle still counts once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_line_locked_q <= 1'b0;
+    end else begin
+      fill_line_locked_q <= fill_line_locked
+                            || (look_fire && (snp_l1_look_i.line == fill_line));
+    end
+  end
+
   bft_l1_fill #(
     .L1Sets (L1Sets)
   ) u_fill (
@@ -641,6 +476,7 @@ module bft_l1_pipe
     .set_state_i              (state_rd[ReadFill]),
     .plru_i                   (fill_plru),
     .line_locked_i            (fill_line_locked),
+    .line_locked_q_i          (fill_line_locked_q),
     .ways_locked_i            (fill_ways_locked),
     .ways_busy_i              (fill_ways_busy),
     .merge_armed_i            (merge_armed),
@@ -655,6 +491,8 @@ module bft_l1_pipe
     .act_set_i                (act_set),
     .act_way_i                (act_way),
     .act_action_i             (act_action),
+    .act_cancel_i             (act_cancel),
+    .act_line_i               (act_line),
     .line_rd_req_o            (line_rd_req[LineRdFill]),
     .line_rd_way_o            (line_rd_req_way[LineRdFill]),
     .line_rd_gnt_i            (line_rd_gnt[LineRdFill]),
@@ -674,6 +512,7 @@ module bft_l1_pipe
     .leave_way_o              (leave_way),
     .gone_valid_o             (gone_valid),
     .install_valid_o          (install_valid),
+    .end_valid_o              (fill_end_valid),
     .install_state_o          (install_state),
     .install_read_set_o       (install_read_set),
     .install_write_set_o      (install_write_set),
@@ -750,8 +589,8 @@ module bft_l1_pipe
     .merge_tx_o              (merge_tx),
     .merge_install_i         (merge_install),
     .merge_kill_i            (merge_kill),
-    .install_valid_i         (install_valid),
-    .install_line_i          (fill_line),
+    .fill_end_valid_i        (fill_end_valid),
+    .fill_end_line_i         (fill_line),
     .l1_sb_merge_valid_o     (l1_sb_merge_valid_o),
     .l1_sb_merge_ptr_o       (l1_sb_merge_ptr_o),
     .act_valid_i             (act_apply),
@@ -776,19 +615,12 @@ module bft_l1_pipe
   // Probe port
   // ===========================================================================
 
-  // The L2 hands a fill over with its beats and cannot see the install, so a look of the
-  // line waits here until the install is done. This ready looks at the payload.
-  assign look_hold = fill_tag_busy || (fill_busy && (snp_l1_look_i.line == fill_line));
-
-  // Transactional loads of the looked line still in L0 or L1 count as read
-  always_comb begin
-    look_pending_read = 1'b0;
-    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
-      look_pending_read |= l1_tx_pending[port] && (l1_line[port] == look_line);
-      look_pending_read |= issue_valid[port] && issue_entry[port].tx_live
-                           && (word_to_line(issue_entry[port].req.addr) == look_line);
-    end
-  end
+  // A look waits while the fill reads the shared tag copy, and in an install cycle
+  // of its set, whose tag write it would miss. A look of the fill's own line
+  // goes ahead otherwise, because the install then waits for its lock. This
+  // ready looks at the payload.
+  assign look_hold = fill_tag_busy
+                     || (install_valid && (snp_l1_look_i.line[SetWidth-1:0] == fill_set));
 
   bft_l1_probe #(
     .L1Sets (L1Sets)
@@ -828,6 +660,8 @@ module bft_l1_pipe
     .act_apply_o         (act_apply),
     .act_way_o           (act_way),
     .act_action_o        (act_action),
+    .act_cancel_o        (act_cancel),
+    .act_line_o          (act_line),
     .line_rd_idle_i      (line_rd_idle),
     .line_rd_req_o       (line_rd_req[LineRdAct]),
     .line_rd_way_o       (line_rd_req_way[LineRdAct]),
@@ -837,74 +671,11 @@ module bft_l1_pipe
 
   assign line_rd_req_set[LineRdAct] = act_set;
 
-  // ===========================================================================
-  // Line reads
-  // ===========================================================================
-
-  // A line read takes both rows of all four banks, so no load issues meanwhile
-  assign line_rd_idle = !line_rd_second_q;
-
-  bft_fp_arb #(
-    .Num (NumLineRd)
-  ) u_line_rd_arb (
-    .req_i (line_rd_idle ? line_rd_req : '0),
-    .gnt_o (line_rd_gnt)
-  );
-
-  assign line_rd_start = |line_rd_gnt;
-
-  always_comb begin
-    line_rd_set = line_rd_set_q;
-    line_rd_way = line_rd_way_q;
-    for (int unsigned source = 0; source < NumLineRd; source++) begin
-      if (line_rd_gnt[source]) begin
-        line_rd_set = line_rd_req_set[source];
-        line_rd_way = line_rd_req_way[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_rd_second_q <= 1'b0;
-      line_rd_third_q  <= 1'b0;
-      line_rd_src_q    <= '0;
-      line_rd_src2_q   <= '0;
-    end else begin
-      line_rd_second_q <= line_rd_start;
-      line_rd_third_q  <= line_rd_second_q;
-      line_rd_src_q    <= line_rd_gnt;
-      line_rd_src2_q   <= line_rd_src_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (line_rd_start) begin
-      line_rd_set_q <= line_rd_set;
-      line_rd_way_q <= line_rd_way;
-    end
-    if (line_rd_second_q) begin
-      line_rd_way2_q <= line_rd_way_q;
-      for (int unsigned bank = 0; bank < L1Banks; bank++) begin
-        line_rd_beat0_q[bank*WordWidth +: WordWidth] <= bank_rd_data[bank][line_rd_way_q];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < L1Banks; bank++) begin
-      line_rd_beat1[bank*WordWidth +: WordWidth] = bank_rd_data[bank][line_rd_way2_q];
-    end
-  end
-
-  assign line_rd_data = {line_rd_beat1, line_rd_beat0_q};
-
   // Levels and policy belong to the conflict logic, not to the L1
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_tx_state;
   assign unused_tx_state = ^{tx_state_i.level, tx_state_i.stalled, tx_state_i.chain_policy,
                              tx_state_i.init_level};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign line_rd_done = line_rd_third_q ? line_rd_src2_q : '0;
 
 endmodule

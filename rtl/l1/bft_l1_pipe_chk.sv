@@ -64,6 +64,18 @@ module bft_l1_pipe_chk
   input l1_way_t                        fill_way,
   input logic                           tag_wr_valid,
   input logic [TagWidth-1:0]            tag_wr_tag,
+  input logic                           install_valid,
+  input logic                           fill_end_valid,
+  input logic                           fill_busy,
+  input line_addr_t                     fill_line,
+  input logic [L1Ways-1:0]              fill_ways_locked,
+
+  // Probe locks and fill cancels
+  input logic [ProbeLocks-1:0]          lock_valid,
+  input line_addr_t [ProbeLocks-1:0]    lock_line,
+  input l1_way_t [ProbeLocks-1:0]       lock_way,
+  input logic                           act_cancel,
+  input line_addr_t                     act_line,
 
   // Missed drain written by its fill
   input logic                           merge_install,
@@ -86,10 +98,19 @@ module bft_l1_pipe_chk
   push_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l1_l2_push_valid_o && !l2_l1_push_ready_i |=> l1_l2_push_valid_o && $stable(l1_l2_push_o));
 
-  // Neighbours: held requests and ordered fill beats
+  // Neighbours: held requests and ordered fill beats. A held beat keeps its
+  // payload, except that a snoop may cancel its fill.
+  fill_t fill_offer_q;
+
+  always_ff @(posedge clk_i) begin
+    fill_offer_q <= l2_l1_fill_i;
+  end
+
   fill_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
-    l2_l1_fill_valid_i && !l1_l2_fill_ready_o |=>
-      l2_l1_fill_valid_i && $stable(l2_l1_fill_i));
+    l2_l1_fill_valid_i && !l1_l2_fill_ready_o |=> l2_l1_fill_valid_i
+      && ({l2_l1_fill_i[$bits(fill_t)-1:$bits(beat_t)+1], l2_l1_fill_i.data}
+          == {fill_offer_q[$bits(fill_t)-1:$bits(beat_t)+1], fill_offer_q.data})
+      && (l2_l1_fill_i.cancel || !fill_offer_q.cancel));
 
   look_input_stable : assume property (@(posedge clk_i) disable iff (!rst_ni)
     snp_l1_look_valid_i && !l1_snp_look_ready_o |=>
@@ -345,6 +366,54 @@ module bft_l1_pipe_chk
     l2_l1_fill_valid_i && l1_l2_fill_ready_o |->
       (l2_l1_fill_i.beat == beat_open_q) && (!beat_open_q || (l2_l1_fill_i.idx == beat_idx_q)));
 
+  // ===========================================================================
+  // Probe locks and the install of a granted fill
+  // ===========================================================================
+
+  logic fill_line_locked;
+
+  always_comb begin
+    fill_line_locked = 1'b0;
+    for (int lock = 0; lock < ProbeLocks; lock++) begin
+      fill_line_locked |= lock_valid[lock] && (lock_line[lock] == fill_line);
+    end
+  end
+
+  // Every snoop entry can hold a lock, so a look never waits for one
+  look_finds_free_lock : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_look_valid_i |-> (lock_valid != '1));
+
+  // No probe holds a line lock across the install of that line
+  no_install_under_lock : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install_valid |-> !fill_line_locked);
+
+  // The victim choice skips a way that holds a probe lock
+  victim_not_locked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    leave_valid |-> !fill_ways_locked[leave_way]);
+
+  // The act repeats the line and way of its lock
+  act_matches_lock : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    act_fire |-> (snp_l1_act_i.line == lock_line[snp_l1_act_i.lock])
+                 && (snp_l1_act_i.way == lock_way[snp_l1_act_i.lock]));
+
+  // A fill cancelled by a probe installs neither permission nor store
+  logic       cancelled_q;
+  line_addr_t cancelled_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancelled_q <= 1'b0;
+    end else if (act_cancel && fill_busy && (act_line == fill_line)) begin
+      cancelled_q      <= 1'b1;
+      cancelled_line_q <= act_line;
+    end else if (fill_end_valid) begin
+      cancelled_q <= 1'b0;
+    end
+  end
+
+  no_install_after_cancel : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cancelled_q && (cancelled_line_q == fill_line) |-> !install_valid && !merge_install);
+
   logic unused_inputs;
   assign unused_inputs = ^{tx_state_i, l1_sb_drain_rsp_o.status, l1_snp_look_o.tag, l1_snp_look_o.hit, l1_snp_look_o.way,
                            l1_snp_look_o.read_set, l1_snp_act_o.tag, l2_l1_fill_i.data};
@@ -399,6 +468,16 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .fill_way                (fill_way),
   .tag_wr_valid            (tag_wr_valid),
   .tag_wr_tag              (tag_wr_tag),
+  .install_valid           (install_valid),
+  .fill_end_valid          (fill_end_valid),
+  .fill_busy               (fill_busy),
+  .fill_line               (fill_line),
+  .fill_ways_locked        (fill_ways_locked),
+  .lock_valid              (lock_valid),
+  .lock_line               (lock_line),
+  .lock_way                (lock_way),
+  .act_cancel              (act_cancel),
+  .act_line                (act_line),
   .merge_install           (merge_install),
   .merge_kill              (merge_kill),
   .drop_valid              (drop_valid),

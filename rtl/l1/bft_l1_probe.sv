@@ -61,6 +61,10 @@ module bft_l1_probe
   output l1_way_t                         act_way_o,
   output probe_action_e                   act_action_o,
 
+  // Granted fill of the acted line cancelled
+  output logic                            act_cancel_o,
+  output line_addr_t                      act_line_o,
+
   // Line read for dirty data
   input  logic                            line_rd_idle_i,
   output logic                            line_rd_req_o,
@@ -88,7 +92,7 @@ module bft_l1_probe
   logic                    look_fire;
   logic                    act_fire;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Acts name only answered looks, so resolved is not read here
+  // The act carries its line and way, so only the hit flag is read here
   lock_t                   acting;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -167,11 +171,12 @@ module bft_l1_probe
 
   // The act holds to the looked line. Once the L2 takes that line as a victim
   // the act finds it absent, so it never reaches a line that a fill installs
-  // in the same way.
-  assign act_set_o = acting.line[SetWidth-1:0];
-  assign act_mesi  = act_state_i[acting.way].state;
+  // in the same way. Set and way come with the act from flops, and only the
+  // lock's hit flag is read through the lock index, beside the set decode.
+  assign act_set_o = snp_l1_act_i.line[SetWidth-1:0];
+  assign act_mesi  = act_state_i[snp_l1_act_i.way].state;
   assign act_hit   = acting.hit && !(gone_valid_i && (gone_set_i == act_set_o)
-                                     && (gone_way_i == acting.way));
+                                     && (gone_way_i == snp_l1_act_i.way));
   assign act_dirty = act_hit && (act_mesi == MesiM) && snp_l1_act_i.read_data;
 
   // An act waits out the second cycle of any line read, so an act without
@@ -180,10 +185,12 @@ module bft_l1_probe
   assign act_fire           = snp_l1_act_valid_i && l1_snp_act_ready_o;
 
   assign act_apply_o   = act_fire && act_hit;
-  assign act_way_o     = acting.way;
+  assign act_way_o     = snp_l1_act_i.way;
   assign act_action_o  = snp_l1_act_i.action;
+  assign act_cancel_o  = act_fire && snp_l1_act_i.cancel_fill;
+  assign act_line_o    = snp_l1_act_i.line;
   assign line_rd_req_o = act_fire && act_dirty;
-  assign line_rd_way_o = acting.way;
+  assign line_rd_way_o = snp_l1_act_i.way;
 
   // Dirty answer: beat 0 in the cycle the read ends, beat 1 the cycle after.
   // No act is taken in between, so the tag register still holds its tag.

@@ -1,5 +1,7 @@
 rtl/pkg/bft_l2_pkg.sv
 rtl/l2/bft_l2_victim_sel.sv
+rtl/l2/bft_l2_arb.sv
+rtl/l2/bft_l2_lookup.sv
 rtl/l2/bft_l2_fill_queue.sv
 rtl/l2/bft_l2_req_buf.sv
 rtl/l2/bft_l2_data.sv

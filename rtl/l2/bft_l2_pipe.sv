@@ -46,6 +46,8 @@ module bft_l2_pipe
   output logic                        l2_l1_fill_valid_o,
   input  logic                        l1_l2_fill_ready_i,
   output fill_t                       l2_l1_fill_o,
+  input  logic                        l1_l2_installed_i,
+  input  logic [L1MshrEntries-1:0]    l1m_l2_tx_read_i,
 
   // Nack for an L1 MSHR entry
   output logic                        l2_l1m_nack_valid_o,
@@ -90,7 +92,9 @@ module bft_l2_pipe
   output snp_look_t                   l2p_snp_look_o,
   output logic [1:0]                  l2p_snp_beat_valid_o,
   output snp_beat_t [1:0]             l2p_snp_beat_o,
-  output line_mark_t [BusyLines-1:0]  l2p_snp_busy_o,
+  output busy_mark_t [BusyLines-1:0]  l2p_snp_busy_o,
+  input  logic                        snp_l2p_cancel_valid_i,
+  input  line_addr_t                  snp_l2p_cancel_line_i,
 
   // Inclusion victim probes through the snoop handler
   output logic                        l2p_snp_evict_valid_o,
@@ -123,8 +127,6 @@ module bft_l2_pipe
 
   typedef way_entry_t [L2Ways-1:0] set_entry_t;
 
-  localparam int unsigned SetBits = $bits(set_entry_t);
-
   // Every line of an L2 set maps to one L1 set
   if (L1Sets > L2Sets) begin : gen_size_check
     $error("L1Sets must not exceed L2Sets");
@@ -133,36 +135,11 @@ module bft_l2_pipe
   localparam int unsigned NumOps = 6;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Each helper takes its own field of the line
+  // The helper takes the set field of the line
   function automatic set_t set_of(line_addr_t line);
     return line[SetWidth-1:0];
   endfunction
-
-  function automatic tag_t tag_of(line_addr_t line);
-    return line[LineAddrWidth-1:SetWidth];
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ===========================================================================
-  // Tag sweep after reset
-  // ===========================================================================
-
-  logic init_done_q;
-  set_t sweep_set_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      sweep_set_q <= '0;
-    end else if (!init_done_q) begin
-      sweep_set_q <= sweep_set_q + 1'b1;
-      if (sweep_set_q == set_t'(L2Sets - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
 
   // ===========================================================================
   // Stage registers
@@ -181,19 +158,21 @@ module bft_l2_pipe
   snp_pass_t  p2_pass_q;
   /* verilator lint_on UNUSEDSIGNAL */
   set_entry_t p2_entries_q;
-  logic [L2Ways-1:0] p2_recent_q;
   logic       p2_hit_q;
   l2_way_t    p2_way_q;
   logic       p2_counted_q;
   logic       p2_current_q;
   victim_kind_e p2_victim_kind_q;
   l2_way_t    p2_victim_way_q;
+  logic       p2_fill_pending_q;
+  logic       p2_fill_read_q;
+  logic       p2_fill_write_q;
 
   // ===========================================================================
   // Shared state
   // ===========================================================================
 
-  logic [L2Sets-1:0]     current_q;
+  logic                  init_done_q;
   logic                  fill_wait_q;
   logic                  capacity_q;
   logic                  evict_valid_q;
@@ -203,7 +182,9 @@ module bft_l2_pipe
   logic                  gang_clear;
 
   logic [FqPtrWidth-1:0]    fq_alloc_ptr;
-  line_mark_t [FillQueueDepth+1:0] fq_busy;
+  busy_mark_t [FillMarks-1:0] fq_busy;
+  logic [FillMarks-1:0]     fq_busy_read;
+  logic [FillMarks-1:0]     fq_busy_write;
   logic [FqCountWidth-1:0]  fq_free;
 
   assign gang_clear = ac_gang_i.commit_clear || ac_gang_i.abort_clear;
@@ -226,7 +207,10 @@ module bft_l2_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   p2_req_live;
   logic                   req_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the request buffer takes its grant from here
   logic [NumOps-1:0]      grant;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bft_l2_req_buf #(
     .Depth (ReqBufDepth)
@@ -253,229 +237,114 @@ module bft_l2_pipe
   // P0: candidates and arbitration
   // ===========================================================================
 
-  line_addr_t        cand_line [NumOps];
-  logic [NumOps-1:0] cand_valid;
-  logic [NumOps-1:0] cand_ok;
-  logic [NumOps-1:0] op_busy;
   logic [1:0]        fq_reserved;
   logic              fq_credit;
   logic              p0_fire;
   l2_op_e               p0_op;
   line_addr_t        p0_line;
 
-  assign cand_line[OpSnoop]  = snp_l2p_pass_i.line;
-  assign cand_line[OpFill]   = l2m_l2p_fill_i.line;
-  assign cand_line[OpVictim] = l1_l2_victim_i.line;
-  assign cand_line[OpPush]   = l1_l2_push_i.line;
-  assign cand_line[OpReq]    = req_cand_line;
-  assign cand_line[OpOwn]    = sb_l2_own_i.line;
-
-  assign cand_valid[OpSnoop]  = snp_l2p_pass_valid_i;
-  assign cand_valid[OpFill]   = l2m_l2p_fill_valid_i && !fill_wait_q && fq_credit;
-  assign cand_valid[OpVictim] = l1_l2_victim_valid_i;
-  assign cand_valid[OpPush]   = l1_l2_push_valid_i;
-  assign cand_valid[OpReq]    = req_cand_valid && fq_credit;
-  assign cand_valid[OpOwn]    = sb_l2_own_valid_i;
-
-  // A channel that is answered in P2 has one operation in P1 or P2 at a time;
-  // snoop passes and buffered L1 requests are not limited
-  always_comb begin
-    op_busy = '0;
-    if (p1_valid_q) begin
-      op_busy[p1_op_q] = 1'b1;
-    end
-    if (p2_valid_q) begin
-      op_busy[p2_op_q] = 1'b1;
-    end
-    op_busy[OpSnoop] = 1'b0;
-    op_busy[OpReq]   = 1'b0;
-  end
-
   // Fill queue entries that P1 and P2 may still take
   assign fq_reserved = 2'(p1_valid_q && (p1_op_q inside {OpReq, OpFill}))
                      + 2'(p2_valid_q && (p2_op_q inside {OpReq, OpFill}));
   assign fq_credit   = fq_free > FqCountWidth'(fq_reserved);
 
-  // Hazard and lock checks of every candidate. A request for a line that
-  // still sits in the writeback register waits, so its PutM or PutE is sent
-  // on REQ first. A candidate waits while its set is in P1 or P2. Behind a
-  // snoop pass in P2 only the same line waits, because a pass changes just
-  // its own way and the next lookup of the set takes that write from the
-  // bypass in P1. Other operations can evict or install a line of the set,
-  // which the wait and writeback checks at P0 have not yet seen.
-  logic              p2_snoop;
-  logic              req_in_wb;
-  logic              own_in_wb;
-  logic [NumOps-1:0] cand_same_set;
-  logic [NumOps-1:0] cand_line_locked;
-  logic [NumOps-1:0] cand_set_locked;
-
-  assign p2_snoop  = p2_op_q == OpSnoop;
-  assign req_in_wb = wb_busy_q && (wb_line_q == cand_line[OpReq]);
-  assign own_in_wb = wb_busy_q && (wb_line_q == cand_line[OpOwn]);
-
-  always_comb begin
-    for (int op = 0; op < NumOps; op++) begin
-      cand_same_set[op]    = (p1_valid_q && (set_of(p1_line_q) == set_of(cand_line[op])))
-                          || (p2_valid_q && (set_of(p2_line_q) == set_of(cand_line[op]))
-                              && (!p2_snoop || (p2_line_q == cand_line[op])));
-      cand_line_locked[op] = 1'b0;
-      cand_set_locked[op]  = 1'b0;
-      for (int entry = 0; entry < SnpEntries; entry++) begin
-        cand_line_locked[op] |= snp_l2p_lock_i[entry].valid
-                             && (snp_l2p_lock_i[entry].line == cand_line[op]);
-        cand_set_locked[op]  |= snp_l2p_lock_i[entry].valid
-                             && (set_of(snp_l2p_lock_i[entry].line) == set_of(cand_line[op]));
-      end
-    end
-  end
-
-  // An install may pick any line of its set, so fills wait while a snoop holds one
-  always_comb begin
-    for (int op = 0; op < NumOps; op++) begin
-      cand_ok[op] = init_done_q && cand_valid[op] && !op_busy[op] && !cand_same_set[op];
-    end
-    cand_ok[OpFill]   &= !cand_set_locked[OpFill];
-    cand_ok[OpVictim] &= !cand_line_locked[OpVictim];
-    cand_ok[OpPush]   &= !cand_line_locked[OpPush];
-    cand_ok[OpReq]    &= !cand_line_locked[OpReq] && !req_in_wb;
-    cand_ok[OpOwn]    &= !cand_line_locked[OpOwn] && !own_in_wb;
-  end
-
-  bft_fp_arb #(
-    .Num (NumOps)
-  ) u_p0_arb (
-    .req_i (cand_ok),
-    .gnt_o (grant)
+  bft_l2_arb #(
+    .L2Sets (L2Sets)
+  ) u_arb (
+    .init_done_i    (init_done_q),
+    .snoop_valid_i  (snp_l2p_pass_valid_i),
+    .snoop_line_i   (snp_l2p_pass_i.line),
+    .fill_valid_i   (l2m_l2p_fill_valid_i),
+    .fill_line_i    (l2m_l2p_fill_i.line),
+    .victim_valid_i (l1_l2_victim_valid_i),
+    .victim_line_i  (l1_l2_victim_i.line),
+    .push_valid_i   (l1_l2_push_valid_i),
+    .push_line_i    (l1_l2_push_i.line),
+    .req_valid_i    (req_cand_valid),
+    .req_line_i     (req_cand_line),
+    .own_valid_i    (sb_l2_own_valid_i),
+    .own_line_i     (sb_l2_own_i.line),
+    .fill_wait_i    (fill_wait_q),
+    .fq_credit_i    (fq_credit),
+    .p1_valid_i     (p1_valid_q),
+    .p1_op_i        (p1_op_q),
+    .p1_line_i      (p1_line_q),
+    .p2_valid_i     (p2_valid_q),
+    .p2_op_i        (p2_op_q),
+    .p2_line_i      (p2_line_q),
+    .wb_busy_i      (wb_busy_q),
+    .wb_line_i      (wb_line_q),
+    .lock_i         (snp_l2p_lock_i),
+    .grant_o        (grant),
+    .p0_fire_o      (p0_fire),
+    .p0_op_o        (p0_op),
+    .p0_line_o      (p0_line),
+    .pass_ready_o   (l2p_snp_pass_ready_o)
   );
 
-  always_comb begin
-    p0_op   = OpSnoop;
-    p0_line = '0;
-    for (int op = NumOps - 1; op >= 0; op--) begin
-      if (grant[op]) begin
-        p0_op = l2_op_e'(op);
-      end
-      p0_line |= {LineAddrWidth{grant[op]}} & cand_line[op];
-    end
-  end
-
-  assign p0_fire              = grant != '0;
-  assign l2p_snp_pass_ready_o = init_done_q && !cand_same_set[OpSnoop];
-
   // ===========================================================================
-  // Tag, state and recent-use arrays
+  // Tag arrays, P1 compare and current flags
   // ===========================================================================
 
   logic       tag_we;
   set_entry_t tag_wdata;
-  set_entry_t tag_rdata;
-  logic [L2Ways-1:0] recent_rdata;
-  logic       recent_we;
-  logic [L2Ways-1:0] recent_wdata;
+  logic       touch;
+  l2_way_t    touch_way;
+  logic       mark_tracked;
 
-  bft_ram_1r1w #(
-    .Depth     (L2Sets),
-    .Width     (SetBits),
-    .MaskWidth (1)
-  ) u_tag_ram (
-    .clk_i     (clk_i),
-    .rd_en_i   (p0_fire),
-    .rd_addr_i (set_of(p0_line)),
-    .rd_data_o (tag_rdata),
-    .wr_en_i   (!init_done_q || tag_we),
-    .wr_addr_i (init_done_q ? set_of(p2_line_q) : sweep_set_q),
-    .wr_data_i (init_done_q ? tag_wdata : '0),
-    .wr_mask_i (1'b1)
+  bft_l2_lookup #(
+    .L2Sets (L2Sets)
+  ) u_lookup (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .init_done_o      (init_done_q),
+    .gang_clear_i     (gang_clear),
+    .p0_fire_i        (p0_fire),
+    .p0_line_i        (p0_line),
+    .p1_valid_i       (p1_valid_q),
+    .p1_line_i        (p1_line_q),
+    .p2_valid_i       (p2_valid_q),
+    .p2_op_i          (p2_op_q),
+    .p2_pass_op_i     (p2_pass_q.op),
+    .p2_line_i        (p2_line_q),
+    .tag_we_i         (tag_we),
+    .tag_wdata_i      (tag_wdata),
+    .touch_i          (touch),
+    .touch_way_i      (touch_way),
+    .mark_tracked_i   (mark_tracked),
+    .p2_entries_o     (p2_entries_q),
+    .p2_hit_o         (p2_hit_q),
+    .p2_way_o         (p2_way_q),
+    .p2_counted_o     (p2_counted_q),
+    .p2_current_o     (p2_current_q),
+    .p2_victim_kind_o (p2_victim_kind_q),
+    .p2_victim_way_o  (p2_victim_way_q)
   );
 
-  bft_ram_1r1w #(
-    .Depth     (L2Sets),
-    .Width     (L2Ways),
-    .MaskWidth (1)
-  ) u_recent_ram (
-    .clk_i     (clk_i),
-    .rd_en_i   (p0_fire),
-    .rd_addr_i (set_of(p0_line)),
-    .rd_data_o (recent_rdata),
-    .wr_en_i   (!init_done_q || recent_we),
-    .wr_addr_i (init_done_q ? set_of(p2_line_q) : sweep_set_q),
-    .wr_data_i (init_done_q ? recent_wdata : '0),
-    .wr_mask_i (1'b1)
-  );
-
-  // ===========================================================================
-  // Same-set bypass of the P2 write
-  // ===========================================================================
-
-  // The bypass is chosen from P0 and P2 flops, so the P2 decision path only
-  // loads the written set. Snoop passes leave the recent-use bits alone.
-  logic       fwd_tag_q;
-  set_entry_t fwd_tag_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_tag_q <= 1'b0;
-    end else begin
-      fwd_tag_q <= p0_fire && p2_valid_q && p2_snoop && p2_hit_q
-                && (p2_pass_q.op != SnpPassLookup)
-                && (set_of(p0_line) == set_of(p2_line_q));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_we) begin
-      fwd_tag_data_q <= tag_wdata;
-    end
-  end
-
-  // ===========================================================================
-  // P1: compare and victim choice
-  // ===========================================================================
-
-  set_entry_t p1_entries;
-
-  assign p1_entries = fwd_tag_q ? fwd_tag_data_q : tag_rdata;
-
-  logic [L2Ways-1:0] p1_valid_ways;
-  logic [L2Ways-1:0] p1_match;
-  logic [L2Ways-1:0] p1_hint;
-  logic [L2Ways-1:0] p1_counted;
-  logic [L2Ways-1:0] p1_pinned;
-  logic              p1_current;
-  l2_way_t           p1_way;
-  victim_kind_e      p1_victim_kind;
-  l2_way_t           p1_victim_way;
-
-  assign p1_current = current_q[set_of(p1_line_q)];
-
-  always_comb begin
-    p1_way = '0;
-    for (int way = 0; way < L2Ways; way++) begin
-      p1_valid_ways[way] = (p1_entries[way].state != MesiI) || p1_entries[way].kept;
-      p1_match[way]      = p1_valid_ways[way] && (p1_entries[way].tag == tag_of(p1_line_q));
-      p1_hint[way]       = p1_entries[way].hint;
-      p1_counted[way]    = p1_entries[way].tracked && p1_current;
-      p1_pinned[way]     = p1_entries[way].inflight || p1_entries[way].kept;
-      if (p1_match[way]) begin
-        p1_way = l2_way_t'(way);
-      end
-    end
-  end
-
-  bft_l2_victim_sel u_victim_sel (
-    .valid_i   (p1_valid_ways),
-    .hint_i    (p1_hint),
-    .counted_i (p1_counted),
-    .pinned_i  (p1_pinned),
-    .recent_i  (recent_rdata),
-    .kind_o    (p1_victim_kind),
-    .way_o     (p1_victim_way)
-  );
+  assign init_done_o = init_done_q;
 
   // ===========================================================================
   // Stage flops P1, P2
   // ===========================================================================
+
+  // A granted L1 fill of the looked line, with the set bits of its install. No
+  // fill of the line can be queued behind a lookup, which holds its line.
+  logic p1_fill_pending;
+  logic p1_fill_read;
+  logic p1_fill_write;
+
+  always_comb begin
+    p1_fill_pending = 1'b0;
+    p1_fill_read    = 1'b0;
+    p1_fill_write   = 1'b0;
+    for (int mark = 0; mark < FillMarks; mark++) begin
+      if (fq_busy[mark].valid && (fq_busy[mark].line == p1_line_q)) begin
+        p1_fill_pending = 1'b1;
+        p1_fill_read   |= fq_busy_read[mark];
+        p1_fill_write  |= fq_busy_write[mark];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,17 +371,12 @@ module bft_l2_pipe
       p1_pass_q <= snp_l2p_pass_i;
     end
     if (p1_valid_q) begin
-      p2_req_idx_q     <= p1_req_idx_q;
-      p2_line_q        <= p1_line_q;
-      p2_pass_q        <= p1_pass_q;
-      p2_entries_q     <= p1_entries;
-      p2_recent_q      <= recent_rdata;
-      p2_hit_q         <= p1_match != '0;
-      p2_way_q         <= p1_way;
-      p2_counted_q     <= p1_counted[p1_way];
-      p2_current_q     <= p1_current;
-      p2_victim_kind_q <= p1_victim_kind;
-      p2_victim_way_q  <= p1_victim_way;
+      p2_req_idx_q      <= p1_req_idx_q;
+      p2_line_q         <= p1_line_q;
+      p2_pass_q         <= p1_pass_q;
+      p2_fill_pending_q <= p1_fill_pending;
+      p2_fill_read_q    <= p1_fill_read;
+      p2_fill_write_q   <= p1_fill_write;
     end
   end
 
@@ -526,14 +390,13 @@ module bft_l2_pipe
   way_entry_t victim_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   set_t       p2_set;
-  l2_way_t    touch_way;
-  logic       touch;
   logic       consume;
-  logic       mark_tracked;
   logic       want_alloc;
   l2_alloc_t  alloc;
   logic       fq_alloc;
   mesi_e      fq_state;
+  logic       fq_permission;
+  logic       fq_write;
   logic       fq_with_data;
   line_data_t fq_data;
   logic       ram_req;
@@ -554,7 +417,7 @@ module bft_l2_pipe
   // An L1 victim that left before a refill of its line keeps the hint
   always_comb begin
     fill_queued = 1'b0;
-    for (int mark = 0; mark < FillQueueDepth + 2; mark++) begin
+    for (int mark = 0; mark < FillMarks; mark++) begin
       fill_queued |= fq_busy[mark].valid && (fq_busy[mark].line == p2_line_q);
     end
   end
@@ -599,6 +462,8 @@ module bft_l2_pipe
     .alloc_o           (alloc),
     .fq_alloc_o        (fq_alloc),
     .fq_state_o        (fq_state),
+    .fq_permission_o   (fq_permission),
+    .fq_write_o        (fq_write),
     .fq_with_data_o    (fq_with_data),
     .fq_data_o         (fq_data),
     .ram_req_o         (ram_req),
@@ -613,18 +478,6 @@ module bft_l2_pipe
     .evict_load_o      (evict_load),
     .capacity_set_o    (capacity_set)
   );
-
-  // Recent-use bits: set on use, the others clear once every way is set
-  always_comb begin
-    recent_wdata            = p2_recent_q;
-    recent_wdata[touch_way] = 1'b1;
-    if (recent_wdata == '1) begin
-      recent_wdata            = '0;
-      recent_wdata[touch_way] = 1'b1;
-    end
-  end
-
-  assign recent_we = touch;
 
   // ===========================================================================
   // P2 outputs
@@ -700,6 +553,9 @@ module bft_l2_pipe
     l2p_snp_look_o.state    = hit_entry.state;
     l2p_snp_look_o.hint     = hit_entry.hint;
     l2p_snp_look_o.tracked  = p2_counted_q;
+    l2p_snp_look_o.fill_pending = p2_fill_pending_q;
+    l2p_snp_look_o.fill_read    = p2_fill_read_q;
+    l2p_snp_look_o.fill_write   = p2_fill_write_q;
   end
 
   assign l2p_snp_look_valid_o = p2_valid_q && (p2_op_q == OpSnoop)
@@ -755,12 +611,15 @@ module bft_l2_pipe
   ) u_fill_queue (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .tx_end_i           (gang_clear),
     .alloc_ptr_o        (fq_alloc_ptr),
     .free_o             (fq_free),
     .alloc_valid_i      (fq_alloc),
     .alloc_idx_i        ((p2_op_q == OpFill) ? l2m_l2p_fill_i.l1_idx : p2_req.idx),
     .alloc_line_i       (p2_line_q),
     .alloc_state_i      (fq_state),
+    .alloc_permission_i (fq_permission),
+    .alloc_write_i      (fq_write),
     .alloc_data_valid_i (fq_with_data),
     .alloc_data_i       (fq_data),
     .beat0_valid_i      (fq_beat0_valid),
@@ -772,28 +631,24 @@ module bft_l2_pipe
     .l2_l1_fill_valid_o (l2_l1_fill_valid_o),
     .l1_l2_fill_ready_i (l1_l2_fill_ready_i),
     .l2_l1_fill_o       (l2_l1_fill_o),
-    .busy_o             (fq_busy)
+    .l1_l2_installed_i  (l1_l2_installed_i),
+    .cancel_valid_i     (snp_l2p_cancel_valid_i),
+    .cancel_line_i      (snp_l2p_cancel_line_i),
+    .l1m_tx_read_i      (l1m_l2_tx_read_i),
+    .busy_o             (fq_busy),
+    .busy_read_o        (fq_busy_read),
+    .busy_write_o       (fq_busy_write)
   );
 
   always_comb begin
-    l2p_snp_busy_o                     = '0;
-    l2p_snp_busy_o[FillQueueDepth+1:0] = fq_busy;
-    l2p_snp_busy_o[BusyLines-1]        = '{valid: wb_busy_q, line: wb_line_q};
+    l2p_snp_busy_o                = '0;
+    l2p_snp_busy_o[FillMarks-1:0] = fq_busy;
+    l2p_snp_busy_o[BusyLines-1]   = '{valid: wb_busy_q, permission: 1'b0, line: wb_line_q};
   end
 
   // ===========================================================================
-  // Current flags, inclusion probes and capacity
+  // Inclusion probes and capacity
   // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      current_q <= '0;
-    end else if (gang_clear) begin
-      current_q <= '0;
-    end else if (mark_tracked) begin
-      current_q[p2_set] <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,1 +1,2 @@
 rtl/l2/bft_l2_pipe_chk.sv
+rtl/l2/bft_l2_lookup_chk.sv

@@ -42,13 +42,11 @@ module bft_l2_pipe_chk
   input logic        mark_tracked,
   input logic        fq_alloc,
   input logic [$clog2(FillQueueDepth+1)-1:0] fq_free,
-  input line_mark_t [FillQueueDepth+1:0]     fq_busy,
+  input busy_mark_t [FillMarks-1:0]          fq_busy,
   input logic        p0_fire,
   input l2_op_e      p0_op,
   input line_addr_t  p0_line,
   input l2_op_e      p2_op_q,
-  input logic        tag_we,
-  input logic        fwd_tag_q,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the line and the kind of a pass are checked
   input snp_pass_t   snp_l2p_pass_i
@@ -70,8 +68,18 @@ module bft_l2_pipe_chk
   // Output handshakes
   // ===========================================================================
 
+  // A held beat keeps its payload, except that a snoop may cancel its fill
+  fill_t fill_offer_q;
+
+  always_ff @(posedge clk_i) begin
+    fill_offer_q <= l2_l1_fill_o;
+  end
+
   fill_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    l2_l1_fill_valid_o && !l1_l2_fill_ready_i |=> l2_l1_fill_valid_o && $stable(l2_l1_fill_o));
+    l2_l1_fill_valid_o && !l1_l2_fill_ready_i |=> l2_l1_fill_valid_o
+      && ({l2_l1_fill_o[$bits(fill_t)-1:$bits(beat_t)+1], l2_l1_fill_o.data}
+          == {fill_offer_q[$bits(fill_t)-1:$bits(beat_t)+1], fill_offer_q.data})
+      && (l2_l1_fill_o.cancel || !fill_offer_q.cancel));
 
   wb_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l2p_l2m_wb_valid_o && !l2m_l2p_wb_ready_i |=> l2p_l2m_wb_valid_o && $stable(l2p_l2m_wb_o));
@@ -128,17 +136,16 @@ module bft_l2_pipe_chk
     p0_fire && p2_valid_q && (p0_line[SetWidth-1:0] == p2_line_q[SetWidth-1:0])
     |-> (p2_op_q == OpSnoop) && (p0_line != p2_line_q));
 
-  bypass_after_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fwd_tag_q |-> $past(tag_we));
-
-  // A snoop lookup never passes an L1 fill of its line that P2 has decided
+  // A snoop lookup never passes an L1 fill of its line that P2 has decided,
+  // other than a permission fill that is queued or sent
   logic fill_of_line;
 
   always_comb begin
     fill_of_line = (p1_valid_q && (p1_line_q == snp_l2p_pass_i.line))
                 || (p2_valid_q && (p2_line_q == snp_l2p_pass_i.line));
-    for (int mark = 0; mark < FillQueueDepth + 2; mark++) begin
-      fill_of_line |= fq_busy[mark].valid && (fq_busy[mark].line == snp_l2p_pass_i.line);
+    for (int mark = 0; mark < FillMarks; mark++) begin
+      fill_of_line |= fq_busy[mark].valid && !fq_busy[mark].permission
+                   && (fq_busy[mark].line == snp_l2p_pass_i.line);
     end
   end
 

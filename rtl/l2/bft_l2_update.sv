@@ -54,6 +54,8 @@ module bft_l2_update
   output l2_alloc_t                     alloc_o,
   output logic                          fq_alloc_o,
   output mesi_e                         fq_state_o,
+  output logic                          fq_permission_o,
+  output logic                          fq_write_o,
   output logic                          fq_with_data_o,
   output line_data_t                    fq_data_o,
   output logic                          ram_req_o,
@@ -139,6 +141,8 @@ module bft_l2_update
     alloc_o.line      = p2_line_i;
     fq_alloc_o        = 1'b0;
     fq_state_o        = MesiS;
+    fq_permission_o   = 1'b0;
+    fq_write_o        = 1'b0;
     fq_with_data_o    = 1'b0;
     fq_data_o         = fill_i.data;
     ram_req_o         = 1'b0;
@@ -243,6 +247,8 @@ module bft_l2_update
           touch_o                    = 1'b1;
           fq_alloc_o                 = 1'b1;
           fq_state_o                 = owned(hit_entry.state) ? MesiE : MesiS;
+          fq_permission_o            = req_i.req == ReqUpgrade;
+          fq_write_o                 = (req_i.req != ReqGetS) && req_i.tx && req_live_i;
           ram_req_o                  = 1'b1;
           dest_o                     = DestFill;
         end else if (req_i.tx && !req_live_i) begin
@@ -315,6 +321,9 @@ module bft_l2_update
                 tag_wdata[p2_way_i].hint = 1'b1;
                 fq_alloc_o                 = 1'b1;
                 fq_state_o                 = MesiE;
+                fq_permission_o            = 1'b1;
+                fq_write_o                 = fill_i.tx && tx_state_i.active
+                                          && (fill_i.epoch == tx_state_i.epoch);
                 ram_req_o                  = 1'b1;
                 dest_o                     = DestFill;
               end

@@ -27,7 +27,7 @@ module bft_snoop_chk
   input logic                        snp_cru_decide_valid_o,
   input logic                        l2m_snp_compack_valid_i,
   input logic                        snp_l2m_compack_ready_o,
-  input line_mark_t [BusyLines-1:0]  l2p_snp_busy_i,
+  input busy_mark_t [BusyLines-1:0]  l2p_snp_busy_i,
   input line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
 
   input logic                        l2p_snp_pass_ready_i,
@@ -39,6 +39,12 @@ module bft_snoop_chk
   input logic [SnpEntries-1:0]       l1_write_q,
   input logic [SnpEntries-1:0]       live_q,
   input logic [SnpEntries-1:0]       lookup_fire,
+  input logic [SnpEntries-1:0]       is_evict,
+  input logic [SnpEntries-1:0]       fill_wait_q,
+  input logic [SnpEntries-1:0]       nack_q,
+  input logic [SnpEntries-1:0]       redo_q,
+  input logic [SnpEntries-1:0]       decided_q,
+  input logic [SnpEntries-1:0]       send,
   input snp_idx_t                    cru_idx,
   input snp_idx_t                    choice_idx,
   input logic                        choice_compack
@@ -120,18 +126,35 @@ module bft_snoop_chk
   // Probes and line locks
   // ===========================================================================
 
+  // Only a snoop passes a permission fill. An L2 eviction, and a snoop that
+  // found its line absent from the L1, wait for every fill of the line.
   logic look_meets_fill;
 
   always_comb begin
     look_meets_fill = 1'b0;
     for (int mark = 0; mark < BusyLines; mark++) begin
       look_meets_fill |= l2p_snp_busy_i[mark].valid
+                      && (!l2p_snp_busy_i[mark].permission || is_evict[snp_l1_look_o.tag]
+                          || fill_wait_q[snp_l1_look_o.tag])
                       && (l2p_snp_busy_i[mark].line == snp_l1_look_o.line);
     end
   end
 
   no_probe_over_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_l1_look_valid_o && l1_snp_look_ready_i |-> !look_meets_fill);
+
+  // A fill is cancelled only by a decision that takes a line the L1 holds
+  cancel_takes_held_line : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_act_valid_o && snp_l1_act_o.cancel_fill
+    |-> l1_hit_q[snp_l1_act_o.tag] && !nack_q[snp_l1_act_o.tag]
+        && !is_evict[snp_l1_act_o.tag] && !redo_q[snp_l1_act_o.tag]);
+
+  // A line absent from the L1 with a fill on its way is never answered early
+  redo_never_answers : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (send & redo_q) == '0);
+
+  redo_decided : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (redo_q & ~decided_q) == '0);
 
   logic double_lock;
 

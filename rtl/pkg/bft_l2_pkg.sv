@@ -16,9 +16,10 @@ package bft_l2_pkg;
   localparam int unsigned SnpSlotWidth   = 2;
   localparam int unsigned FillQueueDepth = 4;
 
-  // Busy lines: fill queue entries, two recently installed fills, the writeback
-  // register
-  localparam int unsigned BusyLines      = FillQueueDepth + 3;
+  // Busy lines: fill queue entries, the fill sent to the L1 and not yet
+  // installed, the writeback register
+  localparam int unsigned FillMarks      = FillQueueDepth + 1;
+  localparam int unsigned BusyLines      = FillMarks + 1;
 
   typedef logic [SnpIdxWidth-1:0]  snp_idx_t;
   typedef logic [SnpSlotWidth-1:0] snp_slot_t;
@@ -27,6 +28,14 @@ package bft_l2_pkg;
     logic       valid;
     line_addr_t line;
   } line_mark_t;
+
+  // A permission fill gives write permission to a line that the L1 held when
+  // it asked. Snoops of such a line do not wait for the install.
+  typedef struct packed {
+    logic       valid;
+    logic       permission;
+    line_addr_t line;
+  } busy_mark_t;
 
   // ===========================================================================
   // Snoop passes through the L2 pipeline
@@ -50,12 +59,17 @@ package bft_l2_pkg;
     line_data_t data;
   } snp_pass_t;
 
+  // The fill fields describe an L1 fill of the line that is granted and not
+  // yet installed, with the set bits that its install would write
   typedef struct packed {
     snp_idx_t idx;
     logic     hit;
     mesi_e    state;
     logic     hint;
     logic     tracked;
+    logic     fill_pending;
+    logic     fill_read;
+    logic     fill_write;
   } snp_look_t;
 
   typedef struct packed {
@@ -63,6 +77,36 @@ package bft_l2_pkg;
     logic     beat;
     beat_t    data;
   } snp_beat_t;
+
+  // ===========================================================================
+  // Snoop entries
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    KindFwdGetS = 2'd0,
+    KindFwdGetX = 2'd1,
+    KindInv     = 2'd2,
+    KindEvict   = 2'd3
+  } snp_kind_e;
+
+  typedef struct packed {
+    snp_kind_e  kind;
+    line_addr_t line;
+    core_id_t   core_id;
+    logic       tx;
+    level_t     level;
+    snp_slot_t  slot;
+  } snp_req_t;
+
+  typedef struct packed {
+    logic  hit;
+    mesi_e state;
+    logic  hint;
+    logic  tracked;
+    logic  fill_pending;
+    logic  fill_read;
+    logic  fill_write;
+  } snp_l2_result_t;
 
   // ===========================================================================
   // L2 pipeline operations

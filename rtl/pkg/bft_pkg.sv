@@ -370,6 +370,7 @@ package bft_pkg;
     fill_kind_e   kind;
     logic         beat;
     mesi_e        state;
+    logic         cancel;
     beat_t        data;
   } fill_t;
 
@@ -411,7 +412,7 @@ package bft_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int unsigned ProbeTagWidth  = 3;
-  localparam int unsigned ProbeLocks     = 4;
+  localparam int unsigned ProbeLocks     = 1 << ProbeTagWidth;
   localparam int unsigned ProbeLockWidth = $clog2(ProbeLocks);
   typedef logic [ProbeTagWidth-1:0]  probe_tag_t;
   typedef logic [ProbeLockWidth-1:0] probe_lock_t;
@@ -437,11 +438,16 @@ package bft_pkg;
     logic        write_set;
   } probe_look_rsp_t;
 
+  // The line and way repeat the look answer, so the act reaches the line state
+  // without a lock table read. A cancel also drops the L1 fill of the line.
   typedef struct packed {
     probe_tag_t    tag;
     probe_lock_t   lock;
+    line_addr_t    line;
+    l1_way_t       way;
     probe_action_e action;
     logic          read_data;
+    logic          cancel_fill;
   } probe_act_t;
 
   // A dirty answer carries beat 0, and beat 1 follows in the next cycle

@@ -491,7 +491,9 @@ module bft_top
   bft_l2_pkg::snp_look_t                 l2p_snp_look;
   logic [1:0]                            l2p_snp_beat_valid;
   bft_l2_pkg::snp_beat_t [1:0]           l2p_snp_beat;
-  bft_l2_pkg::line_mark_t [bft_l2_pkg::BusyLines-1:0] l2p_snp_busy;
+  bft_l2_pkg::busy_mark_t [bft_l2_pkg::BusyLines-1:0] l2p_snp_busy;
+  logic                                  snp_l2p_cancel_valid;
+  line_addr_t                            snp_l2p_cancel_line;
   logic                                  l2p_snp_evict_valid;
   logic                                  snp_l2p_evict_ready;
   line_addr_t                            l2p_snp_evict;
@@ -527,6 +529,8 @@ module bft_top
     .l2_l1_fill_valid_o        (l2_l1_fill_valid),
     .l1_l2_fill_ready_i        (l1_l2_fill_ready),
     .l2_l1_fill_o              (l2_l1_fill),
+    .l1_l2_installed_i         (l1_l1m_fill_done_valid),
+    .l1m_l2_tx_read_i          (l1m_l1_tx_read),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
     .l2_l1m_sent_valid_o       (l2_l1m_sent_valid),
@@ -558,6 +562,8 @@ module bft_top
     .l2p_snp_beat_valid_o      (l2p_snp_beat_valid),
     .l2p_snp_beat_o            (l2p_snp_beat),
     .l2p_snp_busy_o            (l2p_snp_busy),
+    .snp_l2p_cancel_valid_i    (snp_l2p_cancel_valid),
+    .snp_l2p_cancel_line_i     (snp_l2p_cancel_line),
     .l2p_snp_evict_valid_o     (l2p_snp_evict_valid),
     .snp_l2p_evict_ready_i     (snp_l2p_evict_ready),
     .l2p_snp_evict_o           (l2p_snp_evict),
@@ -650,6 +656,8 @@ module bft_top
     .l2p_snp_beat_valid_i    (l2p_snp_beat_valid),
     .l2p_snp_beat_i          (l2p_snp_beat),
     .l2p_snp_busy_i          (l2p_snp_busy),
+    .snp_l2p_cancel_valid_o  (snp_l2p_cancel_valid),
+    .snp_l2p_cancel_line_o   (snp_l2p_cancel_line),
     .l2p_snp_evict_valid_i   (l2p_snp_evict_valid),
     .snp_l2p_evict_ready_o   (snp_l2p_evict_ready),
     .l2p_snp_evict_i         (l2p_snp_evict),

@@ -1,0 +1,171 @@
+// =============================================================================
+// bft_l2_arb.sv : P0 candidates and arbitration of the L2 pipeline
+// =============================================================================
+
+module bft_l2_arb
+  import bft_pkg::*;
+  import bft_l2_pkg::*;
+#(
+  parameter  int unsigned L2Sets   = L2SetsFull,
+  localparam int unsigned NumOps   = 6
+) (
+  input  logic                        init_done_i,
+
+  // Candidates
+  input  logic                        snoop_valid_i,
+  input  line_addr_t                  snoop_line_i,
+  input  logic                        fill_valid_i,
+  input  line_addr_t                  fill_line_i,
+  input  logic                        victim_valid_i,
+  input  line_addr_t                  victim_line_i,
+  input  logic                        push_valid_i,
+  input  line_addr_t                  push_line_i,
+  input  logic                        req_valid_i,
+  input  line_addr_t                  req_line_i,
+  input  logic                        own_valid_i,
+  input  line_addr_t                  own_line_i,
+
+  // Hazards
+  input  logic                        fill_wait_i,
+  input  logic                        fq_credit_i,
+  input  logic                        p1_valid_i,
+  input  l2_op_e                      p1_op_i,
+  input  line_addr_t                  p1_line_i,
+  input  logic                        p2_valid_i,
+  input  l2_op_e                      p2_op_i,
+  input  line_addr_t                  p2_line_i,
+  input  logic                        wb_busy_i,
+  input  line_addr_t                  wb_line_i,
+  input  line_mark_t [SnpEntries-1:0] lock_i,
+
+  // Grant
+  output logic [NumOps-1:0]           grant_o,
+  output logic                        p0_fire_o,
+  output l2_op_e                      p0_op_o,
+  output line_addr_t                  p0_line_o,
+  output logic                        pass_ready_o
+);
+
+  localparam int unsigned SetWidth = $clog2(L2Sets);
+
+  typedef logic [SetWidth-1:0] set_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The helper takes the set field of the line
+  function automatic set_t set_of(line_addr_t line);
+    return line[SetWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Candidates
+  // ===========================================================================
+
+  line_addr_t        cand_line [NumOps];
+  logic [NumOps-1:0] cand_valid;
+  logic [NumOps-1:0] cand_ok;
+  logic [NumOps-1:0] op_busy;
+
+  assign cand_line[OpSnoop]  = snoop_line_i;
+  assign cand_line[OpFill]   = fill_line_i;
+  assign cand_line[OpVictim] = victim_line_i;
+  assign cand_line[OpPush]   = push_line_i;
+  assign cand_line[OpReq]    = req_line_i;
+  assign cand_line[OpOwn]    = own_line_i;
+
+  assign cand_valid[OpSnoop]  = snoop_valid_i;
+  assign cand_valid[OpFill]   = fill_valid_i && !fill_wait_i && fq_credit_i;
+  assign cand_valid[OpVictim] = victim_valid_i;
+  assign cand_valid[OpPush]   = push_valid_i;
+  assign cand_valid[OpReq]    = req_valid_i && fq_credit_i;
+  assign cand_valid[OpOwn]    = own_valid_i;
+
+  // A channel that is answered in P2 has one operation in P1 or P2 at a time;
+  // snoop passes and buffered L1 requests are not limited
+  always_comb begin
+    op_busy = '0;
+    if (p1_valid_i) begin
+      op_busy[p1_op_i] = 1'b1;
+    end
+    if (p2_valid_i) begin
+      op_busy[p2_op_i] = 1'b1;
+    end
+    op_busy[OpSnoop] = 1'b0;
+    op_busy[OpReq]   = 1'b0;
+  end
+
+  // ===========================================================================
+  // Hazard and lock checks
+  // ===========================================================================
+
+  // A request for a line that still sits in the writeback register waits, so
+  // its PutM or PutE is sent on REQ first. A candidate waits while its set is
+  // in P1 or P2. Behind a snoop pass in P2 only the same line waits, because a
+  // pass changes just its own way and the next lookup of the set takes that
+  // write from the bypass in P1. Other operations can evict or install a line
+  // of the set, which the wait and writeback checks at P0 have not yet seen.
+  logic              p2_snoop;
+  logic              req_in_wb;
+  logic              own_in_wb;
+  logic [NumOps-1:0] cand_same_set;
+  logic [NumOps-1:0] cand_line_locked;
+  logic [NumOps-1:0] cand_set_locked;
+
+  assign p2_snoop  = p2_op_i == OpSnoop;
+  assign req_in_wb = wb_busy_i && (wb_line_i == cand_line[OpReq]);
+  assign own_in_wb = wb_busy_i && (wb_line_i == cand_line[OpOwn]);
+
+  always_comb begin
+    for (int op = 0; op < NumOps; op++) begin
+      cand_same_set[op]    = (p1_valid_i && (set_of(p1_line_i) == set_of(cand_line[op])))
+                          || (p2_valid_i && (set_of(p2_line_i) == set_of(cand_line[op]))
+                              && (!p2_snoop || (p2_line_i == cand_line[op])));
+      cand_line_locked[op] = 1'b0;
+      cand_set_locked[op]  = 1'b0;
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        cand_line_locked[op] |= lock_i[entry].valid
+                             && (lock_i[entry].line == cand_line[op]);
+        cand_set_locked[op]  |= lock_i[entry].valid
+                             && (set_of(lock_i[entry].line) == set_of(cand_line[op]));
+      end
+    end
+  end
+
+  // An install may pick any line of its set, so fills wait while a snoop holds one
+  always_comb begin
+    for (int op = 0; op < NumOps; op++) begin
+      cand_ok[op] = init_done_i && cand_valid[op] && !op_busy[op] && !cand_same_set[op];
+    end
+    cand_ok[OpFill]   &= !cand_set_locked[OpFill];
+    cand_ok[OpVictim] &= !cand_line_locked[OpVictim];
+    cand_ok[OpPush]   &= !cand_line_locked[OpPush];
+    cand_ok[OpReq]    &= !cand_line_locked[OpReq] && !req_in_wb;
+    cand_ok[OpOwn]    &= !cand_line_locked[OpOwn] && !own_in_wb;
+  end
+
+  // ===========================================================================
+  // Fixed-priority grant
+  // ===========================================================================
+
+  bft_fp_arb #(
+    .Num (NumOps)
+  ) u_p0_arb (
+    .req_i (cand_ok),
+    .gnt_o (grant_o)
+  );
+
+  always_comb begin
+    p0_op_o   = OpSnoop;
+    p0_line_o = '0;
+    for (int op = NumOps - 1; op >= 0; op--) begin
+      if (grant_o[op]) begin
+        p0_op_o = l2_op_e'(op);
+      end
+      p0_line_o |= {LineAddrWidth{grant_o[op]}} & cand_line[op];
+    end
+  end
+
+  assign p0_fire_o    = grant_o != '0;
+  assign pass_ready_o = init_done_i && !cand_same_set[OpSnoop];
+
+endmodule

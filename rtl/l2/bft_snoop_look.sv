@@ -1,0 +1,200 @@
+// =============================================================================
+// bft_snoop_look.sv : snoop lookup pass and L1 look
+// =============================================================================
+
+module bft_snoop_look
+  import bft_pkg::*;
+  import bft_l2_pkg::*;
+(
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the active flag is needed here
+  input  tx_state_t                                  tx_state_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entry state
+  input  logic [SnpEntries-1:0]                      new_entry,
+  input  logic [SnpEntries-1:0]                      valid_q,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The requester fields go to the decision
+  input  snp_req_t [SnpEntries-1:0]                  req_q,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [SnpEntries-1:0][SnpEntries-1:0]      after_q,
+  input  logic [SnpEntries-1:0]                      issued_q,
+  input  logic [SnpEntries-1:0]                      locked_q,
+  input  logic [SnpEntries-1:0]                      update_q,
+  input  logic [SnpEntries-1:0]                      dirty_q,
+  input  logic [SnpEntries-1:0]                      l1_hit_q,
+  input  logic [SnpEntries-1:0]                      upgrade_q,
+  input  logic [SnpEntries-1:0]                      fill_wait_q,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // An update pass needs only the L2 state
+  input  snp_l2_result_t [SnpEntries-1:0]            l2_q,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q,
+  output logic [SnpEntries-1:0]                      busy_line,
+  output logic [SnpEntries-1:0]                      lookup_fire,
+  output logic [SnpEntries-1:0]                      update_fire,
+  output logic [SnpEntries-1:0]                      live_q,
+
+  // L1 probe look
+  output logic                                       snp_l1_look_valid_o,
+  input  logic                                       l1_snp_look_ready_i,
+  output probe_look_t                                snp_l1_look_o,
+
+  // L2 pipeline passes and line locks
+  output logic                                       snp_l2p_pass_valid_o,
+  input  logic                                       l2p_snp_pass_ready_i,
+  output snp_pass_t                                  snp_l2p_pass_o,
+  output line_mark_t [SnpEntries-1:0]                snp_l2p_lock_o,
+  input  busy_mark_t [BusyLines-1:0]                 l2p_snp_busy_i
+);
+
+  // ===========================================================================
+  // S1: lookup pass into the L2 pipeline, lookups first
+  // ===========================================================================
+
+  logic [SnpEntries-1:0] lookup_ready;
+  logic [SnpEntries-1:0] lookup_pick;
+  logic [SnpEntries-1:0] update_ready;
+  logic [SnpEntries-1:0] update_pick;
+  logic                  pass_fire;
+  logic                  lookup_go;
+  snp_idx_t              lookup_idx;
+  snp_idx_t              update_idx;
+
+  // A line with an L1 fill on its way waits here, with no claim on the pipeline.
+  // Snoops pass a permission fill, because the L1 normally holds its line and
+  // the decision then counts the fill's set bits. L2 evictions, and snoops that
+  // found the line absent from the L1, wait for every fill.
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      busy_line[entry] = 1'b0;
+      for (int mark = 0; mark < BusyLines; mark++) begin
+        busy_line[entry] |= l2p_snp_busy_i[mark].valid
+                         && (!l2p_snp_busy_i[mark].permission || fill_wait_q[entry]
+                             || (req_q[entry].kind == KindEvict))
+                         && (l2p_snp_busy_i[mark].line == req_q[entry].line);
+      end
+      lookup_ready[entry] = valid_q[entry] && !issued_q[entry] && (after_q[entry] == '0)
+                         && !busy_line[entry];
+      update_ready[entry] = update_q[entry];
+    end
+  end
+
+  // The pick moves on in every cycle, also when its look or pass is refused.
+  // The L1 and the L2 pipeline hold lookups of single lines (a missed drain, a
+  // fill, a same-set pass), and such a line must not hold back the others.
+  bft_rr_arb #(
+    .Num (SnpEntries)
+  ) u_lookup_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (lookup_ready),
+    .advance_i (lookup_ready != '0),
+    .gnt_o     (lookup_pick)
+  );
+
+  bft_fp_arb #(
+    .Num (SnpEntries)
+  ) u_update_arb (
+    .req_i (update_ready),
+    .gnt_o (update_pick)
+  );
+
+  always_comb begin
+    lookup_idx = '0;
+    update_idx = '0;
+    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
+      if (lookup_pick[entry]) begin
+        lookup_idx = snp_idx_t'(entry);
+      end
+      if (update_pick[entry]) begin
+        update_idx = snp_idx_t'(entry);
+      end
+    end
+  end
+
+  // A lookup goes ahead of queued updates because its answer may be a
+  // conflicting forward with a latency limit. Updates cannot starve, since
+  // every entry passes its lookup once, or twice after finding its line absent
+  // while a fill of it was on its way.
+  assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i;
+
+  always_comb begin
+    snp_l2p_pass_o = '0;
+    if (!lookup_go && (update_ready != '0)) begin
+      snp_l2p_pass_o.op         = SnpPassUpdate;
+      snp_l2p_pass_o.idx        = update_idx;
+      snp_l2p_pass_o.line       = req_q[update_idx].line;
+      snp_l2p_pass_o.write_data = dirty_q[update_idx]
+                               && (req_q[update_idx].kind inside {KindFwdGetS, KindEvict});
+      snp_l2p_pass_o.data       = {slot_data_q[req_q[update_idx].slot][1],
+                                   slot_data_q[req_q[update_idx].slot][0]};
+      snp_l2p_pass_o.clear_hint = !l1_hit_q[update_idx];
+      unique case (req_q[update_idx].kind)
+        KindFwdGetS: begin
+          snp_l2p_pass_o.state = MesiS;
+        end
+        KindEvict: begin
+          snp_l2p_pass_o.state      = dirty_q[update_idx] ? MesiM : l2_q[update_idx].state;
+          snp_l2p_pass_o.clear_hint = 1'b1;
+        end
+        KindInv: begin
+          snp_l2p_pass_o.state = MesiI;
+          // A hit in state I is a line kept by an earlier Inv round, and it
+          // stays kept while the Upgrade waits
+          snp_l2p_pass_o.kept  = upgrade_q[update_idx]
+                              && (l2_q[update_idx].state inside {MesiS, MesiI});
+        end
+        default: begin
+          snp_l2p_pass_o.state = MesiI;
+        end
+      endcase
+    end else begin
+      snp_l2p_pass_o.op        = SnpPassLookup;
+      snp_l2p_pass_o.idx       = lookup_idx;
+      snp_l2p_pass_o.line      = req_q[lookup_idx].line;
+      snp_l2p_pass_o.read_data = req_q[lookup_idx].kind inside {KindFwdGetS, KindFwdGetX};
+    end
+  end
+
+  // The lookup pass and the L1 look go together, so both are offered only in a
+  // cycle in which both sides are ready; neither ready depends on these valids
+  assign snp_l2p_pass_valid_o = lookup_go || (update_ready != '0);
+  assign snp_l1_look_valid_o  = lookup_go && l2p_snp_pass_ready_i;
+  assign snp_l1_look_o        = '{tag: lookup_idx, line: req_q[lookup_idx].line};
+  assign pass_fire            = snp_l2p_pass_valid_o && l2p_snp_pass_ready_i;
+  assign update_fire          = (pass_fire && !lookup_go) ? update_pick : '0;
+  assign lookup_fire          = snp_l1_look_valid_o ? lookup_pick : '0;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      snp_l2p_lock_o[entry] = '{valid: locked_q[entry], line: req_q[entry].line};
+    end
+  end
+
+  // ===========================================================================
+  // Transaction of each lookup
+  // ===========================================================================
+
+  logic active_last_q;
+  logic tx_end;
+
+  // The L1 and L2 results of an entry count only for the transaction running
+  // at its lookup. The flag falls at the next commit or abort point and is not
+  // raised again, so results held across any number of epochs never match.
+  assign tx_end = active_last_q && !tx_state_i.active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_last_q <= 1'b0;
+      live_q        <= '0;
+    end else begin
+      active_last_q <= tx_state_i.active;
+      live_q        <= ((tx_end ? '0 : live_q) & ~new_entry) | lookup_fire;
+    end
+  end
+
+endmodule

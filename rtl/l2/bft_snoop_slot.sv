@@ -1,0 +1,144 @@
+// =============================================================================
+// bft_snoop_slot.sv : snoop answer slots and writeback look-up
+// =============================================================================
+
+module bft_snoop_slot
+  import bft_pkg::*;
+  import bft_l2_pkg::*;
+(
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+
+  // Entry state
+  input  logic                                       accept,
+  input  logic                                       snp_take,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the kind of a new entry is needed here
+  input  snp_req_t                                   new_req,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [SnpEntries-1:0]                      finish,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The requester fields go to the decision
+  input  snp_req_t [SnpEntries-1:0]                  req_q,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [SnpEntries-1:0]                      dirty_q,
+  input  logic                                       beat_next_q,
+  output snp_slot_t                                  new_slot_idx,
+  output logic [SnpDataSlots-1:0]                    slot_busy_q,
+  output beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q,
+  output snp_idx_t                                   beat_idx_q,
+
+  // L2 results and data
+  input  logic                                       l2p_snp_look_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The L2 state is kept in the entry
+  input  snp_look_t                                  l2p_snp_look_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [1:0]                                 l2p_snp_beat_valid_i,
+  input  snp_beat_t [1:0]                            l2p_snp_beat_i,
+
+  // L2 MSHR look-up
+  output logic                                       snp_l2m_look_valid_o,
+  output line_addr_t                                 snp_l2m_look_line_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The MSHR fields are kept in the entry
+  input  l2m_look_rsp_t                              l2m_snp_look_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // L1 act data
+  input  logic                                       l1_snp_act_valid_i,
+  input  probe_act_rsp_t                             l1_snp_act_i,
+  input  beat_t                                      l1_snp_act_beat_i
+);
+
+  // ===========================================================================
+  // Answer slots
+  // ===========================================================================
+
+  logic [SnpDataSlots-1:0] new_slot;
+  logic [SnpDataSlots-1:0] slot_take;
+  logic [SnpDataSlots-1:0] slot_free;
+  snp_slot_t               look_slot;
+  snp_slot_t               act_slot;
+  snp_slot_t               beat_slot;
+  logic                    look_wb_q;
+  snp_slot_t               look_wb_slot_q;
+
+  bft_fp_arb #(
+    .Num (SnpDataSlots)
+  ) u_slot_arb (
+    .req_i (~slot_busy_q),
+    .gnt_o (new_slot)
+  );
+
+  always_comb begin
+    new_slot_idx = '0;
+    for (int slot = SnpDataSlots - 1; slot >= 0; slot--) begin
+      if (new_slot[slot]) begin
+        new_slot_idx = snp_slot_t'(slot);
+      end
+    end
+  end
+
+  // The writeback line data comes back one cycle later and only for forwards
+  assign snp_l2m_look_line_o  = req_q[l2p_snp_look_i.idx].line;
+  assign snp_l2m_look_valid_o = l2p_snp_look_valid_i
+                             && (req_q[l2p_snp_look_i.idx].kind inside {KindFwdGetS, KindFwdGetX});
+
+  assign look_slot = req_q[l2p_snp_look_i.idx].slot;
+  assign act_slot  = req_q[l1_snp_act_i.tag].slot;
+  assign beat_slot = req_q[beat_idx_q].slot;
+
+  always_comb begin
+    slot_take = '0;
+    if (accept && !(snp_take && (new_req.kind == KindInv))) begin
+      slot_take = new_slot;
+    end
+    slot_free = '0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      if (finish[entry] && (req_q[entry].kind != KindInv)) begin
+        slot_free[req_q[entry].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+      look_wb_q   <= 1'b0;
+    end else begin
+      slot_busy_q <= (slot_busy_q & ~slot_free) | slot_take;
+      look_wb_q   <= snp_l2m_look_valid_o && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit;
+    end
+  end
+
+  // An answer raised from a writeback hit leaves no earlier than the cycle
+  // after this write
+  always_ff @(posedge clk_i) begin
+    if (snp_l2m_look_valid_o) begin
+      look_wb_slot_q <= look_slot;
+    end
+    beat_idx_q <= l1_snp_act_i.tag;
+  end
+
+  // L1 data replaces the L2 copy when the L1 held the line modified
+  always_ff @(posedge clk_i) begin
+    if (l2p_snp_beat_valid_i[0] && !dirty_q[l2p_snp_beat_i[0].idx]) begin
+      slot_data_q[req_q[l2p_snp_beat_i[0].idx].slot][0] <= l2p_snp_beat_i[0].data;
+    end
+    if (l2p_snp_beat_valid_i[1] && !dirty_q[l2p_snp_beat_i[1].idx]) begin
+      slot_data_q[req_q[l2p_snp_beat_i[1].idx].slot][1] <= l2p_snp_beat_i[1].data;
+    end
+    if (look_wb_q) begin
+      slot_data_q[look_wb_slot_q][0] <= l2m_snp_look_i.wb_data[BeatWidth-1:0];
+      slot_data_q[look_wb_slot_q][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
+    end
+    if (l1_snp_act_valid_i && l1_snp_act_i.dirty && (req_q[l1_snp_act_i.tag].kind != KindInv)) begin
+      slot_data_q[act_slot][0] <= l1_snp_act_i.data;
+    end
+    if (beat_next_q && (req_q[beat_idx_q].kind != KindInv)) begin
+      slot_data_q[beat_slot][1] <= l1_snp_act_beat_i;
+    end
+  end
+
+endmodule
