@@ -12,5 +12,8 @@
 -f rtl/tx/bft_cru_chk.f
 -f rtl/lib/bft_lib_chk.f
 -f dv/cover/bft_cover.f
+dv/lib/bft_tb_pkg.sv
+dv/model/bft_ref_pkg.sv
+dv/model/bft_conflict_pkg.sv
 +incdir+dv/directed
 dv/directed/tb_directed.sv

@@ -9,14 +9,21 @@ module tb_directed;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned L1SetsTest   = 4;
-  localparam int unsigned L2SetsTest   = 16;
+  // The layout build runs on the RAM macro models or as a synthesized netlist
+`ifdef BFT_TB_LAYOUT
+  localparam int unsigned L1SetsTest   = L1SetsLayout;
+  localparam int unsigned L2SetsTest   = L2SetsLayout;
+`else
+  localparam int unsigned L1SetsTest   = L1SetsTb;
+  localparam int unsigned L2SetsTest   = L2SetsTb;
+`endif
   localparam int unsigned FirstCycle   = L2SetsTest + 1;
   localparam int unsigned LatestCycle  = L2SetsTest + 16;
   localparam int unsigned CommitLimit  = 3;
   localparam int unsigned SnoopLimit   = 8;
   localparam int unsigned RestartLimit = 30;
   localparam int unsigned ReqTimeout   = 2000;
+  localparam int unsigned IdleCycles   = 300;
 
   localparam core_id_t OwnId    = 6'd5;
   localparam core_id_t HigherId = 6'd9;
@@ -88,9 +95,12 @@ module tb_directed;
     end
   end
 
+  // A netlist is built at one size and takes no parameters
   bft_top #(
+`ifndef BFT_TB_NETLIST
     .L1Sets (L1SetsTest),
     .L2Sets (L2SetsTest)
+`endif
   ) u_dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
@@ -969,6 +979,74 @@ module tb_directed;
   end
 
   // ===========================================================================
+  // Known control outputs
+  // ===========================================================================
+
+  // With +known (or +test=xstart) every handshake output must be 0 or 1 in
+  // every cycle from the first reset on. It is sampled at the falling edge,
+  // clear of the register updates of a netlist at the rising one.
+  localparam int unsigned KnownOutputs = 14;
+
+  bit                      known_check;
+  int                      known_cycles;
+  int                      known_faults [KnownOutputs];
+  logic [KnownOutputs-1:0] known_outputs;
+
+  assign known_outputs = {ld_ready, ld_rsp_valid, st_ready, cmd_ready, cmd_rsp_valid,
+                          restart_valid, apb_pready, apb_pslverr, req_valid, snp_ready,
+                          rsp_valid, dat_ready};
+
+  function automatic string known_name(int bit_index);
+    case (bit_index)
+      13:      return "core_ld_ready_o[1]";
+      12:      return "core_ld_ready_o[0]";
+      11:      return "core_ld_rsp_valid_o[1]";
+      10:      return "core_ld_rsp_valid_o[0]";
+      9:       return "core_st_ready_o";
+      8:       return "core_cmd_ready_o";
+      7:       return "core_cmd_rsp_valid_o";
+      6:       return "core_restart_valid_o";
+      5:       return "apb_pready_o";
+      4:       return "apb_pslverr_o";
+      3:       return "fab_req_valid_o";
+      2:       return "fab_snp_ready_o";
+      1:       return "fab_rsp_valid_o";
+      default: return "fab_dat_ready_o";
+    endcase
+  endfunction
+
+  // The first cycle of each output that is unknown is reported, later ones
+  // are counted
+  always @(negedge clk) begin
+    if (known_check && resets > 0) begin
+      known_cycles++;
+      for (int b = 0; b < KnownOutputs; b++) begin
+        if ($isunknown(known_outputs[b])) begin
+          if (known_faults[b] == 0) begin
+            fail($sformatf("%s is %b %s, expected 0 or 1", known_name(b), known_outputs[b],
+                           rst_n ? "after reset" : "in reset"));
+          end
+          known_faults[b]++;
+        end
+      end
+    end
+  end
+
+  function automatic void known_summary(int least_cycles);
+    int total = 0;
+    foreach (known_faults[b]) begin
+      if (known_faults[b] > 0) note($sformatf("%s unknown in %0d cycles", known_name(b), known_faults[b]));
+      total += known_faults[b];
+    end
+    note($sformatf("control outputs checked for unknown values in %0d cycles, %0d faults",
+                   known_cycles, total));
+    if (known_cycles < least_cycles) begin
+      fail($sformatf("control outputs checked in %0d cycles, expected at least %0d",
+                     known_cycles, least_cycles));
+    end
+  endfunction
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -1059,6 +1137,7 @@ module tb_directed;
   `include "tb_directed_l1.svh"
   `include "tb_directed_abort.svh"
   `include "tb_directed_snoop.svh"
+  `include "tb_directed_fill.svh"
 
   // ===========================================================================
   // Main
@@ -1073,6 +1152,7 @@ module tb_directed;
   initial begin : main
     if (!$value$plusargs("test=%s", test_name)) test_name = "dr1_committed_increment";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    known_check = $test$plusargs("known") || test_name == "xstart";
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors            = 0;
@@ -1095,6 +1175,7 @@ module tb_directed;
     run_test(test_name);
 
     tick(10);
+    if (known_check) known_summary(test_name == "xstart" ? int'(IdleCycles) : 1);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -593,15 +593,19 @@
     tick(6);
 
     waiting_tx = 0;
+`ifdef BFT_TB_NETLIST
+    fail($sformatf("%s: reads registers that a netlist does not keep", what));
+`else
     for (int e = 0; e < 4; e++) begin
       if (u_dut.u_l2_pipe.u_req_buf.valid_q[e] && u_dut.u_l2_pipe.u_req_buf.req_q[e].tx) waiting_tx++;
     end
-    if (u_dut.u_l1_mshr.req_valid_q && u_dut.u_l1_mshr.req_out_q.tx) waiting_tx++;
+    if (u_dut.u_l1_mshr.u_req.req_valid_q && u_dut.u_l1_mshr.u_req.req_out_q.tx) waiting_tx++;
     note($sformatf("%s: fill queue credit %0b, %0d transactional requests waiting", what,
                    u_dut.u_l2_pipe.fq_credit, waiting_tx));
     if (u_dut.u_l2_pipe.fq_credit || waiting_tx == 0 || script_req_q.size() != 0) begin
       fail($sformatf("%s: fill queue not full with requests of the transaction behind it", what));
     end
+`endif
 
     command_expect(CmdAbort, CmdAborted, 0, "abort behind the fill queue", 8'h5A);
     event_cycle = cmd_accept_cycle;

@@ -38,12 +38,17 @@
   task automatic wait_fabric_idle(int quiet = 50);
     int still   = 0;
     int waited  = 0;
+`ifdef BFT_TB_NETLIST
+    hang("the store buffer pointers are not kept in a netlist");
+`endif
     while (still < quiet) begin
       tick();
       still = (req_outstanding == 0 && auto_req_q.size() == 0 && dat_q.size() == 0
                && st_q.size() == 0
-               && u_dut.u_store_buffer.sb_l1_head_o == u_dut.u_store_buffer.sb_l1_tail_o)
-            ? still + 1 : 0;
+`ifndef BFT_TB_NETLIST
+               && u_dut.u_store_buffer.sb_l1_head_o == u_dut.u_store_buffer.sb_l1_tail_o
+`endif
+               ) ? still + 1 : 0;
       if (++waited > 4 * ReqTimeout) hang("fabric never idle");
     end
   endtask

@@ -43,6 +43,30 @@
   endtask
 
   // ===========================================================================
+  // Start from unknown state: idle, then registers and DR-1
+  // ===========================================================================
+
+  task automatic xstart();
+    logic [31:0] commits_before;
+    logic [31:0] value;
+
+    while (cycle < int'(IdleCycles)) tick();
+    note("idle cycles done");
+
+    apb_read(12'h004, value);
+    if (value != 32'd32) fail($sformatf("initial level register reads 0x%0h, expected 0x20", value));
+    apb_write(12'h004, value);
+    apb_read(12'h100, commits_before);
+
+    dr1_committed_increment();
+
+    apb_read(12'h100, value);
+    if (value != commits_before + 2) begin
+      fail($sformatf("commit counter went from %0d to %0d, expected 2 more", commits_before, value));
+    end
+  endtask
+
+  // ===========================================================================
   // Shared steps
   // ===========================================================================
 
@@ -627,6 +651,7 @@
   // Cycles in which two conflicting answers wait for RSP together
   int two_urgent_cycles;
 
+`ifndef BFT_TB_NETLIST
   always @(posedge clk) begin
     if (!rst_n) begin
       two_urgent_cycles <= 0;
@@ -634,6 +659,7 @@
       two_urgent_cycles <= two_urgent_cycles + 1;
     end
   end
+`endif
 
   // Two lines of the transaction are forwarded back to back after forwards of
   // owned lines and Invs of lines not held, at several offsets, so that in
@@ -1303,6 +1329,7 @@
       "abort_misses_behind_fills": abort_hits_behind_fills(1'b1);
       "snoop_random":              snoop_random();
       "dr1_committed_increment":   dr1_committed_increment();
+      "xstart":                    xstart();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
       "dr3_push_vs_fwdgets":       dr3_push_vs_fwdgets();
       "dr4_commit_vs_snoop":       dr4_commit_vs_snoop();
@@ -1336,6 +1363,16 @@
       "l2_grant_after_abort":        l2_grant_after_abort();
       "l1_own_after_abort":        l1_own_after_abort();
       "l1_drain_after_grant":      l1_drain_after_grant();
+      "fill_upgrade_fwdgetx":      granted_fill_test(MsgFwdGetX, 1'b1, 1'b1, 1'b0, 2000);
+      "fill_upgrade_inv":          granted_fill_test(MsgInv, 1'b1, 1'b1, 1'b0, 2100);
+      "fill_drain_fwdgets":        granted_fill_test(MsgFwdGetS, 1'b0, 1'b1, 1'b0, 2200);
+      "fill_abort_no_leak":        granted_fill_test(MsgFwdGetS, 1'b0, 1'b1, 1'b1, 2300);
+      "fill_four_locks":           fill_four_locks();
+      "fr1_plain_store_kept":      granted_fill_test(MsgFwdGetX, 1'b1, 1'b0, 1'b0, 2600);
+      "fr2_tx_load_inv":           fr2_tx_load_inv();
+      "fr3_fwdgets_victim":        fr3_fwdgets_victim();
+      "fr4_l2_evict_capacity":     fr4_l2_evict_capacity();
+      "fr5_forward_fill_beats":    fr5_forward_fill_beats();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

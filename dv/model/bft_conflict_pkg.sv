@@ -18,12 +18,11 @@ package bft_conflict_pkg;
   localparam int unsigned LevelSettle    = 16;
   localparam int unsigned ForwardLimit   = 8;
 
-  // A forward is timed only when the last fill of its line arrived this many
-  // cycles before it, because a snoop waits for the L1 install of a fill
-  localparam int unsigned FillSettle     = 16;
-
   localparam int unsigned AbortPortLimit = 30;
   localparam int unsigned AbortPointLimit = 24;
+
+  // L1 sets of the build under test
+  int unsigned l1_sets = 4;
 
 
   // ===========================================================================
@@ -216,10 +215,23 @@ package bft_conflict_pkg;
     longint unsigned read_sure[line_addr_t];
     longint unsigned read_maybe[line_addr_t];
     longint unsigned write_maybe[line_addr_t];
-    longint unsigned write_filled[line_addr_t];
-    longint unsigned touched[line_addr_t];
-    longint unsigned set_fill[int];
-    longint unsigned line_fill[line_addr_t];
+
+    // L1 residence: the cycle since which the ports show a line in the L1, the
+    // Nack of a FwdGetS that shows W set, and the lines accessed in each set
+    longint unsigned held[line_addr_t];
+    longint unsigned write_shown[line_addr_t];
+    longint unsigned write_shown_serial[line_addr_t];
+    bit              accessed[line_addr_t];
+    int unsigned     l1_count[int];
+    bit              tx_touched[line_addr_t];
+    int unsigned     tx_loads_pending[line_addr_t];
+    longint unsigned tx_load_answered[line_addr_t];
+
+    // Stores a load may still take from the store buffer
+    longint unsigned plain_store[word_addr_t];
+    longint unsigned tx_store[word_addr_t];
+    longint unsigned drained_before;
+    longint unsigned last_tx_store;
 
     // Fabric
     request_t        requests[line_addr_t];
@@ -246,6 +258,8 @@ package bft_conflict_pkg;
     longint unsigned forward_worst;
     longint unsigned abort_worst;
     int unsigned     forwards_timed;
+    int unsigned     forward_nacks;
+    int unsigned     forward_nacks_timed;
 
     function new(int index);
       core = index;
@@ -265,10 +279,18 @@ package bft_conflict_pkg;
       read_sure.delete();
       read_maybe.delete();
       write_maybe.delete();
-      write_filled.delete();
-      touched.delete();
-      set_fill.delete();
-      line_fill.delete();
+      held.delete();
+      write_shown.delete();
+      write_shown_serial.delete();
+      accessed.delete();
+      l1_count.delete();
+      tx_touched.delete();
+      tx_loads_pending.delete();
+      tx_load_answered.delete();
+      plain_store.delete();
+      tx_store.delete();
+      drained_before  = 0;
+      last_tx_store   = 0;
       requests.delete();
       snoops.delete();
       nacked_line.delete();
@@ -338,7 +360,8 @@ package bft_conflict_pkg;
       read_sure.delete();
       read_maybe.delete();
       write_maybe.delete();
-      write_filled.delete();
+      tx_touched.delete();
+      last_tx_store   = 0;
       stalls.delete();
       recent_nacks.delete();
       held_nacks.delete();
@@ -429,6 +452,11 @@ package bft_conflict_pkg;
         if (doomed) error($sformatf("commit answered OK after %s", doom_reason));
         alive(cycle - 2);
         close_stalls(cycle - 2, cycle - 2, 0);
+        if (last_tx_store >= drained_before) drained_before = last_tx_store + 1;
+
+        // Every request of the transaction is done and its stores are written
+        // into the L1 by the commit point
+        foreach (tx_touched[line]) show_held(line);
         previous_end = cycle - 2;
         open         = 0;
       end
@@ -443,6 +471,10 @@ package bft_conflict_pkg;
       int              pending[$];
       bit              pending_abort;
       longint unsigned pending_accepted;
+
+      // The abort invalidates every W line and drops the transactional stores
+      foreach (write_maybe[line]) drop_held(line);
+      tx_store.delete();
       if (!open) begin
         // An abort in the restart window of a command abort is checked by the command model
         previous_end = raised;
@@ -610,14 +642,26 @@ package bft_conflict_pkg;
     // Core ports
     // -------------------------------------------------------------------------
 
-    function void load_accepted(word_addr_t addr, bit tx);
+    // Returns whether the store buffer may answer the whole load
+    function bit load_accepted(word_addr_t addr, bit tx);
       line_addr_t line = word_to_line(addr);
+      access_line(line);
       if (tx && open) read_maybe[line] = cycle;
+      if (tx) tx_loads_pending[line]++;
+      return (plain_store.exists(addr) && plain_store[addr] >= drained_before)
+             || (tx_store.exists(addr) && open && tx_store[addr] == tx_serial);
     endfunction
 
-    function void load_answered(word_addr_t addr, bit tx, bit ok);
+    // A load answered from the fill of its line may come before the L1
+    // install, so only the commit shows its line in the L1, and only when the
+    // store buffer cannot have answered it alone
+    function void load_answered(word_addr_t addr, bit tx, bit ok, bit buffered);
       line_addr_t line = word_to_line(addr);
-      touched[line] = cycle;
+      if (tx && tx_loads_pending.exists(line) && tx_loads_pending[line] != 0) begin
+        tx_loads_pending[line]--;
+        tx_load_answered[line] = cycle;
+      end
+      if (tx && ok && !buffered && open && begun) tx_touched[line] = 1;
       if (verbose && tx) $display("[%0d] conflict model, core %0d: load %h tx answered %0d", cycle, core, addr, ok);
       if (tx && ok && open && begun) begin
         read_sure[line]  = cycle;
@@ -628,7 +672,58 @@ package bft_conflict_pkg;
 
     function void store_accepted(word_addr_t addr, bit tx);
       line_addr_t line = word_to_line(addr);
+      access_line(line);
       if (open && (tx || write_maybe.exists(line))) write_maybe[line] = cycle;
+      if (tx && open && begun && start_high < cycle) begin
+        tx_store[addr]   = tx_serial;
+        last_tx_store    = cycle;
+        tx_touched[line] = 1;
+      end else if (!tx) begin
+        plain_store[addr] = cycle;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // L1 residence
+    // -------------------------------------------------------------------------
+
+    // Lines enter the L1 only through this core's own accesses, and a fill
+    // evicts only from a full set, so a set that has seen at most L1Ways lines
+    // since reset never evicts. Its L2 sets hold no more lines than that, so
+    // the L2 never evicts them either.
+    function void access_line(line_addr_t line);
+      if (accessed.exists(line)) return;
+      accessed[line] = 1;
+      l1_count[l1_set(line)]++;
+    endfunction
+
+    function int l1_set(line_addr_t line);
+      return int'(line % l1_sets);
+    endfunction
+
+    function bit l1_crowded(line_addr_t line);
+      return l1_count.exists(l1_set(line)) && l1_count[l1_set(line)] > L1Ways;
+    endfunction
+
+    function void show_held(line_addr_t line);
+      if (!held.exists(line)) held[line] = cycle;
+    endfunction
+
+    function void drop_held(line_addr_t line);
+      held.delete(line);
+    endfunction
+
+    // The line was in the L1 in cycle when. A W bit shown by a Nack holds the
+    // line until the transaction ends, whatever the set has seen.
+    function bit held_at(line_addr_t line, longint unsigned when);
+      if (write_sure(line, when)) return 1;
+      return held.exists(line) && held[line] <= when && !l1_crowded(line);
+    endfunction
+
+    // W set before cycle when, in the open transaction
+    function bit write_sure(line_addr_t line, longint unsigned when);
+      return write_shown.exists(line) && write_shown[line] < when && open
+             && write_shown_serial[line] == tx_serial;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -650,6 +745,7 @@ package bft_conflict_pkg;
     function void request_sent(fab_flit_t flit);
       request_t entry;
       line_addr_t line = flit.hdr.addr;
+      if (flit.hdr.msg inside {MsgPutM, MsgPutE}) drop_held(line);
       if (!(flit.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade})) return;
       // An ownership request may leave for a line whose load miss waits to retry,
       // so only a GetS after a Nacked GetS is a certain retry. The end of the
@@ -720,45 +816,57 @@ package bft_conflict_pkg;
       decisions++;
 
       if (s.msg == MsgFwdGetS) begin
-        member_sure  = 0;
+        member_sure  = write_sure(line, s.accepted);
         member_maybe = write_maybe.exists(line);
       end else begin
-        member_sure  = read_sure.exists(line) && read_sure[line] < s.accepted;
+        member_sure  = (read_sure.exists(line) && read_sure[line] < s.accepted)
+                       || write_sure(line, s.accepted);
         member_maybe = read_maybe.exists(line) || write_maybe.exists(line);
       end
       active_sure  = sure_active(s.accepted, cycle);
       active_maybe = maybe_active(s.accepted, cycle) || straddles(s.accepted);
+
+      // Forward latency of a conflict on a line the L1 holds. Every Nack is a
+      // conflict, and any other answer is one when membership and activity are
+      // certain.
+      if (s.msg != MsgInv && ((active_sure && member_sure) || flit.hdr.msg == MsgNack)) begin
+        automatic bit timed = held_at(line, s.accepted);
+        if (flit.hdr.msg == MsgNack) begin
+          forward_nacks++;
+          if (timed) forward_nacks_timed++;
+        end
+        if (timed) begin
+          latency = cycle - s.accepted - s.rsp_held;
+          forwards_timed++;
+          if (latency > forward_worst) forward_worst = latency;
+          if (latency > ForwardLimit) begin
+            error($sformatf("conflicting %s %h accepted at %0d answered %s after %0d cycles, limit %0d",
+                            s.msg.name(), line, s.accepted, flit.hdr.msg.name(), latency,
+                            ForwardLimit));
+          end
+        end
+      end
+
+      // A Nack leaves the line as it was. An Ack or AckData of FwdGetX or Inv
+      // leaves it invalid, and a FwdGetS leaves it shared.
+      if (flit.hdr.msg != MsgNack && s.msg != MsgFwdGetS) drop_held(line);
+
+      // A Nack found set bits in the L1, in a granted fill of a line the L1
+      // holds, or in a fill the snoop waited for, so the line is in the L1 from
+      // now. A transactional load in the L1 pipeline may count as R before its
+      // miss has a fill, so a Nack that may have counted one shows nothing.
+      if (flit.hdr.msg == MsgNack
+          && (s.msg == MsgFwdGetS
+              || !((tx_loads_pending.exists(line) && tx_loads_pending[line] != 0)
+                   || (tx_load_answered.exists(line) && tx_load_answered[line] >= s.accepted)))) begin
+        show_held(line);
+      end
+
       if (straddles(s.accepted) && flit.hdr.msg == MsgNack) begin
         // The decision may belong to the ended transaction
         unchecked++;
         return;
       end
-
-      // Forward latency for a conflict on a line resident in the L1: a line used
-      // with no fill in its set since, or a write-set line, which never leaves.
-      // A Nack for a write-set line with a fill after its first store is left
-      // out for FillSettle cycles after that fill, because its W may come from
-      // a drain miss that the L2 answers, whose L1 fill the ports do not show.
-      if (s.msg != MsgInv && ((active_sure && member_sure) || flit.hdr.msg == MsgNack)
-          && !(line_fill.exists(line) && line_fill[line] + FillSettle > s.accepted)
-          && !(write_filled.exists(line)
-               && write_filled[line] + FillSettle > s.accepted
-               && !(active_sure && member_sure))
-          && ((touched.exists(line) && !set_filled_since(line, touched[line]))
-              || (flit.hdr.msg == MsgNack && write_maybe.exists(line)
-                  && !read_maybe.exists(line)))) begin
-        latency = cycle - s.accepted - s.rsp_held;
-        forwards_timed++;
-        if (latency > forward_worst) forward_worst = latency;
-        if (latency > ForwardLimit) begin
-          error($sformatf("conflicting %s %h accepted at %0d answered %s after %0d cycles, limit %0d",
-                          s.msg.name(), line, s.accepted, flit.hdr.msg.name(), latency,
-                          ForwardLimit));
-        end
-      end
-
-      // Only a Nack leaves the line in the L1 as it was
-      if (flit.hdr.msg != MsgNack) touched.delete(line);
 
       none_allowed  = !(active_sure && member_sure);
       nack_allowed  = 0;
@@ -797,6 +905,10 @@ package bft_conflict_pkg;
           automatic int next[$];
           next.push_back(level);
           set_levels(next, 0);
+        end
+        if (s.msg == MsgFwdGetS && open && !write_sure(line, Never)) begin
+          write_shown[line]        = cycle;
+          write_shown_serial[line] = tx_serial;
         end
         nack_after_decision(s.accepted, level);
         return;
@@ -852,11 +964,6 @@ package bft_conflict_pkg;
       if (doomed && event_cycle <= doom_seen) doom_causes |= 16'(1) << cause;
     endfunction
 
-    function bit set_filled_since(line_addr_t line, longint unsigned since);
-      int set = int'(line[1:0]);
-      return set_fill.exists(set) && set_fill[set] > since;
-    endfunction
-
     function void dat_accepted(fab_flit_t flit);
       line_addr_t line = flit.hdr.addr;
       last_dat = cycle;
@@ -868,13 +975,11 @@ package bft_conflict_pkg;
               stalls[i].granted = cycle;
             end
           end
-          set_fill[int'(line[1:0])] = cycle;
-          line_fill[line] = cycle;
-          if (write_maybe.exists(line)) write_filled[line] = cycle;
-          touched[line]   = cycle;
           requests.delete(line);
         end
       end else if (flit.hdr.msg == MsgNack) begin
+        // A Nack of an Upgrade invalidates a line kept without permission
+        if (requests.exists(line) && requests[line].msg != MsgGetS) drop_held(line);
         nack_received(flit);
       end
     endfunction

@@ -12,7 +12,7 @@ module tb_top;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ResetCycles  = 8;
 
-  // The layout build runs on the RAM macro models
+  // The layout build runs on the RAM macro models or as a synthesized netlist
 `ifdef BFT_TB_LAYOUT
   localparam int unsigned TbL1Sets     = L1SetsLayout;
   localparam int unsigned TbL2Sets     = L2SetsLayout;
@@ -74,10 +74,13 @@ module tb_top;
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
 
+    // A netlist is built at one size and takes no parameters
     bft_top #(
+`ifndef BFT_TB_NETLIST
       .L1Sets       (TbL1Sets),
       .L2Sets       (TbL2Sets),
       .ApbAddrWidth (ApbAddrWidth)
+`endif
     ) u_dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -357,6 +360,7 @@ module tb_top;
   typedef struct {
     word_addr_t addr;
     logic       tx;
+    bit         buffered;
   } load_seen_t;
 
   cmd_seen_t           cmd_seen[NumCores][$];
@@ -428,12 +432,14 @@ module tb_top;
         for (int port = 0; port < NumLoadPorts; port++) begin
           if (ld_rsp_valid[core][port]) begin
             automatic load_seen_t seen = load_seen[core][port][ld_rsp[core][port].id];
-            model.load_answered(seen.addr, seen.tx, ld_rsp[core][port].status == LdOk);
+            model.load_answered(seen.addr, seen.tx, ld_rsp[core][port].status == LdOk,
+                                seen.buffered);
           end
           if (ld_valid_core[core][port] && ld_ready_core[core][port]) begin
+            automatic bit buffered = model.load_accepted(ld_req[core][port].addr,
+                                                         ld_req[core][port].tx);
             load_seen[core][port][ld_req[core][port].id] = '{ld_req[core][port].addr,
-                                                             ld_req[core][port].tx};
-            model.load_accepted(ld_req[core][port].addr, ld_req[core][port].tx);
+                                                             ld_req[core][port].tx, buffered};
           end
         end
         if (st_valid[core] && st_ready[core]) model.store_accepted(st_req[core].addr, st_req[core].tx);
@@ -1012,17 +1018,23 @@ module tb_top;
     int unsigned     decisions = 0;
     int unsigned     unchecked = 0;
     int unsigned     timed     = 0;
+    int unsigned     nacks     = 0;
+    int unsigned     held      = 0;
     longint unsigned forward   = 0;
     longint unsigned abort     = 0;
     for (int core = 0; core < NumCores; core++) begin
       decisions += cru_of(core).decisions;
       unchecked += cru_of(core).unchecked;
       timed     += cru_of(core).forwards_timed;
+      nacks     += cru_of(core).forward_nacks;
+      held      += cru_of(core).forward_nacks_timed;
       if (cru_of(core).forward_worst > forward) forward = cru_of(core).forward_worst;
       if (cru_of(core).abort_worst > abort) abort = cru_of(core).abort_worst;
     end
     $display("RESULT conflict model: %0d SNP answers checked, %0d left to the ended transaction, %0d conflicting forwards timed (worst %0d cycles, limit %0d), worst abort to restart %0d cycles (limit %0d)",
              decisions - unchecked, unchecked, timed, forward, ForwardLimit, abort, AbortPortLimit);
+    $display("RESULT forward Nacks: %0d sent, %0d timed, %0d with the line not shown in the L1",
+             nacks, held, nacks - held);
     $display("RESULT coherence order: %0d plain loads checked, %0d of them after a release of their line",
              ordered_loads, ordered_after_release);
   endfunction
@@ -1044,6 +1056,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
+    l1_sets = TbL1Sets;
     $display("tb_top: test %s seed %0d", test, seed);
 
     // A falling edge on rst_ni so that flops starting from random values see the reset

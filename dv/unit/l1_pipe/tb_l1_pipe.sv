@@ -776,6 +776,7 @@ module tb_l1_pipe;
             beat.kind  = FillData;
             beat.state = ((mshr_req[entry] != ReqGetS) || fill_exclusive) ? MesiE
                        : ((chance() < 50) ? MesiE : MesiS);
+            beat.cancel = 1'b0;
             for (int unsigned half = 0; half < BeatsPerLine; half++) begin
               beat.beat = 1'(half);
               beat.data = mshr_data[entry][half*BeatWidth +: BeatWidth];
@@ -964,10 +965,13 @@ module tb_l1_pipe;
       abort_request = 1;
       while (tx_active) @(posedge clk);
     end
-    act.tag       <= probe_tag;
-    act.lock      <= look_answer.lock;
-    act.action    <= action;
-    act.read_data <= 1'b1;
+    act.tag         <= probe_tag;
+    act.lock        <= look_answer.lock;
+    act.line        <= line;
+    act.way         <= look_answer.way;
+    act.action      <= action;
+    act.read_data   <= 1'b1;
+    act.cancel_fill <= 1'b0;
     act_valid     <= 1'b1;
     do @(posedge clk); while (!act_ready);
     act_valid <= 1'b0;
@@ -1557,20 +1561,37 @@ module tb_l1_pipe;
     expect_load(0, {tx_line, 3'd1}, init_word({tx_line, 3'd1}), "dropped store");
   endtask
 
-  // A look issued while the fill of its line is being installed waits for the install
+  // A look of a line whose fill is on its way goes ahead, and the install waits
+  // for the act that frees the line
   task automatic test_probe_fill();
     line_addr_t      line;
     probe_look_rsp_t look_answer;
     probe_act_rsp_t  act_answer;
+    longint unsigned installed;
+    l1_mshr_idx_t    idx;
     for (int unsigned round = 0; round < 6; round++) begin
       line = pool_line(11 + 4 * round);
       load(round % 2, {line, 3'(round)});
       while (!(fill_valid && fill_ready && (fill.line == line) && (fill.beat == 1'(round % 2))))
         @(posedge clk);
-      probe(line, ProbeInv, look_answer, act_answer);
-      if (!look_answer.hit) fail($sformatf("round %0d: look missed a line being installed", round));
+      idx       = fill.idx;
+      installed = 0;
+      fork
+        begin
+          probe(line, ProbeInv, look_answer, act_answer);
+        end
+        begin
+          do @(posedge clk); while (!(fill_done_valid && (fill_done.idx == idx)));
+          installed = cycle;
+        end
+      join
       settle();
-      expect_state(line, MesiI, "line invalidated by the probe");
+      if (look_answer.hit) begin
+        expect_state(line, MesiI, "line invalidated by the probe");
+      end else begin
+        if (installed <= act_fire_cycle) fail($sformatf("round %0d: install under the lock", round));
+        if (find_way(line) < 0) fail($sformatf("round %0d: fill not installed", round));
+      end
     end
   endtask
 

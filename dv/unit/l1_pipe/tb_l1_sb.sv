@@ -30,6 +30,7 @@ module tb_l1_sb;
   int unsigned reset_at;
   bit          verbose;
   bit          fill_exclusive;
+  bit          fill_shared;
   int unsigned fill_delay_min;
   int unsigned push_delay_max;
   int unsigned push_delay_min = 1;
@@ -788,6 +789,7 @@ module tb_l1_sb;
   line_addr_t   mshr_line[L1MshrEntries];
   req_kind_e    mshr_req[L1MshrEntries];
   bit           mshr_drain[L1MshrEntries];
+  bit           mshr_cancelled[L1MshrEntries];
   bit           mshr_sent[L1MshrEntries];
   int unsigned  mshr_delay[L1MshrEntries];
   line_data_t   mshr_data[L1MshrEntries];
@@ -894,6 +896,7 @@ module tb_l1_sb;
             mshr_line[target]  = miss[index].line;
             mshr_req[target]   = miss[index].req;
             mshr_drain[target] = 0;
+            mshr_cancelled[target] = 0;
             mshr_tx[target]    = 0;
             mshr_sent[target]  = 0;
             mshr_delay[target] = $urandom_range(fill_delay_min, fill_delay_min + 10);
@@ -935,7 +938,8 @@ module tb_l1_sb;
             beat.line  = mshr_line[entry];
             beat.kind  = FillData;
             beat.state = ((mshr_req[entry] != ReqGetS) || fill_exclusive) ? MesiE
-                       : ((chance() < 50) ? MesiE : MesiS);
+                       : (fill_shared || (chance() < 50)) ? MesiS : MesiE;
+            beat.cancel = 1'b0;
             for (int unsigned half = 0; half < BeatsPerLine; half++) begin
               beat.beat = 1'(half);
               beat.data = mshr_data[entry][half*BeatWidth +: BeatWidth];
@@ -952,7 +956,8 @@ module tb_l1_sb;
         if (!mshr_valid[entry] || !mshr_sent[entry]) begin
           fail($sformatf("fill done for idle entry %0d", entry));
         end
-        if (!fill_done.installed) fail("fill done without install");
+        if (!fill_done.installed && !mshr_cancelled[entry]) fail("fill done without install");
+        mshr_cancelled[entry] = 0;
         foreach (mshr_loads[entry][index]) begin
           merged_load_t load;
           ld_rsp_t      answer;
@@ -1033,6 +1038,7 @@ module tb_l1_sb;
   int unsigned victims_seen;
   int unsigned victims_checked;
   int unsigned fills_done;
+  int unsigned fills_cancelled;
   line_addr_t  last_victim;
   int          last_fill_way;
   bit          victim_offered;
@@ -1172,6 +1178,9 @@ module tb_l1_sb;
         fills_done++;
         if (!watch.active) begin
           fail("fill done without a fill");
+        end else if (!fill_done.installed) begin
+          fills_cancelled++;
+          watch.active = 0;
         end else begin
           set = set_of(watch.line);
           check_victim_choice(fill_done.way);
@@ -1385,7 +1394,8 @@ module tb_l1_sb;
   // A look, then a conflict abort as the snoop handler would, then the act
   task automatic probe(input line_addr_t line, input probe_action_e action,
                        output probe_look_rsp_t look_answer, output probe_act_rsp_t act_answer,
-                       input int unsigned gap = 0, input bit conflicts = 1);
+                       input int unsigned gap = 0, input bit conflicts = 1,
+                       input bit cancel = 0);
     bit         check_look;
     line_data_t act_data;
     probe_busy = 1;
@@ -1428,14 +1438,22 @@ module tb_l1_sb;
       abort_request = 1;
       while (tx_active) @(posedge clk);
     end
-    act.tag       <= probe_tag;
-    act.lock      <= look_answer.lock;
-    act.action    <= action;
-    act.read_data <= 1'b1;
+    act.tag         <= probe_tag;
+    act.lock        <= look_answer.lock;
+    act.line        <= line;
+    act.way         <= look_answer.way;
+    act.action      <= action;
+    act.read_data   <= 1'b1;
+    act.cancel_fill <= cancel;
     act_valid     <= 1'b1;
     do @(posedge clk); while (!act_ready);
     act_fire_cycle = longint'(cycle);
     act_valid <= 1'b0;
+    if (cancel) begin
+      for (int unsigned entry = 0; entry < L1MshrEntries; entry++) begin
+        if (mshr_valid[entry] && (mshr_line[entry] == line)) mshr_cancelled[entry] = 1;
+      end
+    end
 
     // The act applies at this edge, and finds the line absent if the L2
     // takes it as a victim at the same edge
@@ -2178,11 +2196,16 @@ module tb_l1_sb;
     end
   endtask
 
-  // A look issued while the fill of its line is between its beats waits for the install
+  // A look of a line whose fill is on its way goes ahead. The install of a line
+  // absent from the L1 waits for the act. A permission fill of a held line is
+  // cancelled with its store by an act that takes the line, and a Nack leaves it.
   task automatic test_probe_fill();
     line_addr_t      line;
     probe_look_rsp_t look_answer;
     probe_act_rsp_t  act_answer;
+    word_t           value;
+    probe_action_e   action;
+    int unsigned     cancelled_before;
     for (int unsigned round = 0; round < 8; round++) begin
       line = pool_line(11 + 4 * round);
       if (round >= 4) start_tx();
@@ -2190,15 +2213,50 @@ module tb_l1_sb;
       while (!(fill_valid && fill_ready && (fill.line == line) && (fill.beat == 1'(round % 2))))
         @(posedge clk);
       probe(line, ProbeInv, look_answer, act_answer, 0, 1);
-      if (!look_answer.hit) fail($sformatf("round %0d: look missed a line being installed", round));
       settle();
+      if (!look_answer.hit) begin
+        if (!line_installed.exists(line) || (line_installed[line] <= act_fire_cycle)) begin
+          fail($sformatf("round %0d: fill installed under the probe's lock", round));
+        end
+        if (model_find(line) < 0) fail($sformatf("round %0d: fill not installed", round));
+      end else begin
+        expect_state(line, MesiI, "line invalidated by the probe");
+      end
       if ((round >= 4) && (last_status[round % 2] == LdOk) && !look_answer.read_set
           && (answer_cycle[round % 2][next_id[round % 2] - 1'b1] <= act_fire_cycle)) begin
         fail($sformatf("round %0d: transactional fill answered without R at the look", round));
       end
-      expect_state(line, MesiI, "line invalidated by the probe");
       end_tx(1);
     end
+
+    fill_shared = 1;
+    for (int unsigned round = 0; round < 9; round++) begin
+      line   = pool_line(1 + 4 * round);
+      value  = 64'h5eed_0000 + 64'(round);
+      action = (round % 3 == 0) ? ProbeInv : ((round % 3 == 1) ? ProbeDowngrade : ProbeNone);
+      load(0, {line, 3'd0});
+      settle();
+      expect_state(line, MesiS, "shared copy");
+      cancelled_before = fills_cancelled;
+      store({line, 3'(round % 8)}, value);
+      while (!(fill_valid && fill_ready && (fill.line == line) && (fill.beat == 1'(round % 2))))
+        @(posedge clk);
+      probe(line, action, look_answer, act_answer, 0, 0, action != ProbeNone);
+      if (!look_answer.hit || (look_answer.state != MesiS)) begin
+        fail($sformatf("permission round %0d: look of the held line saw %s", round,
+                       look_answer.state.name()));
+      end
+      settle();
+      if ((action != ProbeNone) && (fills_cancelled == cancelled_before)) begin
+        fail($sformatf("permission round %0d: cancelled fill installed", round));
+      end
+      if ((action == ProbeNone) && (fills_cancelled != cancelled_before)) begin
+        fail($sformatf("permission round %0d: fill cancelled by a Nack", round));
+      end
+      expect_state(line, MesiM, "store landed after the probe");
+      expect_load(1, {line, 3'(round % 8)}, "store after the probe");
+    end
+    fill_shared = 0;
   endtask
 
   // A drain meeting a look of its line at every offset

@@ -145,7 +145,11 @@ module tb_l2_snoop;
   snp_look_t                           l2p_snp_look;
   logic [1:0]                          l2p_snp_beat_valid;
   snp_beat_t [1:0]                     l2p_snp_beat;
-  line_mark_t [BusyLines-1:0]          l2p_snp_busy;
+  busy_mark_t [BusyLines-1:0]          l2p_snp_busy;
+  logic                                snp_l2p_cancel_valid;
+  line_addr_t                          snp_l2p_cancel_line;
+  logic                                l1_l2_installed;
+  logic                                fill_install_now;
   logic                                l2p_snp_evict_valid;
   logic                                snp_l2p_evict_ready;
   line_addr_t                          l2p_snp_evict;
@@ -180,6 +184,8 @@ module tb_l2_snoop;
     .l2_l1_fill_valid_o        (l2_l1_fill_valid),
     .l1_l2_fill_ready_i        (l1_l2_fill_ready),
     .l2_l1_fill_o              (l2_l1_fill),
+    .l1_l2_installed_i         (l1_l2_installed),
+    .l1m_l2_tx_read_i          ('0),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
     .l2_l1m_sent_valid_o       (l2_l1m_sent_valid),
@@ -209,6 +215,8 @@ module tb_l2_snoop;
     .l2p_snp_beat_valid_o      (l2p_snp_beat_valid),
     .l2p_snp_beat_o            (l2p_snp_beat),
     .l2p_snp_busy_o            (l2p_snp_busy),
+    .snp_l2p_cancel_valid_i    (snp_l2p_cancel_valid),
+    .snp_l2p_cancel_line_i     (snp_l2p_cancel_line),
     .l2p_snp_evict_valid_o     (l2p_snp_evict_valid),
     .snp_l2p_evict_ready_i     (snp_l2p_evict_ready),
     .l2p_snp_evict_o           (l2p_snp_evict),
@@ -257,6 +265,8 @@ module tb_l2_snoop;
     .l2p_snp_beat_valid_i    (l2p_snp_beat_valid),
     .l2p_snp_beat_i          (l2p_snp_beat),
     .l2p_snp_busy_i          (l2p_snp_busy),
+    .snp_l2p_cancel_valid_o  (snp_l2p_cancel_valid),
+    .snp_l2p_cancel_line_o   (snp_l2p_cancel_line),
     .l2p_snp_evict_valid_i   (l2p_snp_evict_valid),
     .snp_l2p_evict_ready_o   (snp_l2p_evict_ready),
     .l2p_snp_evict_i         (l2p_snp_evict),
@@ -306,6 +316,8 @@ module tb_l2_snoop;
 
   // Statistics
   int unsigned stat_fills;
+  int unsigned stat_fills_cancelled;
+  int unsigned stat_look_over_fill;
   int unsigned stat_nacks_l1;
   int unsigned stat_snoops;
   int unsigned stat_answers;
@@ -381,8 +393,10 @@ module tb_l2_snoop;
   end
 
   // The L1 refuses looks of one line, as it does for a missed drain
+  assign fill_install_now  = l2_l1_fill_valid && l1_l2_fill_ready && l2_l1_fill.beat;
   assign l1_snp_look_ready = look_ready_draw
-                          && !(look_block && (snp_l1_look.line == look_block_line));
+                          && !(look_block && (snp_l1_look.line == look_block_line))
+                          && !(fill_install_now && (l2_l1_fill.line == snp_l1_look.line));
 
   // Conflict decision: combinational like the CRU
   bit     cru_nack_draw;
@@ -538,6 +552,8 @@ module tb_l2_snoop;
 
   l1m_entry_t  l1m [L1MshrEntries];
   bit          fill_active;
+  bit          fill_cancelled;
+  line_addr_t  fill_line;
   beat_t       fill_beat0;
   bit          victim_busy;
   line_addr_t  victim_line;
@@ -593,6 +609,8 @@ module tb_l2_snoop;
       l1m[entry].valid = 1'b0;
     end
     fill_active      = 0;
+    fill_cancelled   = 0;
+    l1_l2_installed <= 1'b0;
     victim_busy      = 0;
     push_busy        = 0;
     own_busy         = 0;
@@ -761,13 +779,24 @@ module tb_l2_snoop;
           if (fill_active) begin
             fail("fill beat 0 twice");
           end
-          fill_active = 1;
-          fill_beat0  = l2_l1_fill.data;
+          fill_active    = 1;
+          fill_cancelled = l2_l1_fill.cancel;
+          fill_line      = l2_l1_fill.line;
+          fill_beat0     = l2_l1_fill.data;
         end else begin
           line_data_t data;
           if (!fill_active) begin
             fail("fill beat 1 without beat 0");
           end
+          data = {l2_l1_fill.data, fill_beat0};
+          fill_cancelled |= l2_l1_fill.cancel;
+        end
+        if (fill_fire && l2_l1_fill.beat && fill_cancelled) begin
+          stat_fills_cancelled++;
+          l1m[idx].valid = 1'b0;
+          fill_active    = 0;
+        end else if (fill_fire && l2_l1_fill.beat) begin
+          line_data_t data;
           data = {l2_l1_fill.data, fill_beat0};
           if (data != truth_of(l2_l1_fill.line)) begin
             fail($sformatf("fill data of line %h differs from the committed value",
@@ -993,7 +1022,7 @@ module tb_l2_snoop;
         line = snp_l1_look.line;
         probe_line[snp_l1_look.tag] = line;
         if (fill_active && l2_l1_fill_valid && (l2_l1_fill.line == line)) begin
-          fail($sformatf("L1 probe of line %h with its fill in flight", line));
+          stat_look_over_fill++;
         end
         rsp     = '0;
         rsp.tag = snp_l1_look.tag;
@@ -1071,6 +1100,9 @@ module tb_l2_snoop;
             l1[line].state = MesiS;
           end
         end
+        if (snp_l1_act.cancel_fill && fill_active && (fill_line == line)) begin
+          fill_cancelled = 1;
+        end
         if (l1_locked(line)) begin
           l1_locks[line] = l1_locks[line] - 1;
         end
@@ -1101,11 +1133,13 @@ module tb_l2_snoop;
       end
 
       // Backpressure
-      l1_l2_fill_ready  <= !chance(stall_pct) && fill_room() && !hold_l1_fill;
+      l1_l2_fill_ready  <= !chance(stall_pct) && fill_room() && !hold_l1_fill
+                           && !(l2_l1_fill_valid && l2_l1_fill.beat && l1_locked(l2_l1_fill.line));
+      l1_l2_installed   <= fill_fire && l2_l1_fill.beat;
       l2m_l2p_alloc_ready <= !chance(stall_pct) && (stub_free_count > 1);
       l2m_l2p_wb_ready  <= !chance(stall_pct) && (wb_free_count > 1);
       fab_snp_rsp_ready <= !chance(stall_pct);
-      look_ready_draw   <= !chance(stall_pct) && (locked_count() < 4);
+      look_ready_draw   <= !chance(stall_pct);
       l1_snp_act_ready  <= !chance(stall_pct);
       cru_nack_draw     <= chance(cru_nack_pct);
       cru_level_draw    <= '{valid: 1'b1, value: 6'($urandom_range(63, 0))};
@@ -1691,8 +1725,10 @@ module tb_l2_snoop;
     forced_state[line]  = MesiS;
     fork
       request(line, ReqGetS, 1'b0, filled);
+      // The CompAck waits for the L1 install, so the snoops come while the home
+      // still waits for it, as a snoop from another source of the line would
       begin
-        while (home_busy.exists(line) || !l2_l1_fill_valid) @(negedge clk);
+        while (!l2_l1_fill_valid || (l2_l1_fill.line != line)) @(negedge clk);
         snoop(MsgInv, line, 1'b0);
         snoop(MsgInv, other, 1'b0);
         wait_answer(other);

@@ -116,6 +116,7 @@ module tb_l2_sys;
 
   logic            snp_l1_look_valid;
   logic            l1_snp_look_ready;
+  logic            look_ready_draw;
   probe_look_t     snp_l1_look;
   logic            l1_snp_look_valid;
   probe_look_rsp_t l1_snp_look;
@@ -152,7 +153,11 @@ module tb_l2_sys;
   snp_look_t                           l2p_snp_look;
   logic [1:0]                          l2p_snp_beat_valid;
   snp_beat_t [1:0]                     l2p_snp_beat;
-  line_mark_t [BusyLines-1:0]          l2p_snp_busy;
+  busy_mark_t [BusyLines-1:0]          l2p_snp_busy;
+  logic                                snp_l2p_cancel_valid;
+  line_addr_t                          snp_l2p_cancel_line;
+  logic                                l1_l2_installed;
+  logic                                fill_install_now;
   logic                                l2p_snp_evict_valid;
   logic                                snp_l2p_evict_ready;
   line_addr_t                          l2p_snp_evict;
@@ -187,6 +192,8 @@ module tb_l2_sys;
     .l2_l1_fill_valid_o        (l2_l1_fill_valid),
     .l1_l2_fill_ready_i        (l1_l2_fill_ready),
     .l2_l1_fill_o              (l2_l1_fill),
+    .l1_l2_installed_i         (l1_l2_installed),
+    .l1m_l2_tx_read_i          ('0),
     .l2_l1m_nack_valid_o       (l2_l1m_nack_valid),
     .l2_l1m_nack_o             (l2_l1m_nack),
     .l2_l1m_sent_valid_o       (l2_l1m_sent_valid),
@@ -216,6 +223,8 @@ module tb_l2_sys;
     .l2p_snp_beat_valid_o      (l2p_snp_beat_valid),
     .l2p_snp_beat_o            (l2p_snp_beat),
     .l2p_snp_busy_o            (l2p_snp_busy),
+    .snp_l2p_cancel_valid_i    (snp_l2p_cancel_valid),
+    .snp_l2p_cancel_line_i     (snp_l2p_cancel_line),
     .l2p_snp_evict_valid_o     (l2p_snp_evict_valid),
     .snp_l2p_evict_ready_i     (snp_l2p_evict_ready),
     .l2p_snp_evict_o           (l2p_snp_evict),
@@ -305,6 +314,8 @@ module tb_l2_sys;
     .l2p_snp_beat_valid_i    (l2p_snp_beat_valid),
     .l2p_snp_beat_i          (l2p_snp_beat),
     .l2p_snp_busy_i          (l2p_snp_busy),
+    .snp_l2p_cancel_valid_o  (snp_l2p_cancel_valid),
+    .snp_l2p_cancel_line_o   (snp_l2p_cancel_line),
     .l2p_snp_evict_valid_i   (l2p_snp_evict_valid),
     .snp_l2p_evict_ready_o   (snp_l2p_evict_ready),
     .l2p_snp_evict_i         (l2p_snp_evict),
@@ -474,6 +485,8 @@ module tb_l2_sys;
 
   // Statistics and race coverage
   int unsigned stat_fills;
+  int unsigned stat_fills_cancelled;
+  int unsigned stat_look_over_fill;
   int unsigned stat_nacks_l1;
   int unsigned stat_nacks_cru;
   int unsigned stat_snoops;
@@ -838,6 +851,11 @@ module tb_l2_sys;
     end
   endfunction
 
+  // The L1 refuses a look in the install cycle of its line
+  assign fill_install_now  = l2_l1_fill_valid && l1_l2_fill_ready && l2_l1_fill.beat;
+  assign l1_snp_look_ready = look_ready_draw
+                          && !(fill_install_now && (l2_l1_fill.line == snp_l1_look.line));
+
   // ===========================================================================
   // L1 models: requests, fills, victims, probes, stores, pushes
   // ===========================================================================
@@ -854,6 +872,8 @@ module tb_l2_sys;
   l1_req_t     l1_req_queue [$];
   own_req_t    own_queue [$];
   bit          fill_active;
+  bit          fill_cancelled;
+  line_addr_t  fill_line;
   beat_t       fill_beat0;
   bit          victim_busy;
   line_addr_t  victim_line;
@@ -862,6 +882,16 @@ module tb_l2_sys;
   bit          own_busy;
   line_addr_t  probe_line [SnpEntries];
   bit          probe_evict [SnpEntries];
+
+  function automatic bit l1m_tx_write(line_addr_t line);
+    for (int entry = 0; entry < L1MshrEntries; entry++) begin
+      if (l1m[entry].valid && (l1m[entry].line == line) && (l1m[entry].req != ReqGetS)
+          && l1m[entry].tx && (l1m[entry].epoch == tx_epoch)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit l1m_line_busy(line_addr_t line);
     for (int entry = 0; entry < L1MshrEntries; entry++) begin
@@ -938,6 +968,8 @@ module tb_l2_sys;
     l2_absent.delete();
     installed.delete();
     fill_active      = 0;
+    fill_cancelled   = 0;
+    l1_l2_installed <= 1'b0;
     victim_busy      = 0;
     push_busy        = 0;
     own_busy         = 0;
@@ -952,7 +984,7 @@ module tb_l2_sys;
     l1_l2_victim_valid    <= 1'b0;
     l1_l2_push_valid      <= 1'b0;
     l1_l2_fill_ready      <= 1'b0;
-    l1_snp_look_ready     <= 1'b0;
+    look_ready_draw       <= 1'b0;
     l1_snp_look_valid     <= 1'b0;
     l1_snp_act_ready      <= 1'b0;
     l1_snp_act_valid      <= 1'b0;
@@ -1117,13 +1149,24 @@ module tb_l2_sys;
           if (fill_active) begin
             fail("fill beat 0 twice");
           end
-          fill_active = 1;
-          fill_beat0  = l2_l1_fill.data;
+          fill_active    = 1;
+          fill_cancelled = l2_l1_fill.cancel;
+          fill_line      = l2_l1_fill.line;
+          fill_beat0     = l2_l1_fill.data;
         end else begin
           line_data_t data;
           if (!fill_active) begin
             fail("fill beat 1 without beat 0");
           end
+          data = {l2_l1_fill.data, fill_beat0};
+          fill_cancelled |= l2_l1_fill.cancel;
+        end
+        if (fill_fire && l2_l1_fill.beat && fill_cancelled) begin
+          stat_fills_cancelled++;
+          l1m[idx].valid = 1'b0;
+          fill_active    = 0;
+        end else if (fill_fire && l2_l1_fill.beat) begin
+          line_data_t data;
           data = {l2_l1_fill.data, fill_beat0};
           if (data != truth_of(l2_l1_fill.line)) begin
             fail($sformatf("fill data of line %h is not the latest value", l2_l1_fill.line));
@@ -1435,7 +1478,11 @@ module tb_l2_sys;
         // Some live snoop must meet a line of the read or write set
         possible = 0;
         foreach (snoop_out[line]) begin
-          if (tracked_maybe.exists(line) || snoop_out[line].conflict) possible = 1;
+          // A granted write of a held line may count its transactional store as W
+          if (tracked_maybe.exists(line) || snoop_out[line].conflict
+              || (l1.exists(line) && l1m_tx_write(line))) begin
+            possible = 1;
+          end
         end
         if (!possible) begin
           fail("conflict decision with no snoop of a read-set or write-set line");
@@ -1454,7 +1501,7 @@ module tb_l2_sys;
         line = snp_l1_look.line;
         probe_line[snp_l1_look.tag] = line;
         if (fill_active && l2_l1_fill_valid && (l2_l1_fill.line == line)) begin
-          fail($sformatf("L1 probe of line %h with its fill in flight", line));
+          stat_look_over_fill++;
         end
         rsp     = '0;
         rsp.tag = snp_l1_look.tag;
@@ -1540,6 +1587,9 @@ module tb_l2_sys;
             l1[line].state = MesiS;
           end
         end
+        if (snp_l1_act.cancel_fill && fill_active && (fill_line == line)) begin
+          fill_cancelled = 1;
+        end
         if (l1_locked(line)) begin
           l1_locks[line] = l1_locks[line] - 1;
         end
@@ -1595,8 +1645,10 @@ module tb_l2_sys;
       end
 
       // Backpressure
-      l1_l2_fill_ready   <= !chance(stall_pct) && fill_room() && !hold_l1_fill;
-      l1_snp_look_ready  <= !chance(stall_pct) && (locked_count() < 4);
+      l1_l2_fill_ready   <= !chance(stall_pct) && fill_room() && !hold_l1_fill
+                            && !(l2_l1_fill_valid && l2_l1_fill.beat && l1_locked(l2_l1_fill.line));
+      l1_l2_installed   <= fill_fire && l2_l1_fill.beat;
+      look_ready_draw    <= !chance(stall_pct);
       l1_snp_act_ready   <= !chance(stall_pct);
       cru_l2m_nack_ready <= !chance(stall_pct);
       stall_req          <= chance(stall_pct);

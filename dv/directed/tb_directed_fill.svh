@@ -1,0 +1,906 @@
+// =============================================================================
+// tb_directed_fill.svh : snoops of lines with a granted permission fill
+// =============================================================================
+
+  // ===========================================================================
+  // Policy, requesters and port monitors
+  // ===========================================================================
+
+  localparam int unsigned InitLevel = 32;
+
+  typedef struct {
+    core_id_t id;
+    logic     tx;
+  } requester_t;
+
+  bit fill_chain;
+
+  // Conflicts reached and the worst conflicting forward
+  int fill_conflicts;
+  int fill_quiet;
+  int fill_worst;
+  int fill_late;
+
+  task automatic fill_policy();
+    string policy;
+    if (!$value$plusargs("policy=%s", policy)) policy = "chain";
+    fill_chain = (policy != "wins");
+    apb_write(12'h000, {31'b0, fill_chain});
+    fill_conflicts = 0;
+    fill_quiet     = 0;
+    fill_worst     = 0;
+    fill_late      = 0;
+    note($sformatf("policy %s", fill_chain ? "chain-level" : "requester-wins"));
+  endtask
+
+  // A Nack requester loses case 1 and the others win it. Under requester-wins
+  // every conflict aborts.
+  function automatic void fill_requesters(output requester_t list[$]);
+    list.delete();
+    if (fill_chain) list.push_back('{id: HigherId, tx: 1'b1});
+    list.push_back('{id: fill_chain ? LowerId : HigherId, tx: 1'b1});
+    list.push_back('{id: HigherId, tx: 1'b0});
+  endfunction
+
+  function automatic bft_conflict_pkg::outcome_t fill_decision(requester_t who);
+    return bft_conflict_pkg::receiver_decision(fill_chain, InitLevel, int'(OwnId),
+                                               bft_conflict_pkg::NoLevel, 1'b0, int'(who.id),
+                                               bft_conflict_pkg::NoLevel, who.tx);
+  endfunction
+
+  function automatic string who_text(requester_t who);
+    return $sformatf("core %0d %s", who.id, who.tx ? "tx" : "plain");
+  endfunction
+
+  int dat_first_accept [line_addr_t];
+  int compack_accept   [line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && dat_valid && dat_ready && !dat_flit.hdr.beat
+        && dat_flit.hdr.msg inside {MsgData, MsgGrant}) begin
+      dat_first_accept[dat_flit.hdr.addr] = cycle;
+    end
+    if (rst_n && rsp_valid && rsp_ready && rsp_flit.hdr.msg == MsgCompAck) begin
+      compack_accept[rsp_flit.hdr.addr] = cycle;
+    end
+  end
+
+  // Conflicting forward timed, an Inv only counted
+  function automatic void fill_timed(int latency, string what, bit forward = 1'b1);
+    fill_conflicts++;
+    if (!forward) return;
+    if (latency > fill_worst) fill_worst = latency;
+    if (latency > int'(SnoopLimit)) begin
+      fill_late++;
+      fail($sformatf("%s: conflicting forward answered %0d cycles after its SNP acceptance, limit %0d",
+                     what, latency, SnoopLimit));
+    end
+  endfunction
+
+  task automatic fill_summary(string test, bit need_conflict = 1'b1);
+    $display("%s: %0d conflicting forwards timed, worst %0d cycles, %0d past %0d; %0d snoops without a conflict",
+             test, fill_conflicts, fill_worst, fill_late, SnoopLimit, fill_quiet);
+    if (need_conflict && fill_conflicts == 0) fail("no round reached a conflict");
+  endtask
+
+  task automatic wait_restart(int cycles, output bit seen, output abort_cause_e cause);
+    int waited = 0;
+    while (restart_q.size() == 0 && waited < cycles) begin
+      tick();
+      waited++;
+    end
+    seen  = restart_q.size() > 0;
+    cause = seen ? restart_q[0].cause : CauseNone;
+    if (seen) begin
+      void'(restart_q.pop_front());
+      void'(restart_cycle_q.pop_front());
+    end
+  endtask
+
+  // Line pulled to the home by a plain FwdGetX while this core owns it
+  task automatic pull_line(line_addr_t line, output line_data_t data, input string what);
+    message_t answer;
+    int       latency;
+    snoop_and_answer(MsgFwdGetX, line, HigherId, '0, 1'b0, answer, latency);
+    data = answer.data;
+    if (answer.msg != MsgAckData) fail($sformatf("%s: pulling FwdGetX answered %s", what, answer.msg.name()));
+  endtask
+
+  // Shared line with a store whose Upgrade the home grants
+  task automatic granted_store(line_addr_t line, word_t value, logic tx, bit read_first,
+                               output int granted, input string what);
+    message_t m;
+    gets_state[line] = MesiS;
+    fetch_line(line, "shared copy");
+    gets_state.delete(line);
+    scripted[line] = 1'b1;
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    if (read_first) load_expect(word_at(line, 1), 1'b1, word_of(memory_of(line), 1), "read set");
+    store(word_at(line, 0), value, tx);
+    expect_req(line, m);
+    if (m.msg != MsgUpgrade || m.tx != tx) fail($sformatf("%s: store to a shared line sent %s", what, msg_text(m)));
+    send_grant(line);
+    dir_owner[line]  = 1'b1;
+    dir_sharer[line] = 1'b0;
+    wait_compack(line);
+    granted = compack_accept[line];
+  endtask
+
+  // ===========================================================================
+  // Snoop after the Grant of a store's Upgrade
+  // ===========================================================================
+
+  // The snoop follows the CompAck, as a blocking home sends it, at a range of
+  // offsets, so that some rounds meet the L1 fill queued behind the Grant and
+  // others the installed line. With read_first the line has R set and every
+  // snoop conflicts. Without it the conflict comes from the W bit of the
+  // transactional drain, which an early FwdGetS may pass before the drain has
+  // looked up the L2, and the drain must then ask again. With deep an abort
+  // is followed by checks that the line was left shared, without the store
+  // and without permission.
+  task automatic granted_fill_round(msg_e snoop, bit read_first, logic store_tx, bit deep,
+                                    requester_t who, int offset, int tag, int l2_set);
+    line_addr_t                 line     = line_at(tag, l2_set);
+    line_data_t                 old_line = memory_of(line);
+    line_data_t                 new_line = pattern(line, 9);
+    word_t                      value    = {16'h6F11, 8'(tag), 8'(offset), 32'h0000_00AA};
+    string                      what     = $sformatf("%s of line 0x%0h from %s, offset %0d",
+                                                     snoop.name(), line, who_text(who), offset);
+    bft_conflict_pkg::outcome_t expected = fill_decision(who);
+    message_t                   answer;
+    line_data_t                 pulled;
+    int                         granted;
+    int                         number;
+    int                         accepted;
+    int                         latency;
+    bit                         aborted;
+    bit                         carried;
+    bit                         asked;
+    abort_cause_e               cause;
+
+    granted_store(line, value, store_tx, read_first, granted, what);
+    tick(offset);
+    number = send_snp(snoop, line, who.id, '0, who.tx);
+    wait_snp_accepted(number, accepted);
+    expect_rsp(line, answer);
+    latency = answer.cycle - accepted;
+
+    // Nack: the fill is left alone and the store commits
+    if (answer.msg == MsgNack) begin
+      note($sformatf("%s: Grant in cycle %0d, CompAck in %0d, SNP in %0d, Nack level %s after %0d cycles",
+                     what, dat_first_accept[line], granted, accepted, level_text(answer.level), latency));
+      if (expected.kind != bft_conflict_pkg::OutNack || answer.level != lvl(expected.level)) begin
+        fail($sformatf("%s: answered %s, expected %s", what, msg_text(answer), expected.kind.name()));
+      end
+      fill_timed(latency, what, snoop != MsgInv);
+      command_expect(CmdCommit, CmdOk, 0, $sformatf("%s commit", what));
+      pull_line(line, pulled, what);
+      if (pulled != with_word(old_line, 0, value)) store_drained_again(line, old_line, value, pulled, what);
+      scripted[line] = 1'b0;
+      check_quiet(what);
+      return;
+    end
+
+    // Ack or AckData: the line is taken, with or without an abort
+    home_after_snoop(answer, snoop);
+    if (snoop == MsgInv) memory[line] = new_line;
+    carried = (answer.msg == MsgAckData) && word_of(answer.data, 0) == value;
+    if (answer.msg == MsgAckData && store_tx && carried) begin
+      fail($sformatf("%s: answer carries the speculative store 0x%0h", what, value));
+    end
+    if (answer.msg == MsgAckData && word_of(answer.data, 1) != word_of(old_line, 1)) begin
+      fail($sformatf("%s: answer word 1 0x%0h, expected 0x%0h", what, word_of(answer.data, 1),
+                     word_of(old_line, 1)));
+    end
+    if (answer.msg == MsgAckData && answer.state != MesiM) begin
+      fail($sformatf("%s: AckData of a granted line in state %s, expected M", what, answer.state.name()));
+    end
+    scripted[line] = 1'b0;
+    wait_restart(80, aborted, cause);
+    note($sformatf("%s: Grant in cycle %0d, CompAck in %0d, SNP in %0d, %s %s after %0d cycles, abort %0b %s, store %s",
+                   what, dat_first_accept[line], granted, accepted, answer.msg.name(), answer.state.name(),
+                   latency, aborted, cause.name(), carried ? "carried" : "not carried"));
+
+    if (aborted) begin
+      if (expected.kind != bft_conflict_pkg::OutAbort) begin
+        fail($sformatf("%s: aborted with %s, the requester loses", what, cause.name()));
+      end else if (cause != expected.cause) begin
+        fail($sformatf("%s: abort cause %s, expected %s", what, cause.name(), expected.cause.name()));
+      end
+      fill_timed(latency, what, snoop != MsgInv);
+    end else if (read_first) begin
+      cmd_rsp_t rsp;
+      fail($sformatf("%s: read-set line answered %s without an abort", what, answer.msg.name()));
+      command(CmdCommit, rsp);
+      return;
+    end else begin
+      fill_quiet++;
+      command_expect(CmdCommit, CmdOk, 0, $sformatf("%s commit", what));
+    end
+    drain_wait(150);
+    asked = permission_sent(line, accepted);
+
+    if (!store_tx) begin
+      // A plain store is kept: in the answer or after its drain asks again
+      if (!carried) begin
+        if (!asked) begin
+          fail($sformatf("%s: plain store 0x%0h lost, not in the answer and never requested again", what, value));
+        end else begin
+          pull_line(line, pulled, what);
+          if (word_of(pulled, 0) != value) fail($sformatf("%s: store lost, home gets 0x%0h", what, word_of(pulled, 0)));
+        end
+      end
+    end else if (!aborted) begin
+      // The store of the running transaction needs permission again
+      if (!asked) fail($sformatf("%s: committed into a line given away, without a new request", what));
+      else begin
+        pull_line(line, pulled, what);
+        if (word_of(pulled, 0) != value) fail($sformatf("%s: committed store missing, home gets 0x%0h", what, word_of(pulled, 0)));
+      end
+    end else begin
+      load_expect(word_at(line, 0), 1'b0, word_of(memory_of(line), 0), $sformatf("%s plain load after the abort", what));
+      load_expect(word_at(line, 1), 1'b0, word_of(memory_of(line), 1), $sformatf("%s plain load after the abort", what));
+      if (deep && snoop == MsgFwdGetS) fill_after_abort(line, value, what);
+    end
+    check_quiet(what);
+  endtask
+
+  // A pull that meets the queued fill of a plain drain may cancel it and take
+  // the L2 copy. The store must then come back through a new request of this
+  // core, so the home serves it and pulls the line once more.
+  task automatic store_drained_again(line_addr_t line, line_data_t old_line, word_t value,
+                                     line_data_t pulled, string what);
+    message_t   m;
+    line_data_t again;
+
+    if (pulled != old_line) begin
+      fail($sformatf("%s: pulled line word 0 0x%0h word 1 0x%0h, expected 0x%0h or the L2 copy 0x%0h, word 1 0x%0h",
+                     what, word_of(pulled, 0), word_of(pulled, 1), value, word_of(old_line, 0),
+                     word_of(old_line, 1)));
+      return;
+    end
+    note($sformatf("%s: pull answered from the L2 copy, store expected in a new request", what));
+
+    expect_req(line, m);
+    if (!(m.msg inside {MsgGetX, MsgUpgrade}) || m.tx || m.level != '0) begin
+      fail($sformatf("%s: store drained again with %s, expected a plain GetX or Upgrade", what, msg_text(m)));
+      return;
+    end
+    serve_auto(m);
+    wait_compack(line);
+
+    pull_line(line, again, what);
+    if (again != with_word(old_line, 0, value)) begin
+      fail($sformatf("%s: line pulled after the new request word 0 0x%0h word 1 0x%0h, expected 0x%0h 0x%0h",
+                     what, word_of(again, 0), word_of(again, 1), value, word_of(old_line, 1)));
+    end
+  endtask
+
+  // After an aborting FwdGetS the line is shared and holds the value before
+  // the transaction. A plain store needs an Upgrade, and a forward in the next
+  // transaction finds no conflict and no speculative data.
+  task automatic fill_after_abort(line_addr_t line, word_t value, string what);
+    word_t        plain    = {16'h6F12, 48'h0000_0000_0033};
+    line_data_t   old_line = memory_of(line);
+    message_t     answer;
+    int           latency;
+    int           since    = cycle;
+    bit           aborted;
+    abort_cause_e cause;
+
+    if (req_log.size() > 0) since = req_log[req_log.size() - 1].cycle + 1;
+    store(word_at(line, 3), plain, 1'b0);
+    drain_wait(100);
+    if (!permission_sent(line, since)) fail($sformatf("%s: plain store after the abort wrote without a request", what));
+
+    command_expect(CmdBegin, CmdOk, 1, "next begin");
+    snoop_and_answer(MsgFwdGetX, line, LowerId, '0, 1'b1, answer, latency);
+    if (answer.msg != MsgAckData) begin
+      fail($sformatf("%s: next transaction answered %s", what, msg_text(answer)));
+    end else begin
+      if (word_of(answer.data, 0) == value) fail($sformatf("%s: speculative store visible after the abort", what));
+      if (answer.data != with_word(old_line, 3, plain)) begin
+        fail($sformatf("%s: forward after the abort word 0 0x%0h word 3 0x%0h, expected 0x%0h 0x%0h", what,
+                       word_of(answer.data, 0), word_of(answer.data, 3), word_of(old_line, 0), plain));
+      end
+    end
+    wait_restart(40, aborted, cause);
+    if (aborted) fail($sformatf("%s: line conflicts in the next transaction, cause %s", what, cause.name()));
+    else command_expect(CmdCommit, CmdOk, 0, "next commit");
+  endtask
+
+  task automatic granted_fill_test(msg_e snoop, bit read_first, logic store_tx, bit deep, int tag_base);
+    requester_t who [$];
+    int         tag = tag_base;
+    fill_policy();
+    fill_requesters(who);
+    foreach (who[i]) begin
+      if (deep && fill_decision(who[i]).kind != bft_conflict_pkg::OutAbort) continue;
+      for (int offset = 0; offset <= 20; offset++) begin
+        granted_fill_round(snoop, read_first, store_tx, deep, who[i], offset, tag, tag % 16);
+        tag++;
+      end
+    end
+    fill_summary(test_name);
+  endtask
+
+  // ===========================================================================
+  // FR-2 transactional load fill and an Inv
+  // ===========================================================================
+
+  // The line is absent from the L1 and its fill is on the way: from the home,
+  // the Inv following the CompAck, or from the L2, the Inv around the load.
+  // An Inv answered Ack without an abort must leave the load with the new
+  // value, never with the one the writer replaced.
+  task automatic fr2_round(bit from_l2, requester_t who, int offset, int tag);
+    line_addr_t                 line     = line_at(tag, 5 + 4 * (tag % 3));
+    line_data_t                 old_line = memory_of(line);
+    line_data_t                 new_line = pattern(line, 9);
+    string                      what     = $sformatf("%s %s offset %0d", from_l2 ? "L2 fill" : "home fill",
+                                                     who_text(who), offset);
+    bft_conflict_pkg::outcome_t expected = fill_decision(who);
+    message_t                   m;
+    message_t                   answer;
+    int                         id;
+    int                         number;
+    int                         accepted;
+    int                         latency;
+    word_t                      data;
+    ld_status_e                 status;
+    bit                         aborted;
+    abort_cause_e               cause;
+    bit                         fetched;
+
+    if (from_l2) begin
+      gets_state[line] = MesiS;
+      fetch_line(line, "shared copy");
+      for (int k = 0; k < 8; k++) begin
+        line_addr_t filler = line_at(3000 + 8 * tag + k, k % 2 == 0 ? 1 + 4 * (tag % 3) : 13);
+        if (line_at(tag, 5 + 4 * (tag % 3)) == filler) continue;
+        load_expect(word_at(filler, 0), 1'b0, word_of(memory_of(filler), 0), "filler");
+      end
+    end
+    gets_state[line] = MesiS;
+    scripted[line]   = 1'b1;
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+
+    if (from_l2) begin
+      fork
+        begin
+          if (offset > 0) tick(offset);
+          issue_load(0, word_at(line, 1), 1'b1, id);
+        end
+        begin
+          if (offset < 0) tick(-offset);
+          number = send_snp(MsgInv, line, who.id, '0, who.tx);
+        end
+      join
+    end else begin
+      issue_load(0, word_at(line, 1), 1'b1, id);
+      expect_req(line, m);
+      if (m.msg != MsgGetS || !m.tx) fail($sformatf("%s: transactional miss sent %s", what, msg_text(m)));
+      dir_sharer[line] = 1'b1;
+      send_data(line, MesiS, old_line);
+      wait_compack(line);
+      tick(offset);
+      number = send_snp(MsgInv, line, who.id, '0, who.tx);
+    end
+    wait_snp_accepted(number, accepted);
+    expect_rsp(line, answer);
+    latency = answer.cycle - accepted;
+    if (answer.msg == MsgAck) begin
+      home_after_snoop(answer, MsgInv);
+      memory[line] = new_line;
+    end
+    gets_state.delete(line);
+    scripted[line] = 1'b0;
+    serve_scripted(1);
+
+    wait_load(0, id, data, status);
+    wait_restart(80, aborted, cause);
+    fetched = request_sent(line, MsgGetS, accepted);
+    note($sformatf("%s: Inv answered %s after %0d cycles, load %s 0x%0h, abort %0b %s, fetched again %0b",
+                   what, answer.msg.name(), latency, status.name(), data, aborted, cause.name(), fetched));
+
+    if (answer.msg == MsgNack) begin
+      fill_conflicts++;
+      if (expected.kind != bft_conflict_pkg::OutNack || answer.level != lvl(expected.level)) begin
+        fail($sformatf("%s: answered %s, expected %s", what, msg_text(answer), expected.kind.name()));
+      end
+      if (status != LdOk || data != word_of(old_line, 1)) fail($sformatf("%s: load after the Nack 0x%0h", what, data));
+      command_expect(CmdCommit, CmdOk, 0, "commit");
+    end else if (aborted) begin
+      fill_conflicts++;
+      if (expected.kind != bft_conflict_pkg::OutAbort || cause != expected.cause) begin
+        fail($sformatf("%s: abort cause %s, expected %s", what, cause.name(), expected.kind.name()));
+      end
+    end else begin
+      fill_quiet++;
+      if (status != LdOk) fail($sformatf("%s: load answered LdAborted without an abort", what));
+      else if (data != word_of(new_line, 1)) begin
+        fail($sformatf("%s: Inv acknowledged, load kept 0x%0h, the writer stored 0x%0h", what, data,
+                       word_of(new_line, 1)));
+      end
+      command_expect(CmdCommit, CmdOk, 0, "commit");
+    end
+    load_expect(word_at(line, 1), 1'b0, word_of(memory_of(line), 1), $sformatf("%s plain load", what));
+    check_quiet(what);
+  endtask
+
+  task automatic fr2_tx_load_inv();
+    requester_t who [$];
+    int         tag = 2400;
+    fill_policy();
+    fill_requesters(who);
+    foreach (who[i]) begin
+      for (int offset = 0; offset <= 8; offset++) fr2_round(1'b0, who[i], offset, tag++);
+      for (int offset = -16; offset <= 3; offset++) fr2_round(1'b1, who[i], offset, tag++);
+    end
+    fill_summary(test_name);
+  endtask
+
+  // ===========================================================================
+  // FR-3 FwdGetS of a line whose fill waits behind a fill of its victim taker
+  // ===========================================================================
+
+  // Seven lines of the L1 set hold W, so a fill of Z into the set must take
+  // the eighth way, line X. X is shared, its plain store is granted just
+  // before or after the Data of Z, and a plain FwdGetS of X follows the
+  // CompAck. Every answer, load and the store must come through.
+  task automatic fr3_round(int gap, int offset, int round);
+    line_addr_t   written [7];
+    line_addr_t   line  = line_at(3200 + 16 * round, 6);
+    line_addr_t   taker = line_at(3201 + 16 * round, 10);
+    word_t        value = {16'h6F13, 8'(round), 8'(gap + 4), 32'h0000_0001};
+    string        what  = $sformatf("gap %0d offset %0d", gap, offset);
+    message_t     m;
+    message_t     answer;
+    line_data_t   pulled;
+    int           id;
+    int           granted;
+    int           number;
+    int           accepted;
+    int           latency;
+    word_t        data;
+    ld_status_e   status;
+    bit           aborted;
+    abort_cause_e cause;
+
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    for (int k = 0; k < 7; k++) begin
+      written[k] = line_at(3202 + 16 * round + k, 2 + 4 * (k % 4));
+      store(word_at(written[k], 2), {16'h5700, 8'(round), 8'(k), 32'h0}, 1'b1);
+    end
+    drain_wait(150);
+    gets_state[line] = MesiS;
+    fetch_line(line, "shared copy");
+    gets_state.delete(line);
+    scripted[line]  = 1'b1;
+    scripted[taker] = 1'b1;
+
+    store(word_at(line, 0), value, 1'b0);
+    expect_req(line, m);
+    if (m.msg != MsgUpgrade) fail($sformatf("%s: plain store to a shared line sent %s", what, msg_text(m)));
+    issue_load(1, word_at(taker, 3), 1'b0, id);
+    expect_req(taker, m);
+    if (m.msg != MsgGetS) fail($sformatf("%s: load miss sent %s", what, msg_text(m)));
+
+    fork
+      begin
+        if (gap > 0) tick(gap);
+        send_grant(line);
+        dir_owner[line]  = 1'b1;
+        dir_sharer[line] = 1'b0;
+      end
+      begin
+        if (gap < 0) tick(-gap);
+        send_data(taker, MesiE, memory_of(taker));
+        dir_owner[taker] = 1'b1;
+      end
+    join
+    wait_compack(line);
+    granted = compack_accept[line];
+    tick(offset);
+    number = send_snp(MsgFwdGetS, line, HigherId, '0, 1'b0);
+    wait_snp_accepted(number, accepted);
+    expect_rsp(line, answer);
+    latency = answer.cycle - accepted;
+    if (answer.msg != MsgAckData) fail($sformatf("%s: FwdGetS answered %s", what, msg_text(answer)));
+    home_after_snoop(answer, MsgFwdGetS);
+    scripted[line]  = 1'b0;
+    scripted[taker] = 1'b0;
+    wait_load(1, id, data, status);
+    if (status != LdOk || data != word_of(memory_of(taker), 3)) fail($sformatf("%s: load of Z answered 0x%0h", what, data));
+    wait_compack(taker);
+    drain_wait(150);
+    wait_restart(1, aborted, cause);
+    if (aborted) fail($sformatf("%s: abort %s", what, cause.name()));
+    command_expect(CmdCommit, CmdOk, 0, "commit");
+    note($sformatf("%s: SNP %0d cycles after the CompAck, answered after %0d cycles, store %s, Z loaded in cycle %0d",
+                   what, accepted - granted, latency,
+                   word_of(answer.data, 0) == value ? "carried" : "not carried", ld_cycle[1][id]));
+
+    if (word_of(answer.data, 0) != value) begin
+      if (!permission_sent(line, accepted)) begin
+        fail($sformatf("%s: store neither answered nor requested again", what));
+      end else begin
+        pull_line(line, pulled, what);
+        if (word_of(pulled, 0) != value) fail($sformatf("%s: store lost, home gets 0x%0h", what, word_of(pulled, 0)));
+      end
+    end
+    check_quiet(what);
+  endtask
+
+  task automatic fr3_fwdgets_victim();
+    int round = 0;
+    fill_policy();
+    for (int gap = -2; gap <= 6; gap++) begin
+      for (int offset = 0; offset <= 6; offset++) fr3_round(gap, offset, round++);
+    end
+    fill_summary(test_name, 1'b0);
+  endtask
+
+  // ===========================================================================
+  // FR-4 L2 eviction of a line with a transactional drain fill queued
+  // ===========================================================================
+
+  // Line X and fifteen other lines fill one L2 set of a block fresh from
+  // reset. The other lines were written by two aborted transactions, so they
+  // left the L1 while the L2 still counts them as held there, and X left the
+  // L1 as they came in. An older plain store whose miss the home holds keeps
+  // the transactional store to X in the store buffer while its Upgrade is
+  // granted. The home then releases the older store, and the Data of a
+  // sixteenth line Y of the set follows at a range of gaps around the drain
+  // of X, which is answered from the L2 copy. An eviction of X with that fill
+  // queued must take the capacity abort, an eviction before the drain makes
+  // the drain ask the home again, and no Put may carry the speculative store.
+  task automatic fr4_round(int gap, int round);
+    int           base     = 3600 + 32 * round;
+    int           l2_set   = 5;
+    line_addr_t   line     = line_at(base, l2_set);
+    line_addr_t   third    = line_at(base + 1, l2_set);
+    line_addr_t   blocker  = line_at(base + 20, 6);
+    line_addr_t   others [15];
+    line_data_t   old_line = memory_of(line);
+    word_t        value    = {16'h6F14, 8'(round), 8'(gap), 32'h0000_0002};
+    string        what     = $sformatf("gap %0d", gap);
+    string        puts     = "";
+    message_t     m;
+    line_data_t   pulled;
+    int           id;
+    int           put_at   = -1;
+    int           first_req;
+    word_t        data;
+    ld_status_e   status;
+    bit           aborted;
+    abort_cause_e cause;
+
+    reset_block();
+    wait_ready();
+    apb_write(12'h000, {31'b0, fill_chain});
+    for (int k = 0; k < 15; k++) others[k] = line_at(base + 2 + k, l2_set);
+    gets_state[line] = MesiS;
+    fetch_line(line, "shared copy");
+    gets_state.delete(line);
+    for (int batch = 0; batch < 2; batch++) begin
+      command_expect(CmdBegin, CmdOk, 1, "batch begin");
+      for (int k = 8 * batch; k < 8 * batch + 8 && k < 15; k++) begin
+        store(word_at(others[k], 3), {16'h6F18, 8'(round), 8'(k), 32'h0}, 1'b1);
+      end
+      drain_wait(150);
+      command_expect(CmdAbort, CmdAborted, 0, "batch abort", 8'h18);
+      expect_restart(CauseExplicit, "batch abort");
+    end
+    scripted[line]    = 1'b1;
+    scripted[third]   = 1'b1;
+    scripted[blocker] = 1'b1;
+    first_req = req_log.size();
+
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    store(word_at(blocker, 0), {16'h6F17, 48'(round)}, 1'b0);
+    expect_req(blocker, m);
+    store(word_at(line, 0), value, 1'b1);
+    expect_req(line, m);
+    if (m.msg != MsgUpgrade || !m.tx) fail($sformatf("%s: transactional store sent %s", what, msg_text(m)));
+    send_grant(line);
+    dir_owner[line]  = 1'b1;
+    dir_sharer[line] = 1'b0;
+    wait_compack(line);
+    scripted[line] = 1'b0;
+    issue_load(1, word_at(third, 0), 1'b0, id);
+    expect_req(third, m);
+
+    fork
+      begin
+        send_data(blocker, MesiM, memory_of(blocker));
+        dir_owner[blocker] = 1'b1;
+      end
+      begin
+        tick(gap);
+        send_data(third, MesiE, memory_of(third));
+        dir_owner[third] = 1'b1;
+      end
+    join
+    wait_compack(blocker);
+    wait_compack(third);
+    scripted[blocker] = 1'b0;
+    scripted[third]   = 1'b0;
+    wait_restart(120, aborted, cause);
+    wait_load(1, id, data, status);
+    if (status != LdOk || data != word_of(memory_of(third), 0)) fail($sformatf("%s: load of Y answered 0x%0h", what, data));
+    drain_wait(100);
+
+    for (int i = first_req; i < req_log.size(); i++) begin
+      if (!(req_log[i].msg inside {MsgPutM, MsgPutE})) continue;
+      puts = {puts, $sformatf(" %s 0x%0h", req_log[i].msg.name(), req_log[i].addr)};
+      if (req_log[i].addr != line) continue;
+      put_at = req_log[i].cycle;
+      if (req_log[i].msg == MsgPutM && word_of(req_log[i].data, 0) == value) begin
+        fail($sformatf("%s: PutM of X carries the speculative store 0x%0h", what, value));
+      end
+    end
+    note($sformatf("%s: older store released in cycle %0d, Y Data in cycle %0d, abort %0b %s, Puts:%s",
+                   what, dat_first_accept[blocker], dat_first_accept[third], aborted, cause.name(), puts));
+
+    if (aborted) begin
+      if (cause != CauseL2Capacity) fail($sformatf("%s: abort cause %s, expected L2 capacity", what, cause.name()));
+      if (put_at >= 0) fill_conflicts++;
+      if (word_of(memory_of(line), 0) == value) fail($sformatf("%s: speculative store reached the home", what));
+      load_expect(word_at(line, 0), 1'b0, word_of(old_line, 0), $sformatf("%s plain load after the abort", what));
+    end else begin
+      if (put_at >= 0) begin
+        fr4_early++;
+        if (!permission_sent(line, put_at)) fail($sformatf("%s: X evicted with no abort and no new request for its store", what));
+      end else begin
+        fill_quiet++;
+      end
+      command_expect(CmdCommit, CmdOk, 0, "commit");
+      pull_line(line, pulled, what);
+      if (word_of(pulled, 0) != value) fail($sformatf("%s: committed store missing, home gets 0x%0h", what, word_of(pulled, 0)));
+    end
+    check_quiet(what);
+  endtask
+
+  int fr4_early;
+
+  // The L2 chooses its victim, so a sweep that never evicts X with its fill
+  // queued has not run the check and fails
+  task automatic fr4_l2_evict_capacity();
+    int round = 0;
+    fill_policy();
+    fr4_early = 0;
+    for (int gap = 14; gap <= 44; gap += 2) fr4_round(gap, round++);
+    $display("%s: X evicted with its fill queued in %0d rounds, before its drain in %0d, kept in %0d",
+             test_name, fill_conflicts, fr4_early, fill_quiet);
+    if (fill_conflicts == 0) fail("no round evicted X while its fill was queued, the capacity abort is not checked");
+  endtask
+
+  // ===========================================================================
+  // FR-5 forward around the first DAT beat of a permission fill
+  // ===========================================================================
+
+  // The line has R set and its transactional store waits for an Upgrade. The
+  // home answers with Grant or with Data, and a FwdGetX is accepted from 2
+  // cycles before to 23 cycles after the first DAT flit, which covers the
+  // L1 install of the fill. An aborting forward is run with Data only,
+  // because a Grant that follows it would find no line.
+  task automatic fr5_round(requester_t who, bit with_data, int skew, int tag);
+    line_addr_t                 line     = line_at(tag, 2 + 4 * (tag % 4));
+    line_data_t                 old_line = memory_of(line);
+    word_t                      value    = {16'h6F15, 8'(tag), 8'(skew + 4), 32'h0000_0003};
+    string                      what     = $sformatf("%s to line 0x%0h, FwdGetX from %s, skew %0d",
+                                                     with_data ? "Data" : "Grant", line, who_text(who), skew);
+    bft_conflict_pkg::outcome_t expected = fill_decision(who);
+    message_t                   m;
+    message_t                   answer;
+    line_data_t                 pulled;
+    int                         number;
+    int                         accepted;
+    int                         latency;
+    bit                         aborted;
+    abort_cause_e               cause;
+
+    gets_state[line] = MesiS;
+    fetch_line(line, "shared copy");
+    gets_state.delete(line);
+    scripted[line] = 1'b1;
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    load_expect(word_at(line, 1), 1'b1, word_of(old_line, 1), "read set");
+    store(word_at(line, 0), value, 1'b1);
+    expect_req(line, m);
+    if (m.msg != MsgUpgrade || !m.tx) fail($sformatf("%s: transactional store sent %s", what, msg_text(m)));
+    tick(4);
+
+    fork
+      begin
+        if (skew > 0) tick(skew);
+        number = send_snp(MsgFwdGetX, line, who.id, '0, who.tx);
+      end
+      begin
+        if (skew < 0) tick(-skew);
+        if (with_data) send_data(line, MesiM, old_line);
+        else send_grant(line);
+        dir_owner[line]  = 1'b1;
+        dir_sharer[line] = 1'b0;
+      end
+    join
+    wait_snp_accepted(number, accepted);
+    expect_rsp(line, answer);
+    latency = answer.cycle - accepted;
+    wait_compack(line);
+    note($sformatf("%s: first DAT flit in cycle %0d, SNP in %0d (%0d after it), %s after %0d cycles",
+                   what, dat_first_accept[line], accepted, accepted - dat_first_accept[line],
+                   answer.msg.name(), latency));
+    fill_timed(latency, what);
+
+    if (answer.msg == MsgNack) begin
+      if (expected.kind != bft_conflict_pkg::OutNack || answer.level != lvl(expected.level)) begin
+        fail($sformatf("%s: answered %s, expected %s", what, msg_text(answer), expected.kind.name()));
+      end
+      command_expect(CmdCommit, CmdOk, 0, "commit");
+      pull_line(line, pulled, what);
+      if (pulled != with_word(old_line, 0, value)) begin
+        fail($sformatf("%s: committed line word 0 0x%0h word 1 0x%0h", what, word_of(pulled, 0), word_of(pulled, 1)));
+      end
+    end else begin
+      if (answer.msg != MsgAckData) fail($sformatf("%s: forward answered %s", what, msg_text(answer)));
+      else if (answer.data != old_line) begin
+        fail($sformatf("%s: answer word 0 0x%0h word 1 0x%0h, expected the line before the transaction",
+                       what, word_of(answer.data, 0), word_of(answer.data, 1)));
+      end
+      home_after_snoop(answer, MsgFwdGetX);
+      wait_restart(80, aborted, cause);
+      if (!aborted) fail($sformatf("%s: read-set line given away without an abort", what));
+      else if (expected.kind != bft_conflict_pkg::OutAbort || cause != expected.cause) begin
+        fail($sformatf("%s: abort cause %s, expected %s", what, cause.name(), expected.kind.name()));
+      end
+      scripted[line] = 1'b0;
+      drain_wait(60);
+      load_expect(word_at(line, 0), 1'b0, word_of(old_line, 0), $sformatf("%s plain load after the abort", what));
+    end
+    scripted[line] = 1'b0;
+    check_quiet(what);
+  endtask
+
+  task automatic fr5_forward_fill_beats();
+    requester_t who [$];
+    int         tag = 4400;
+    fill_policy();
+    fill_requesters(who);
+    foreach (who[i]) begin
+      bit nack = fill_decision(who[i]).kind == bft_conflict_pkg::OutNack;
+      for (int skew = -3; skew <= 24; skew++) begin
+        fr5_round(who[i], 1'b1, skew, tag++);
+        if (nack) fr5_round(who[i], 1'b0, skew, tag++);
+      end
+    end
+    fill_summary(test_name);
+  endtask
+
+  // ===========================================================================
+  // Conflicting forward behind an Inv and three forwards
+  // ===========================================================================
+
+  // Three forwards of lines held M or E, whose answers need line reads, and
+  // an Inv of a shared line, or of a line whose fill is still on its way,
+  // are offered at one per cycle after none or two other forwards, and a
+  // conflicting forward of a read-set line follows. It must be answered
+  // within the 8-cycle limit.
+  task automatic four_locks_round(requester_t who, int inv_position, bit modified, bit inv_waits,
+                                  int lead, int round);
+    line_addr_t                 owned [5];
+    line_data_t                 value [5];
+    line_addr_t                 shared   = line_at(5000 + 8 * round + 3, 3);
+    line_addr_t                 target   = line_at(5000 + 8 * round + 4, 8 + (round % 4));
+    line_data_t                 target_value;
+    string                      what     = $sformatf("%s lead %0d Inv %0d %s%s", who_text(who), lead,
+                                                     inv_position, modified ? "M" : "E",
+                                                     inv_waits ? " fill" : "");
+    bft_conflict_pkg::outcome_t expected = fill_decision(who);
+    message_t                   m;
+    message_t                   answer;
+    int                         target_number;
+    int                         accepted;
+    int                         latency;
+    int                         id;
+    int                         next     = 0;
+    bit                         aborted;
+    abort_cause_e               cause;
+
+    for (int k = 0; k < 3 + lead; k++) begin
+      owned[k] = line_at(5000 + 8 * round + (k < 3 ? k : k + 2), 4 + k);
+      fetch_line(owned[k], "owned line");
+      value[k] = memory_of(owned[k]);
+      if (modified) begin
+        word_t stored = {16'h6F16, 8'(round), 8'(k), 32'h0000_0004};
+        store(word_at(owned[k], 0), stored, 1'b0);
+        value[k] = with_word(value[k], 0, stored);
+      end
+    end
+    fetch_line(target, "target line");
+    target_value = memory_of(target);
+    drain_wait();
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    load_expect(word_at(target, 1), 1'b1, word_of(target_value, 1), "read set");
+
+    gets_state[shared] = MesiS;
+    if (inv_waits) begin
+      scripted[shared] = 1'b1;
+      issue_load(1, word_at(shared, 0), 1'b0, id);
+      expect_req(shared, m);
+      send_data(shared, MesiS, memory_of(shared));
+      dir_sharer[shared] = 1'b1;
+      wait_compack(shared);
+      scripted[shared] = 1'b0;
+    end else begin
+      fetch_line(shared, "shared line");
+      tick(10);
+    end
+    gets_state.delete(shared);
+
+    for (int slot = 0; slot < 4 + lead; slot++) begin
+      if (slot == inv_position + lead) void'(send_snp(MsgInv, shared, HigherId, '0, 1'b0));
+      else void'(send_snp(MsgFwdGetX, owned[next++], HigherId, '0, 1'b0));
+    end
+    target_number = send_snp(MsgFwdGetX, target, who.id, '0, who.tx);
+    wait_snp_accepted(target_number, accepted);
+    expect_rsp(target, answer);
+    latency = answer.cycle - accepted;
+    fill_timed(latency, what);
+
+    if (answer.msg == MsgNack) begin
+      if (expected.kind != bft_conflict_pkg::OutNack || answer.level != lvl(expected.level)) begin
+        fail($sformatf("%s: answered %s, expected %s", what, msg_text(answer), expected.kind.name()));
+      end
+    end else begin
+      if (answer.msg != MsgAckData || answer.data != target_value) begin
+        fail($sformatf("%s: aborting forward answered %s word 1 0x%0h", what, msg_text(answer),
+                       word_of(answer.data, 1)));
+      end
+      home_after_snoop(answer, MsgFwdGetX);
+    end
+    expect_answer(shared, MsgAck, answer, $sformatf("%s Inv", what));
+    home_after_snoop(answer, MsgInv);
+    for (int k = 0; k < 3 + lead; k++) begin
+      expect_answer(owned[k], MsgAckData, answer, $sformatf("%s forward %0d", what, k));
+      if (answer.data != value[k] || answer.state != (modified ? MesiM : MesiE)) begin
+        fail($sformatf("%s: forward %0d answered %s word 0 0x%0h", what, k, msg_text(answer), word_of(answer.data, 0)));
+      end
+      home_after_snoop(answer, MsgFwdGetX);
+    end
+    if (inv_waits) begin
+      word_t      data;
+      ld_status_e status;
+      wait_load(1, id, data, status);
+      if (status != LdOk || data != word_of(pattern(shared, 0), 0)) fail($sformatf("%s: load of the Inv line", what));
+    end
+
+    wait_restart(60, aborted, cause);
+    note($sformatf("%s: conflicting forward answered after %0d cycles, abort %0b %s", what, latency, aborted,
+                   cause.name()));
+    if (expected.kind == bft_conflict_pkg::OutNack) begin
+      if (aborted) fail($sformatf("%s: abort %s after a Nack", what, cause.name()));
+      else command_expect(CmdCommit, CmdOk, 0, "commit");
+    end else if (!aborted || cause != expected.cause) begin
+      fail($sformatf("%s: abort %0b cause %s, expected %s", what, aborted, cause.name(), expected.cause.name()));
+    end
+    check_quiet(what);
+  endtask
+
+  task automatic fill_four_locks();
+    requester_t who [$];
+    int         round = 0;
+    fill_policy();
+    fill_requesters(who);
+    foreach (who[i]) begin
+      if (!who[i].tx && fill_chain) continue;
+      for (int lead = 0; lead <= 2; lead += 2) begin
+        for (int position = 0; position < 4; position++) begin
+          for (int kind = 0; kind < 4; kind++) begin
+            four_locks_round(who[i], position, kind[0], kind[1], lead, round++);
+          end
+        end
+      end
+    end
+    fill_summary(test_name);
+  endtask
