@@ -16,7 +16,8 @@ PARAMS_full   := -GL1Sets=128 -GL2Sets=1024
 PARAMS_layout := -GL1Sets=32 -GL2Sets=128
 PARAMS_tb     := -GL1Sets=4 -GL2Sets=16
 
-.PHONY: all lint test elab coverage synth model formal mutants regs tools-check clean
+.PHONY: all lint test elab coverage synth pnr eq-pnr gls gls-x gls-top gls-models model formal mutants regs \
+        tools-check clean eq-unit eq-split
 
 all: lint test elab
 
@@ -89,6 +90,113 @@ synth: tools-check
 	python3 syn/report.py $(addprefix $(BUILD)/synth/,$(SYNTH_SIZES))
 
 # -----------------------------------------------------------------------------
+# Gate-level simulation (outside CI): the layout netlist of make synth on the
+# RAM macro models and the ASAP7 RVT cell models, from unknown state
+# -----------------------------------------------------------------------------
+
+GLS_NETLIST := $(BUILD)/synth/layout/bft_top.v
+GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MODELS   = $(sort $(wildcard $(GLS_CELLS)/asap7sc7p5t_*_RVT_*.v)) $(GLS_CELLS)/empty.v
+GLS_SOURCES := $(shell find rtl -type f \( -name '*.sv' -o -name '*.f' \) ! -name '*_chk.*') \
+               tools/synth.tcl syn/bft_top.sdc
+
+# A netlist older than any source is synthesized again, at the layout size alone
+$(GLS_NETLIST): $(GLS_SOURCES) | tools-check
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "missing ASAP7 platform under FLOW_HOME"; exit 1; }
+	@echo "synth layout"
+	@rm -rf $(@D); mkdir -p $(@D)
+	@$(call SYNTH_CMD,$(word 1,$(SYNTH_SETS_layout)),$(word 2,$(SYNTH_SETS_layout)),$(@D)) \
+	  > $(@D)/synth.log 2>&1 || { tail -40 $(@D)/synth.log; rm -f $@; exit 1; }
+
+# $(1): name, $(2): RTL or netlist sources, $(3): top, $(4): plusargs
+define GLS_RUN
+	@mkdir -p $(BUILD)/gls
+	@echo "gls $(1)"; start=$$SECONDS; \
+	  $(call GLS_CMD,$(2),$(3),$(4)) > $(BUILD)/gls/$(1).log 2>&1 \
+	  || { tail -30 $(BUILD)/gls/$(1).log; echo "gls $(1) failed"; exit 1; }; \
+	  grep -q "^TEST PASSED" $(BUILD)/gls/$(1).log || { echo "gls $(1): no TEST PASSED"; exit 1; }; \
+	  echo "gls $(1) passed in $$((SECONDS - start)) s"
+endef
+
+# The fabric messages of the trace must match the RTL's, cycle by cycle
+# $(1): RTL run, $(2): netlist run
+define GLS_COMPARE
+	@pattern='^\[[0-9]+\] [a-z0-9_]+: (REQ|RSP) '; \
+	  count=$$(grep -cE "$$pattern" $(BUILD)/gls/$(1).log) || { echo "gls $(1): no fabric trace"; exit 1; }; \
+	  diff <(grep -E "$$pattern" $(BUILD)/gls/$(1).log) <(grep -E "$$pattern" $(BUILD)/gls/$(2).log) \
+	    > $(BUILD)/gls/$(2).diff || { head -20 $(BUILD)/gls/$(2).diff; echo "gls $(2): fabric trace differs from $(1)"; exit 1; }; \
+	  echo "gls $(2): $$count fabric messages, each in the cycle of $(1)"
+endef
+
+GLS_NETLIST_SOURCES = $(GLS_NETLIST) $(GLS_MODELS)
+GLS_TOP_TEST       ?= hot_counter
+
+gls-models:
+	@for group in AO INVBUF OA SEQ SIMPLE; do \
+	  ls $(GLS_CELLS)/asap7sc7p5t_$${group}_RVT_*.v > /dev/null 2>&1 \
+	  || { echo "missing $$group RVT cell models under $(GLS_CELLS)"; exit 1; }; done
+	@test -f $(GLS_CELLS)/empty.v || { echo "missing $(GLS_CELLS)/empty.v"; exit 1; }
+
+# DR-1 on the RTL at layout size and on the netlist
+gls: $(GLS_NETLIST) gls-models
+	$(call GLS_RUN,rtl_dr1,-f dv/directed/tb_directed_layout.f,tb_directed,+test=dr1_committed_increment +trace)
+	$(call GLS_RUN,netlist_dr1,-f dv/directed/tb_directed_netlist.f $(GLS_NETLIST_SOURCES),tb_directed,+test=dr1_committed_increment +trace)
+	$(call GLS_COMPARE,rtl_dr1,netlist_dr1)
+
+# A top-level test of sixteen subsystems on the RTL at layout size and on
+# sixteen copies of the netlist
+gls-top: $(GLS_NETLIST) gls-models
+	$(call GLS_RUN,rtl_top_$(GLS_TOP_TEST),-f dv/top/tb_top_layout.f,tb_top,+test=$(GLS_TOP_TEST) +seed=1)
+	$(call GLS_RUN,netlist_top_$(GLS_TOP_TEST),-f dv/top/tb_top_netlist.f $(GLS_NETLIST_SOURCES),tb_top,+test=$(GLS_TOP_TEST) +seed=1)
+
+# Handshake outputs known in every cycle: 300 idle cycles, then registers and DR-1
+gls-x: $(GLS_NETLIST) gls-models
+	$(call GLS_RUN,rtl_xstart,-f dv/directed/tb_directed_layout.f,tb_directed,+test=xstart +trace)
+	$(call GLS_RUN,netlist_xstart,-f dv/directed/tb_directed_netlist.f $(GLS_NETLIST_SOURCES),tb_directed,+test=xstart +trace)
+	@grep "control outputs checked" $(BUILD)/gls/netlist_xstart.log \
+	  || { echo "gls netlist_xstart: the check of the outputs did not run"; exit 1; }
+	$(call GLS_COMPARE,rtl_xstart,netlist_xstart)
+# Place and route of the layout build (outside CI): synthesis with stages, then
+# the OpenROAD flow from floorplan to GDS at the WC and BC corners
+# -----------------------------------------------------------------------------
+
+PNR_DIR     := $(BUILD)/pnr
+PNR_WORK    := $(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_WORK)/results/asap7/bft_top/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/bft_top/base
+PNR_LOGS    := $(PNR_WORK)/logs/asap7/bft_top/base
+PNR_NETLIST := $(PNR_DIR)/synth/bft_top.v
+
+# The second flow call must not synthesize again, so make takes the copied
+# netlist and constraints as they are
+PNR_KEEP    := -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc
+
+pnr: tools-check
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "missing ASAP7 platform under FLOW_HOME"; exit 1; }
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)/synth
+	@date +%s > $(PNR_DIR)/start
+	@echo "pnr synthesis"
+	@$(call PNR_SYNTH_CMD,$(word 1,$(SYNTH_SETS_layout)),$(word 2,$(SYNTH_SETS_layout)),$(PNR_DIR)/synth,$(PNR_DIR)/synth/stages) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@echo "pnr flow (log in $(PNR_DIR)/flow.log)"
+	@$(call PNR_FLOW_CMD,$(PNR_WORK),$(PNR_NETLIST),synth) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
+	@$(call PNR_FLOW_CMD,$(PNR_WORK),$(PNR_NETLIST),finish,$(PNR_KEEP)) >> $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
+	@echo "pnr took $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start) )) s"
+	python3 syn/pnr_report.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed netlist of make pnr with the RTL (outside CI)
+# -----------------------------------------------------------------------------
+
+eq-pnr: tools-check
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "eq-pnr needs the routed netlist of make pnr"; exit 1; }
+	@date +%s > $(PNR_DIR)/eq_start
+	$(call EQ_PNR_CMD,$(BUILD)/eq/pnr,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,-f rtl/bft_top.f $(PARAMS_layout))
+	@echo "eq-pnr took $$(( $$(date +%s) - $$(cat $(PNR_DIR)/eq_start) )) s"
+
+# -----------------------------------------------------------------------------
 # Formal proofs: every SymbiYosys job under formal/ must pass
 # -----------------------------------------------------------------------------
 
@@ -139,7 +247,8 @@ MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
 MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
                             -e 's/L2Sets     : 1;/L2Sets     : 2;/' \
                             -e 's/L2Ways     : 2;/L2Ways     : 1;/' \
-                            -e 's/PlainOthers : true;/PlainOthers : false;/'
+                            -e 's/PlainOthers : true;/PlainOthers : false;/' \
+                            -e 's/L1Ways     : 1;/L1Ways     : 2;/'
 MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \
@@ -155,11 +264,32 @@ model:
 	  rumur --threads $(MODEL_THREADS) $(BUILD)/model/$(name).m -o $(BUILD)/model/$(name).c \
 	    && cc -O2 -mcx16 -o $(BUILD)/model/$(name) $(BUILD)/model/$(name).c -lpthread \
 	    || { echo "model $(name) did not build"; exit 1; }; \
-	  ( ulimit -t $(MODEL_LIMIT); $(BUILD)/model/$(name) ) > $(BUILD)/model/$(name).log 2>&1 \
+	  ( ulimit -t $(MODEL_LIMIT); TIMEFORMAT="cpu %U s"; time $(BUILD)/model/$(name) ) \
+	    > $(BUILD)/model/$(name).log 2>&1 \
 	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or used more than $(MODEL_LIMIT) s of CPU"; exit 1; }; \
 	  grep -q "No error found" $(BUILD)/model/$(name).log \
 	    || { echo "model $(name) gave no result"; exit 1; }; \
-	  tail -2 $(BUILD)/model/$(name).log;)
+	  grep "rules fired" $(BUILD)/model/$(name).log | tail -1; grep "^cpu " $(BUILD)/model/$(name).log;)
+
+# -----------------------------------------------------------------------------
+# Equivalence of one unit with an earlier revision (outside CI), for changes
+# that must keep the logic, such as a split into modules:
+#   make eq-unit UNIT=bft_snoop BASE=<revision> [EQ_PARAMS="-G L1Sets=32 ..."]
+# -----------------------------------------------------------------------------
+
+EQ_PARAMS ?=
+
+eq-unit: tools-check
+	@test -n "$(UNIT)" -a -n "$(BASE)" || { echo "eq-unit needs UNIT and BASE"; exit 1; }
+	$(call EQ_UNIT_CMD,$(UNIT),$(BASE),$(BUILD)/eq/$(UNIT),-f rtl/bft_top.f $(EQ_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Equivalence of the L1 and L2 pipeline splits with eqy (outside CI), at the
+# layout size with the RAM macros as black boxes
+# -----------------------------------------------------------------------------
+
+eq-split:
+	formal/eq/run_split.sh
 
 # -----------------------------------------------------------------------------
 # Register header

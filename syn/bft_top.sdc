@@ -47,6 +47,9 @@ set_max_transition 320 [current_design]
 # -----------------------------------------------------------------------------
 
 # The reset tree is built during placement, so before it the reset net is one
-# unbuffered wire to every register. Recovery and removal at the asynchronous
-# reset pins are timed after placement, when the tree exists.
-set_false_path -to [all_registers -async_pins]
+# unbuffered wire to every register. Synthesis sets sdc_stage and leaves the
+# asynchronous reset pins untimed. Every later step reads these constraints
+# without it and times recovery and removal there.
+if {[info exists ::sdc_stage] && $::sdc_stage eq "synthesis"} {
+  set_false_path -to [all_registers -async_pins]
+}

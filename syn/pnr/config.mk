@@ -1,0 +1,56 @@
+# =============================================================================
+# config.mk : layout build of bft_top on ASAP7
+# =============================================================================
+
+PROJECT_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export DESIGN_NAME         = bft_top
+export DESIGN_NICKNAME     = bft_top
+export PLATFORM            = asap7
+
+# The synthesized netlist comes from make pnr, which passes its path
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/pnr/synth/bft_top.v
+export SDC_FILE            = $(PROJECT_DIR)/syn/bft_top.sdc
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+         fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
+         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY     = fake.*
+
+# The RAM wrappers size their macro choice with this halo
+export MACRO_PLACE_HALO    = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr/corner_report.tcl
