@@ -153,11 +153,12 @@ writes the store into the beat that holds its word. The line is installed in
 M, with W set for a transactional store. No clean-copy push is needed first,
 because the L2 still holds the data of the fill. One cycle later the drain reports the
 entry written, the store buffer marks it done and steps over it when it
-resumes, and the drain stops answering later drains retry. A snoop that
-follows the CompAck therefore finds the store in the line, without any hold
-on the probe port. The first install of the line after the miss ends the
-offer. If that fill brings S, or the transaction of a transactional store has
-ended, the store is not written and the entry is resent after the wake. A
+resumes, and the drain stops answering later drains retry. The CompAck of a
+Data or Grant waits for this install (Section 6), so a snoop sent after it
+finds the store in the line. The first fill of the line to end after the
+miss ends the offer, installed or cancelled. If that fill brings S, a snoop
+has cancelled it, or the transaction of a transactional store has ended, the
+store is not written and the entry is resent after the wake. A
 transactional store written into a beat before or with an abort leaves its
 line in M for the install cycle only. The line is invalidated in the next
 cycle, while loads, drains and looks of it still wait for the fill.
@@ -189,14 +190,25 @@ transaction takes an L1 capacity abort, and the fill waits for the abort to
 clear the W lines. A valid victim is handed to the L2 with its state, R of the
 current transaction, the transaction's epoch and the data when M. It stays in
 the L1, marked as leaving and visible to probes, until the L2 takes it. The
-beats are then written, and tags and state with the last beat.
+beats are then written, and tags and state with the second write. Both beats
+are in before the first write, and the beat that holds a missed drain's store
+is written second, so a first write into a held line leaves its data as it
+was. The second write, which installs the line, waits while a probe lock
+holds the line. The flag for this wait is registered from the locks and the
+looks of the cycle before, so it stays set one cycle after the lock is freed.
 
 The L1 takes the beats of one line at a time, beat 0 then beat 1, with no
 other line between them. Beat 0 of the next line is taken in the cycle the
 install is reported, so back-to-back fills without a victim are installed
 every five cycles. Beat b holds words 4b to 4b+3 of the line, and word
-w sits at bits ``[64*(w mod 4)+63:64*(w mod 4)]`` of the beat. Every fill is
-installed, so the installed flag of the fill answer is always set. The L1
+w sits at bits ``[64*(w mod 4)+63:64*(w mod 4)]`` of the beat.
+
+A probe act that takes a held line can cancel the fill of that line (Section
+6). The cancel reaches a fill already in the L1 by its line, and a fill still
+in the L2 fill queue by a flag on its beats. A cancelled fill writes no beat,
+tag or state and merges no store. It steps through to its done with the
+installed flag clear, and the L1 MSHR entry then answers its loads and wakes
+its drain as after an install. The L1
 capacity signal stays high until an abort or a commit clears the W bits. A
 probe act on a leaving line changes its state, while the victim already
 offered to the L2 keeps its payload, and the L2 orders the two.
@@ -205,24 +217,31 @@ offered to the L2 keeps its payload, and the L2 orders the two.
 --------------
 
 The snoop handler uses the probe port for snoops and for L2 evictions. A look
-takes the lowest free one of four line locks and returns, one cycle later,
-hit, way, state, R, W and the number of its lock. R includes transactional
+takes the lowest free one of eight line locks, one for each snoop entry, so no
+look waits for a lock. It returns, one cycle later, hit, way, state, R, W and
+the number of its lock. R includes transactional
 loads of the line in stages L0 and L1. While a line is locked, loads of it
 wait in their queues and drains of it wait before D1, and a drain already
-past D1 finishes before the look reads the state. An act names its lock, so
-acts may come in any order. It applies no change, an invalidation or a
-downgrade to the state at act time and frees the lock. An act is not taken in
-the second cycle of a line read.
+past D1 finishes before the look reads the state. The victim choice of a fill
+skips a way that a resolved lock holds. An act names its lock, so acts may
+come in any order. It applies no change, an invalidation or a downgrade to
+the state at act time and frees the lock. An act is not taken in the second
+cycle of a line read. The act carries the line and way of its look, so the
+line state is reached from the snoop handler's flops, and only the lock's hit
+flag is read through the lock number, beside the set decode. An act may also
+cancel the fill of its line.
 
 An act on an M line that asks for data starts a line read in its own cycle
 and is answered dirty two cycles later with beat 0, and beat 1 follows in the
 next cycle on its own output. Any other act is answered in the next cycle.
 Line reads start at most every other cycle, so the two answers never meet.
 
-The look ready depends on the look payload. It is low while the looked line
-has a fill between its first beat and its install, because the L2 cannot see
-the install. The ready outputs of the L1 rely on ``init_done`` being low
-during reset and are not reset on their own.
+The look ready depends on the look payload. It is low in the cycle in which a
+fill reads the shared tag copy, and in an install cycle of the looked set,
+whose tag write the look would miss. A look of a line with a fill on its way
+is otherwise taken, because R and W are flops and the beats change only data,
+and the install then waits for the lock. The ready outputs of the L1 rely on
+``init_done`` being low during reset and are not reset on their own.
 
 3.6 L1 MSHRs
 ------------
@@ -230,7 +249,10 @@ during reset and are not reset on their own.
 Each of the 16 entries holds one line, its request type, the merged loads
 with their forwarded bytes, an optional store drain and its retry state. Up to
 three misses per cycle (two loads and the drain) are merged into an entry of
-the same line or allocate a new one. Each entry sends one request to the L2
+the same line or allocate a new one. A load joins only a GetS entry, because
+the fill of a drain's entry may be cancelled by a snoop and its data is then
+older than the line. A load that meets a drain's entry is replayed until the
+entry frees. Each entry sends one request to the L2
 and receives two fill beats or a Nack. After the fill the entry answers its
 loads, wakes the store buffer if it held a drain, and frees.
 
@@ -285,6 +307,18 @@ unchanged meanwhile. When the transaction of a transactional load answered
 ``LdOk`` ends while its answer waits, or in the cycle it is taken, the unit
 flags the answer and the pipeline passes it on as ``LdAborted`` with zero
 data.
+
+The unit is built from the modules below. ``bft_l1_mshr`` connects the others,
+and the epoch test that they share is defined in ``bft_l1_mshr_pkg``.
+
+======================= ==========================================================
+Module                  Contents
+======================= ==========================================================
+``bft_l1_mshr``         entry state, backoff counts, release, status
+``bft_l1_mshr_merge``   hand-off merge and allocation, free entry picks
+``bft_l1_mshr_req``     request register to the L2, withdraw at a transaction end
+``bft_l1_mshr_load``    load slots, fill words, load answers
+======================= ==========================================================
 
 4. Store Buffer
 ===============
@@ -363,6 +397,35 @@ stall because they can evict or install another line of the set, which the
 writeback and lock checks in P0 do not yet see. Fills to the L1 leave
 through a four-entry fill queue outside the pipeline, so a stalled L1 fill
 never stalls the pipeline.
+
+The unit is made of the modules listed below, under ``bft_l2_pipe``, which
+holds the stage registers, the P2 answers and the inclusion probes.
+
+===================== =================================================================
+Module                Work
+===================== =================================================================
+``bft_l2_arb``        P0 candidates, hazard and lock checks, arbitration
+``bft_l2_lookup``     tag and recent-use arrays, sweep, current flags, bypass, P1 compare
+``bft_l2_victim_sel`` victim choice in P1
+``bft_l2_req_buf``    request buffer of L1 misses
+``bft_l2_update``     P2 decision and state write
+``bft_l2_data``       data arrays, beats and writeback register
+``bft_l2_fill_queue`` fill queue to the L1
+===================== =================================================================
+
+The fill queue keeps each fill visible until the L1 reports its install. An
+entry stays in the queue until its last beat is sent, and one sent register
+then holds the line until the L1 reports the fill done, which follows the
+install by a cycle. Each of these five marks carries its line, whether the
+fill is a permission fill, and the set bits that its install would write. A
+permission fill answers an L1 Upgrade, from the L2 copy or by a Grant. W is
+set for a write request of a live transaction and cleared at every commit
+and abort, and R is the L1 MSHR entry's flag for live transactional loads.
+P1 compares the line of every operation with the five marks and P2 reports
+the result with a snoop lookup, so the match adds no stage. No fill of a line
+can be queued behind a lookup of it, because the lookup holds the line. A
+snoop that takes a held line cancels its fill by line. The queue marks the
+entry, the flag travels with the beats, and a cancelled mark no longer counts.
 
 A snoop lookup locks its line in the L2 until the snoop's update pass has
 been issued, and operations on that line wait at P0. A fabric fill waits
@@ -446,7 +509,8 @@ by these reports (Section 3.6). While the pipeline holds the fill
 back, its buffer row is read again in every cycle, so RAM read data is never
 used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
-snoop handler's RSP merge and frees. A Nack of an L1 request is passed to its
+snoop handler's RSP merge, which holds it until the L1 install, and frees. A
+Nack of an L1 request is passed to its
 L1 MSHR. It is also passed to the CRU when the request came from the L1, is
 transactional, and its epoch is current and active at DAT intake, together
 with that epoch. The Nacked entry is held until the CRU has accepted the Nack,
@@ -487,6 +551,18 @@ flag of the transaction, the Nack report to the CRU and
 ``l2m_cru_nack_pending`` use this flag instead of comparing epochs, so an
 entry still open 256 epochs later cannot match again.
 
+The unit is built from the modules below. ``bft_l2_mshr`` connects the others,
+and their entry formats and index encoders are defined in ``bft_l2_mshr_pkg``.
+
+======================= ==========================================================
+Module                  Contents
+======================= ==========================================================
+``bft_l2_mshr``         request entries, allocation, line match, snoop look-up
+``bft_l2_mshr_wb``      writeback entries, line data RAM, Put read stage
+``bft_l2_mshr_msg``     REQ output register, CompAck and Nack report registers
+``bft_l2_mshr_dat``     DAT intake, fill line buffer, fill hand-off
+======================= ==========================================================
+
 6. Snoop Handler
 ================
 
@@ -506,6 +582,12 @@ S4    L1 act, conflicting forwards first, answer or data read start, L2 update
 S5    data beat 0
 S6    data beat 1
 ===== ===================================================================================
+
+The top module ``bft_snoop`` connects five modules. The entry table with S0
+and the entry updates is held in ``bft_snoop_entry``, the S1 passes and the L1
+look in ``bft_snoop_look``, the conflict decision and the L1 act in
+``bft_snoop_decide``, the answer slots and the writeback look-up in
+``bft_snoop_slot``, and the RSP answer order in ``bft_snoop_rsp``.
 
 The L1 look and the L2 lookup pass are offered together, and only when both
 are ready. The L1 and the pipeline refuse lookups of single lines (a line
@@ -529,10 +611,30 @@ others in turn. The choice is made again in every cycle, so an offer that the
 L1 does not take may change. An abort decided in a cycle has ended its
 transaction by the next one, when its act is offered.
 
-A snoop waits outside the L2 pipeline while its line is in the L1 fill queue,
-was installed by the L1 within the last 2 cycles, or sits in the writeback
-register. The last wait lasts a few cycles, because the register is loaded
-only while a writeback entry is free (Section 5.4). At each message boundary
+A snoop waits outside the L2 pipeline while its line has a fill mark that is
+not a permission fill (Section 5.1), or sits in the writeback register. The
+last wait lasts a few cycles, because the register is loaded only while a
+writeback entry is free (Section 5.4). An L2 eviction waits for every fill
+mark of its line, so it sees the set bits that the fill installed. A snoop
+passes a permission fill, because the L1 normally holds its line, and its
+decision counts the fill's set bits with R and W of the L1 look. A Nack leaves
+the fill, which installs once the act has freed the lock. Any other outcome
+takes the line: the act applies the invalidation or downgrade at once and
+cancels the fill in the L1 and in the fill queue. The store of a cancelled
+drain fill is not written, and the drain is sent again after the wake. The
+answer comes from the L2 copy, which is then final, and no lock is held
+across an L1 install. A snoop whose look found the line absent from the L1
+while a fill of it was reported is not decided. Its act frees the L1 lock
+without a change, its L2 lock falls, and it looks up again once every fill
+mark of its line is gone.
+
+A CompAck waits while its line has a fill mark, so it follows the L1 install
+of the Data or Grant. The home therefore sends the next snoop of the line
+only after the install, which has written the store of a missed drain, and
+readers cannot keep a plain store from landing. Only a drain miss answered
+from the L2 copy can be cancelled, and its store then goes to the home.
+
+At each message boundary
 on RSP the answers of conflicting forwards go first, then answers without
 data, then the other data answers. In the cycle before the L1 data of a
 conflicting forward arrives, no other data answer is started, so that the
@@ -661,7 +763,10 @@ Specification.
   pushes, probes and snoops of one line take effect in the order they pass it.
 - A probe is atomic against loads and drains of its line from the look to the
   act.
-- A snoop never overtakes the L1 fill of its line.
+- A snoop never overtakes the L1 fill of a line that the L1 does not hold,
+  and an L2 eviction never overtakes any L1 fill of its line. A snoop that
+  passes a permission fill decides with the fill's set bits and cancels the
+  fill unless it answers Nack.
 - A victim stays visible to probes until the L2 has taken it.
 - A snoop decision uses the state of the cycle it is applied in, and the CRU's
   event order decides between a snoop and a commit.
@@ -700,7 +805,7 @@ L2 data (2 x 16,384 x 256)             L2 pipeline    8,388,608 1RW
 L2 current flags                       L2 pipeline    1,024     flops
 L2 request buffer (4 x 57)             L2 pipeline    228       flops
 L2 fill queue data (4 x 512)           L2 pipeline    2,048     flops
-L2 fill queue heads (4 x 48)           L2 pipeline    192       flops
+L2 fill queue heads (4 x 49)           L2 pipeline    196       flops
 L2 writeback register                  L2 pipeline    555       flops
 L2 MSHR line buffers (32 x 512)        L2 MSHRs       16,384    1R1W, mask
 L2 MSHR request entries (32 x 59)      L2 MSHRs       1,888     flops

@@ -14,7 +14,10 @@ architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
 which were fixed in the contracts and in the Interface Specification.
 Faults and missing behaviour found later, by reading the RTL or by the tests,
-are kept as WR rows once a test had failed on them before the fix.
+are kept as WR rows once a test had failed on them before the fix. A review
+of the rule that decides a snoop of a held line without waiting for its
+granted fill found the cases of the FR rows, which were fixed in that rule
+before it was built.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -404,6 +407,74 @@ it. A failing test is marked as such.
      - ``abort_hits_behind_fills`` (57 cycles before the fix, 4 after),
        ``abort_misses_behind_fills``, ``l1m_abort_retry``,
        ``l1m_backpressure``, formal ``l1_mshr_retry``
+   * - WR-16
+     - Under the rule of the FR rows, a plain store misses on a line that
+       other cores keep reading, and the home sends the FwdGetS of the next
+       reader right after each CompAck. The FwdGetS finds the Grant's fill not
+       yet installed, takes the line and cancels the fill with the store,
+       round after round, so the store never lands.
+     - high
+     - The snoop handler holds a CompAck while an L1 fill of its line is
+       queued or on its way, so the home sends the next snoop of the line only
+       after the install has written the store.
+     - ``l1_drain_after_grant`` (the store never landed at offset 0 before
+       the fix)
+   * - FR-1
+     - A plain store drains and misses on S line X, which the transaction
+       has read, and the L2 answers from its M copy. A FwdGetX that wins
+       aborts the transaction and is answered from the L2 copy, which lacks
+       the store. The fill then installs and writes the store, the act
+       invalidates X, and the store is lost.
+     - high
+     - Every outcome other than a Nack cancels the queued fill with its
+       store, whatever its transactional flag, and the drain is sent again,
+       so the L2 copy is final for every answer.
+     - ``l1sb_probe_fill`` (permission rounds), formal ``snoop``
+       (``no_install_after_answer``), the L1 checker
+       (``no_install_after_cancel``)
+   * - FR-2
+     - A transactional load misses on absent line X and its fill is queued.
+       An Inv decided at once sees no L1 line and no tracked bit and is
+       answered Ack. The fill then installs, sets R and returns the old
+       value.
+     - high
+     - Only a line that the L1 holds is decided at once. A snoop that finds
+       the line absent while a fill of it is reported frees its locks and
+       looks up again after the install.
+     - ``l1_pipe_probe_fill``, ``l1sb_probe_fill``, ``dr7_l2_fill_vs_inv``,
+       the snoop checker (``redo_never_answers``)
+   * - FR-3
+     - X is S in the L1 and M in the L2, with its drain fill queued behind a
+       fill of Z in the same set. A FwdGetS of X holds the L2 and L1 locks
+       while its answer waits for the install of X. The fill of Z picks X as
+       its victim and waits at the locked line, so both wait forever.
+     - high
+     - No snoop holds a line lock across an L1 install. A snoop that takes
+       the line cancels the fill and is answered from the L2 copy at once,
+       and the L1 victim choice skips a way that holds a probe lock.
+     - the L1 checker (``no_install_under_lock``, ``victim_not_locked``),
+       ``sr3_snoop_waits_fill``
+   * - FR-4
+     - A transactional store misses on S line X with R clear, and the L2
+       answers from its M copy. An L2 fill of Y evicts X, and the eviction
+       probe sees R and W clear, so there is no capacity abort. The install
+       then sets W and M, and the dirty speculative line is written back.
+     - high
+     - L2 eviction probes still wait for every L1 fill of their line, so
+       they see W and take the capacity abort.
+     - ``corner_l2_evict_rset``, the snoop checker (``no_probe_over_fill``)
+   * - FR-5
+     - A permission fill of held line X takes its first beat at cycle c and
+       installs about five cycles later. A FwdGetX accepted between c-1 and
+       c+1 finds the fill gone from the L2 queue while the L1 refuses the
+       look until the install, and the L2 holds snoops of a line installed in
+       the last 2 cycles, so its Nack leaves after 9 to 11 cycles.
+     - medium
+     - The fill's set bits stay visible to the snoop compare until the L2
+       sees the install, and a look of a held line is not refused during the
+       beats of its fill.
+     - top-level ``bank_transfer_seed2``, ``bank_transfer_seed3``,
+       ``bank_transfer_seed5``, ``bank_transfer_seed13``, ``zipf_mix``
 
 3. L2 Races
 ===========
@@ -439,3 +510,80 @@ Tracked and plain lines snooped back to back (DR-9)     ``l2s_directed``
 Reset in mid-traffic                                    ``l2s_reset``, ``l2s_directed``
 Data beats with idle cycles between them                ``l2s_beat_gaps``
 ======================================================= ======================================
+
+4. Snoops of Lines with a Granted Fill
+======================================
+
+A forward or Inv of a line that the L1 holds, while the L2 has granted it a
+permission fill that the L1 has not installed, is decided without waiting for
+the install (Interface Specification, Sections 6.6, 8.1 and 9). A Nack leaves
+the fill, and any other outcome cancels it together with its drain store. The
+faults that this change must avoid are listed in the following table. In it,
+critical marks a case that loses a store, makes a speculative store visible
+or lets a transaction commit a value another core has replaced, and high a
+hang or a missed 8-cycle target. Each test has a second line with the suffix
+``_wins`` that runs it under the requester-wins policy. The results are those
+of the simulator on the RTL before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-1
+     - A plain store drains and misses on line X, which the L1 holds S with R
+       set by the transaction, and the L2 answers the miss from its M copy. A
+       FwdGetX that wins aborts the transaction and is answered from the L2
+       copy. If the queued fill then installs and writes the store while the
+       act invalidates X, the store is lost.
+     - critical
+     - A decision other than Nack cancels the fill with its store, whatever
+       the store's flag, and the store drains again with a new request.
+     - ``fr1_plain_store_kept`` (passes under the simulator, not yet run
+       under Verilator)
+   * - FR-2
+     - A transactional load misses on line X, absent from the L1, and its
+       fill is queued. An Inv decided at once is answered Ack, and the fill
+       then installs, sets R and answers the load with the value that the
+       writer replaced, which the transaction can commit.
+     - critical
+     - Only a line that the L1 holds is decided at once. A snoop of a line
+       not held waits for the install of its fill, so it finds R set.
+     - ``fr2_tx_load_inv`` (passes)
+   * - FR-3
+     - Line X is S in the L1 and M in the L2, and the fill of its plain drain
+       miss waits behind the fill of line Z of the same set, which must take
+       X as its victim because the seven other ways hold W. A FwdGetS of X
+       that holds the line while waiting for X's fill deadlocks with Z's
+       fill.
+     - high (hang)
+     - The FwdGetS is decided at once. It is not a Nack, so it cancels X's
+       fill, and Z's fill takes X. The plain store drains again.
+     - ``fr3_fwdgets_victim`` (passes)
+   * - FR-4
+     - A transactional store misses on line X, held S with R clear, and the
+       L2 answers from its M copy. An L2 fill of line Y evicts X before the
+       L1 install. A probe decided without the W bit of the queued fill
+       evicts X with no abort, and the speculative store can reach the home.
+     - critical
+     - An L2 eviction probe still waits for the L1 install of a queued fill
+       of its line, so it sees W and takes the L2 capacity abort. No Put
+       carries the speculative store.
+     - ``fr4_l2_evict_capacity`` (failing, because no round evicted X while
+       its fill was queued, the L2 evicting X only before the drain had
+       looked it up)
+   * - FR-5
+     - A permission fill of held line X takes its first DAT flit in cycle c,
+       and a conflicting FwdGetX is accepted a few cycles before or after c.
+       Its look is refused while the fill's beats are written, or waits for
+       the install, and the answer misses the 8-cycle target.
+     - high
+     - A look of a held line is not refused during the beats of its
+       permission fill, and every snoop entry can hold a probe lock, so no
+       look waits for a free lock.
+     - ``fr5_forward_fill_beats`` (passes under the simulator, not yet run
+       under Verilator), ``fill_four_locks`` (passes)

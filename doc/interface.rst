@@ -377,7 +377,8 @@ An abort ends the transaction at the abort point. In that cycle every line
 with W set is invalidated in the L1, every R and W bit and every tracked L2
 read-set line is cleared, every transactional store still in the store buffer
 is dropped, every miss waiting for a Nack retry is cancelled, and the level is
-cleared. Fills already on their way are installed without set bits. A
+cleared. Fills already on their way are installed without set bits, except
+those that a snoop has cancelled (Section 6.6), which are not installed. A
 transactional miss that has no fabric request by the abort point may be
 dropped, and it is then never sent on REQ. Its non-transactional loads and
 drain are requested again. The abort point is not visible at the ports.
@@ -540,7 +541,8 @@ The block obeys the following rules on the fabric.
   cycle the request is sent until it has received a Nack or has sent the
   CompAck for its Data or Grant.
 - It sends CompAck after every Data and Grant, once the line has been
-  installed, and never after a Nack.
+  installed, and never after a Nack. For a miss of the L1 this is the L1
+  install, so the next SNP message of the line meets the installed line.
 - It sends PutM for an evicted line held in M and PutE for one held in E. It
   evicts lines held in S without a message. A writeback keeps its data until
   PutAck, and a forward that meets it is answered from that data. A writeback
@@ -581,7 +583,7 @@ FwdGetS, line held E or M          AckData, current line  S in both caches
 FwdGetX, line held E or M          AckData, current line  invalid in both caches
 Forward, line in writeback buffer  AckData, buffered line writeback continues
 Inv, line in writeback buffer      Ack                    writeback continues
-Abort, line had W set              as above, data from    as above
+Abort, W set in line or fill       as above, data from    as above
                                    the L2 copy
 Abort, any other line              as above, L1 data if M as above
 ================================== ====================== ==================================
@@ -589,6 +591,19 @@ Abort, any other line              as above, L1 data if M as above
 The current line is the L1 copy when the L1 holds it in M, otherwise the L2
 copy. The L2 copy of a line with W set is the value before the transaction,
 because such a line is pushed to the L2 before its first transactional write.
+
+A forward or an Inv may find a line that the L1 holds while the L2 has
+already granted it a permission fill that the L1 has not yet installed. Such
+a fill answers an Upgrade with Grant, or answers a drain miss from the L2's
+own copy. The snoop does not wait for the install. Its conflict check counts
+the set bits that the fill will install (Section 8.1). A Nack leaves the
+fill, which is installed afterwards as granted. Any other outcome cancels the
+fill, which then installs neither its permission nor the store of its drain,
+whether that store is transactional or not. The answer is taken from the L2
+copy, and the line afterwards is as given in the table. The store of a
+cancelled fill drains again and sends a new request. A snoop of a line that
+the L1 does not hold waits until a fill of that line on its way has been
+installed, and is then answered as given in the table.
 
 A forward or an Inv may meet a line whose PutM or PutE waits for its PutAck,
 whether the Put has left on REQ or not. The block answers it from the
@@ -716,6 +731,11 @@ set, and loads of the line still in a load queue wait for the decision. For a
 transactional load that is accepted but not yet answered when the SNP message
 arrives, whether it counts is free. The decision uses the level, the
 transaction state and the set bits of the cycle in which it is applied.
+
+For a line that the L1 holds while a permission fill of it is granted but
+not yet installed (Section 6.6), the set bits that the fill would install
+count as set. A transactional drain store of the active transaction counts
+as W, and transactional loads waiting for the fill count as R.
 
 8.2 Levels and rank
 -------------------
@@ -848,12 +868,14 @@ Probe and load                     A probe (snoop or L2 eviction) locks the line
 Probe and store drain              A drain past its permission check writes before the probe reads the
                                    state, so the probe sees the store. A drain before its check waits and
                                    checks again after the probe. No store is lost.
-Drain miss and snoop after fill    The store of a missed drain is written into its line by the L1 install
-                                   of the Data or Grant that answers the miss, and a probe of the line
-                                   waits for that install, so a snoop sent after the CompAck sees the
-                                   store. Loads of other cores therefore cannot hold a store back. A
+Drain miss and its fill            The store of a missed drain is written into its line by the L1 install
+                                   of the Data or Grant that answers the miss, or of the fill that the L2
+                                   answers from its own copy. The CompAck of a Data or Grant follows that
+                                   install, so a snoop that the home sends after it sees the store. A
                                    transactional store whose transaction has ended by the install is not
-                                   written.
+                                   written. A snoop that cancels a fill answered from the L2 copy (Section
+                                   6.6) cancels the store with it, and the store drains again and is sent
+                                   to the home.
 Clean-copy push and snoop          The L2 accepts a push only if the line is still owned and in the L1 at
                                    its update stage. A probe cancels a pending push. The store then checks
                                    permission again, so it never writes a line another core holds.
@@ -883,9 +905,41 @@ Abort and Nack retry pending       The retry is cancelled unless the entry holds
 Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kept without permission. A
                                    Grant makes it M, Data replaces it, and a Nack invalidates it before the
                                    entry frees. Every retry then goes as GetX.
-Snoop and L1 fill of its line      The snoop waits until the fill has installed in the L1, outside the L2
-                                   pipeline, so the L1 eviction that the fill needs goes ahead. Snoops of
-                                   other lines are not held.
+Snoop and fill of a line not held  A snoop of a line that the L1 does not hold waits until a fill of that
+                                   line on its way has installed in the L1, outside the L2 pipeline, so the
+                                   L1 eviction that the fill needs goes ahead. Snoops of other lines are
+                                   not held.
+Snoop and granted Upgrade          A forward or Inv that finds a line held in the L1 whose Upgrade has
+                                   been answered by Grant, before the L1 install, is decided at once with
+                                   the set bits of the fill (Section 8.1). A Nack leaves the fill. Any other
+                                   outcome cancels it. A forward is then answered AckData M with the L2
+                                   copy and an Inv Ack, and the line afterwards is as in Section 6.6. The
+                                   drain store that asked for the Upgrade drains again and misses. A
+                                   blocking home sends no SNP message of the line between the Grant and
+                                   its CompAck, which follows the L1 install, so the ports never show this
+                                   meeting.
+Snoop and drain miss, plain store  A forward or Inv that finds a line held in the L1 whose missed drain of
+                                   a non-transactional store the L2 has answered from its own copy, but
+                                   not yet installed, is decided at once. The store adds no set bit.
+                                   A Nack leaves the fill, which writes the store at its install. Any other
+                                   outcome cancels the fill with its store. The answer carries the L2 copy
+                                   without the store, and the store drains again, so it becomes visible
+                                   after the answer.
+Snoop and drain miss, tx store     As the row above, but a store of the active transaction counts as W, so
+                                   a FwdGetS conflicts too. A Nack leaves the fill, which installs the store
+                                   with W set. A decision that aborts the transaction is the next row.
+Abort and fill with a tx store     A snoop decision that aborts the transaction cancels a granted fill that
+                                   carries a transactional drain store. The store is dropped with the
+                                   transaction, and the answer carries the L2 copy, which holds the value
+                                   before the transaction.
+Commit after a snoop decision      A Nack decided before the commit point leaves the fill, which installs
+                                   after the commit without set bits of the ended transaction. A fill
+                                   cancelled before the commit point stays cancelled. No transactional
+                                   drain store is outstanding at the commit point (Section 5.2).
+L2 eviction and a queued L1 fill   An L2 eviction of a line with an L1 fill on its way waits until the
+                                   fill has installed, so it sees the set bits that the fill installed. A
+                                   line with R or W set then causes an L2 capacity abort
+                                   (``CauseL2Capacity``).
 Conflict answer and data answers   The answer of a conflicting forward passes queued non-conflicting
                                    answers, with or without data, at the next message boundary on RSP, and
                                    its data read has the same priority, so the 8-cycle target of Section 12

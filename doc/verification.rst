@@ -50,7 +50,8 @@ Conflicts             for every SNP message that meets a read-set or write-set l
 Registers             every register value after reset, every counter at quiescence, and the
                       response of every APB transfer
 Timing                the reset window, and in every test the restart after every abort and
-                      the answer to every conflicting forward that hits in the L1
+                      the answer to every conflicting forward whose line the ports show in
+                      the L1
 ===================== ======================================================================
 
 Where the specification states that an order is free, the model accepts
@@ -111,8 +112,9 @@ Abort point         after its port event (Interface Specification, Section 4.5) 
                     restart
 Read set            certain from the ``LdOk`` response of a transactional load, possible
                     from its acceptance
-Write set           possible from the acceptance of a transactional store, never certain,
-                    because the drain is not seen at the ports
+Write set           possible from the acceptance of a transactional store. The drain is not
+                    seen at the ports, so a line is certain only after a Nack of a FwdGetS
+                    of it, which only W set gives.
 Level               a set of possible levels. A level seen in a REQ or a Nack on RSP keeps
                     only that level. For 16 cycles after a relayed Nack a REQ may still
                     show the earlier level, and a REQ may show the level that the decision
@@ -156,20 +158,54 @@ command or of the DAT flit of the aborting Nack, and for a capacity abort,
 whose event is a fill, the last DAT flit. A lost conflict is timed from its
 answer instead, which the block sends after the abort point, against the 24
 cycles that Section 4.5 gives from that point, because the snoop may wait for
-the L1 fill of its line before its decision. The first RSP flit of every
-conflicting forward is timed against the 8-cycle limit of Section 12. A forward is timed when its conflict is evident (a certain
-read-set line of a certainly active transaction, or a Nack answer) and its
-line is in the L1 (used with no fill in its L1 set since, or a write-set line
-outside the read set, which never leaves the L1). The last fill of the line
-must have arrived at least 16 cycles before the forward, because a snoop
-waits for the L1 install of a fill and is then outside the condition of the
-target. A Nack for a write-set line whose Data or Grant arrived after its
-first transactional store is not timed for 16 cycles after that arrival,
-unless the line is a certain read-set member, because its W bit may come
-from a missed drain that is written with a later L1 fill of the line
-(Section 9 of the Interface Specification), and that fill, which can follow
-an L2 hit after an ownership request, is not seen at the ports. Cycles in
-which RSP is held by backpressure are not counted.
+the L1 fill of its line before its decision.
+
+The first RSP flit of a conflicting forward is timed against the 8-cycle
+limit of Section 12 whenever the ports show its line in the L1 in the cycle
+its SNP message is accepted. Cycles in which RSP is held by backpressure are
+not counted. Every Nack is a conflict. Any other answer is one when the
+transaction is certainly active and the line a certain member, and it then
+belongs to an abort. Answers to Inv are not timed, because the target covers
+forwards only. A line held in the L1 while a granted fill of it waits for its
+install counts as held, and no time is allowed after a fill, because Section
+6.6 decides such a snoop at once.
+
+The ports do not show the L1 install of a fill. It may follow the CompAck and
+the answers of the loads that the fill serves, and an L1 fill that the L2
+answers is not seen at all. A snoop of a line that the L1 does not hold waits
+for that install, so the model takes a line to be in the L1 only from one of
+the events listed below, and only until an event that may remove it.
+
+============================== ===================================================================
+Event                          Line afterwards
+============================== ===================================================================
+Commit point                   in the L1, for every line of a transactional load answered
+                               ``LdOk`` and of a transactional store of the transaction, because
+                               Section 5.2 of the specification commits only once every request
+                               is done and every store written. A load that the store buffer may
+                               have answered alone is left out.
+Nack of a FwdGetS              in the L1, with W set until the transaction ends
+Nack of a FwdGetX or an Inv    in the L1, unless a transactional load of the line was unanswered
+                               at the acceptance of the SNP message or later, because a load in
+                               the L1 pipeline counts as R before a fill of its line is on its way
+Ack or AckData of a FwdGetX    removed
+or an Inv
+PutM or PutE of the line       removed
+Nack on DAT of a GetX or an    removed, because a Nack of an Upgrade of a lost line invalidates
+Upgrade                        it
+Restart after an abort         removed, for every line with a transactional store of the
+                               transaction
+============================== ===================================================================
+
+Lines enter an L1 set only through the loads and stores of its own core, and
+a fill evicts a line only from a full set. An L1 set that has seen at most
+eight lines of its core since reset therefore evicts nothing, and a line shown
+there stays. In a set that has seen more, a read-set line can move to the L2
+as a tracked line and be Nacked from there, so only a line with W shown by a
+Nack counts as held. A forward Nack whose line is not shown in the L1 is not
+timed. Every test prints the number of forward Nacks and how many of them were
+timed. Every L1 set of the ``random`` tests sees more than eight lines, so
+their Nacks are timed only on such a write-set line.
 
 Committed transactions are replayed in the order of their COMMIT responses.
 The response follows the commit point by a fixed delay, and a transaction
@@ -483,6 +519,62 @@ conflicting forward with a Nack after 9 and 10 cycles. They are the lines
 issues, and both pass under Verilator. The 20 seeds under both simulators were therefore not completed on
 any one revision.
 
+The conflict model was then changed to time every conflicting forward whose
+line the ports show in the L1, with no window after a fill (Section 2.3). It
+was run on the RTL of revision b4098af, under the simulator on the tests of
+the following table and under Verilator on those that use ``tb_top.f``, with
+a model built without coverage. ``layout_random`` needs a Verilator model of
+its own and was not run under Verilator. The last column gives the forward
+Nacks that the model timed and those it saw, under the simulator.
+
+========================= ========= ========= ================
+Test                      Simulator Verilator Nacks timed
+========================= ========= ========= ================
+``smoke``                 pass      pass      0 of 0
+``random_seed1``          pass      pass      0 of 5
+``random_seed2``          pass      pass      0 of 3
+``bank_transfer``         fail      fail      29 of 43
+``bank_transfer_seed2``   fail      pass      28 of 35
+``bank_transfer_seed3``   pass      fail      28 of 34
+``bank_transfer_seed5``   fail      fail      36 of 48
+``bank_transfer_seed6``   pass      fail      18 of 25
+``bank_transfer_seed12``  fail      fail      25 of 28
+``bank_transfer_seed13``  pass      fail      38 of 46
+``zipf_mix``              fail      fail      17 of 23
+``zipf_mix_seed2``        pass      fail      11 of 18
+``zipf_mix_seed3``        fail      fail      13 of 15
+``hot_counter``           pass      pass      0 of 2
+``contention``            pass      pass      0 of 2
+``snoop_latency``         pass      pass      161 of 169
+``layout_random``         pass      not run   0 of 1
+========================= ========= ========= ================
+
+Every failure is a Nack later than 8 cycles to a forward of a line held in
+the L1, accepted 11 to 42 cycles after the Grant of an Upgrade of that line,
+and each failing test is listed in the known issues. A Verilator run stops at
+its first error, so only the first late Nack of each test is known there.
+The other 19 lines of ``tests.list`` that use ``tb_top.f`` were run under
+Verilator on the same model and all passed. They were not run under the
+simulator, and ``layout_smoke`` and ``layout_random_seed13`` were not run.
+On the RTL of revision 9969934, which splits the units into modules,
+``bank_transfer``, ``zipf_mix`` and ``snoop_latency`` were run again under
+the simulator and gave the same late Nacks and counts.
+
+After the change that decides a snoop of a held line without waiting for its
+granted fill (RTL of revision 4003d2f), the ten failing tests of the table
+passed under both simulators, with the worst Nack after 6 cycles, each run on
+its own through the test runner.
+
+A 20-seed sweep of the ten default tests of ``sweep_seeds.py`` under both
+simulators was started on that RTL. It was stopped after two runs, to leave
+the machine to the last check of the revision before it landed. Both runs
+(``random_seed1`` and ``reset_seed1`` at seed 1, under the simulator)
+passed. A second sweep of the same RTL, under the simulator alone with three
+runs at a time, was stopped after 34 runs: all ten tests on seeds 1 to 3, and
+``random_seed1``, ``reset_seed1``, ``bank_transfer`` and ``randinit`` on seed
+4. Every run passed. The 20 seeds under both simulators are therefore still
+not completed on any one revision, and no seed was swept under Verilator.
+
 3.3 Directed tests
 ------------------
 
@@ -490,7 +582,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 56 tests of
+offset between the two racing events over several cycles. The 84 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -543,6 +635,18 @@ Tests                                            Case
 ``abort_misses_behind_fills``                    the same with L2 misses, which must not reach
                                                  REQ after the abort
 ``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
+``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``   FwdGetX and Inv of a read-set line after the Grant
+                                                 of its Upgrade, Section 3.7
+``fill_drain_fwdgets``                           FwdGetS of a line after the Grant of its
+                                                 transactional drain miss
+``fill_abort_no_leak``                           the aborting FwdGetS of the same, then the line
+                                                 without the store and without permission
+``fill_four_locks``                              conflicting forward behind an Inv and three
+                                                 forwards
+``fr1_plain_store_kept`` to                      FR-1 to FR-5, each with a ``_wins`` line as the
+``fr5_forward_fill_beats``                       tests above
+``xstart``                                       handshake outputs known from the first reset,
+                                                 Section 3.8
 ================================================ ==================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
@@ -630,6 +734,156 @@ by loads at the end of the round. Each conflicting forward is timed from SNP
 acceptance to its first RSP flit against the 8-cycle limit. The stream comes
 from the test's own generator, so a seed gives the same stream under both
 simulators.
+
+3.7 Snoops of lines with a granted fill
+---------------------------------------
+
+These tests cover Section 4 of the design review. Each runs under the
+chain-level policy, and its ``_wins`` line sets ``CTRL.policy`` to 0 over APB
+before the first BEGIN. The requesters of each round are listed below. The
+expected decision of each comes from the receiver rules of the conflict model
+(``dv/model/bft_conflict_pkg.sv``), for a receiver without a level.
+
+=================== ================================== =================================
+Requester           Chain-level policy                 Requester-wins policy
+=================== ================================== =================================
+core 9, tx          Nack at level 32 (case 1)          abort, ``CauseConflictTx``
+core 2, tx          abort, ``CauseConflictTx``         not used
+core 9, plain       abort, ``CauseConflictNtx``        abort, ``CauseConflictNtx``
+=================== ================================== =================================
+
+In ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``, ``fill_drain_fwdgets``,
+``fill_abort_no_leak`` and ``fr1_plain_store_kept`` a round takes a fresh line
+in S and starts a transaction. The transaction reads the line first, except in
+the two FwdGetS tests, and then stores to it, transactionally except in
+``fr1``, so the block sends an Upgrade, which the test answers with Grant. The
+snoop follows the CompAck, as a blocking home sends it, 2 to 22 cycles later,
+so the rounds cover a snoop before the drain has looked the line up, while its
+fill is queued, and after its install. Every conflicting forward is timed from
+its SNP acceptance to its first RSP flit against the 8-cycle limit, and every
+answer must be one that Sections 6.6 and 9 of the Interface Specification
+allow for one of those three times. A Nack leaves the fill, so the COMMIT must
+be answered OK and the line must then hold the store. In ``fr1`` the FwdGetX
+that pulls the line may still find the fill of the plain drain queued and
+cancel it. Its answer then holds the L2 copy without the store, and the block
+must send a plain GetX or Upgrade for the line, which the test serves as the
+home. A second pull after its CompAck must find the store. Any other answer to a
+forward must be AckData M with the L2 copy, which never holds a transactional
+store, and an Inv is answered Ack. A plain store must then be in the answer or
+be sent again, and reach the home. After an abort, plain loads must return the
+value the home holds, and in ``fill_abort_no_leak`` a plain store to the line
+must send a new request and a forward in the next transaction must find no
+conflict and no speculative data. A FwdGetS that finds no W yet is answered
+without a conflict, and the store must then ask for permission again before
+its COMMIT is answered OK.
+
+The other tests are listed below.
+
+=========================== ==========================================================================
+Test                        Stimulus
+=========================== ==========================================================================
+``fr2_tx_load_inv``         an Inv of a line whose transactional load fill is on its way, 2 to 10
+                            cycles after the CompAck of a home fill, and for an L2 fill from 3
+                            cycles before the load to 16 cycles after it. An Inv answered Ack with
+                            no abort must leave the load with the writer's value
+``fr3_fwdgets_victim``      a plain FwdGetS of X 2 to 8 cycles after the CompAck of its plain store,
+                            with the Data of line Z sent from 6 cycles before to 2 cycles after the
+                            Grant and seven W lines in the set, 63 rounds. Every answer, load and
+                            store must complete
+``fr4_l2_evict_capacity``   a Data of line Y 14 to 44 cycles after the release of an older store that
+                            holds back the transactional drain of X, in a full L2 set of a block
+                            fresh from reset, 16 rounds
+``fr5_forward_fill_beats``  a FwdGetX accepted from 2 cycles before to 23 cycles after the first DAT
+                            flit of the Grant or Data that answers the Upgrade of a held read-set line
+``fill_four_locks``         three forwards of lines held M or E and an Inv, of a shared line or of a
+                            line whose fill is on its way, at one per cycle in each order, after none
+                            or two other forwards, then the conflicting forward, 64 rounds
+=========================== ==========================================================================
+
+Every test ran on the RTL before the change under both simulators, with the
+same passes and failures, both before and after the units were split into
+submodules, with the same figures. Verilator stops a test at its first failed
+check, so its figures are those of the first late answer.
+``fill_upgrade_fwdgetx``, ``fill_drain_fwdgets``, ``fill_abort_no_leak``,
+``fr1_plain_store_kept`` and ``fr5_forward_fill_beats``, with their ``_wins``
+lines, fail there on the 8-cycle limit alone, with answers after up to 16
+cycles for forwards accepted while the fill waited for its L1 install.
+``fr4_l2_evict_capacity`` fails because the L2 evicted X only before its drain
+had looked it up, so the eviction of a line with its fill queued was not
+reached and its check did not run. These are listed in the known issues.
+``fill_upgrade_inv``, ``fill_four_locks``, ``fr2_tx_load_inv`` and
+``fr3_fwdgets_victim`` pass under both policies.
+
+3.8 Gate-level simulation
+-------------------------
+
+The layout build (32 L1 sets, 128 L2 sets) is also simulated as the netlist
+that synthesis writes, with the simulation models of the RAM macros and the
+RVT cell models of the ASAP7 kit, without delays. No initial value is given,
+so every register and RAM word starts unknown and leaves that state only
+through reset or a write. The netlist keeps no internal names of the RTL, so
+the testbenches read it at its ports alone, and the three directed tests that
+read internal registers fail on it by design. The make targets below run the
+netlist outside CI, and each runs the same test on the RTL at layout size
+first.
+
+============ ==================================== ===========================================
+Target       Testbench and test                   Pass condition
+============ ==================================== ===========================================
+``gls``      ``tb_directed``,                     the test passes on the RTL and on the
+             ``dr1_committed_increment``          netlist, and every REQ and RSP message of
+                                                  the netlist comes in the cycle of the RTL
+``gls-x``    ``tb_directed``, ``xstart``          the same, and no handshake output is
+                                                  unknown in any cycle from the first reset
+``gls-top``  ``tb_top`` with sixteen netlists,    the test passes on the RTL and on the
+             ``hot_counter`` (``GLS_TOP_TEST``)   netlists
+============ ==================================== ===========================================
+
+DR-1 carries ``make gls`` because in some 300 cycles it has a transactional
+load that misses and is filled by DAT, a store and a COMMIT, a FwdGetX answered
+with the committed data, the conflict abort and its restart, and a second
+fill and commit. The sixteen-subsystem testbench is several times slower
+with sixteen netlists: its ``smoke`` test (917 cycles, no transaction) took
+135 s against 27 s on the RTL, and ``hot_counter``, whose 16 cores increment
+one counter in transactions (8,062 cycles and 104 s on the RTL), passed in
+81 s with sixteen netlists on a lightly loaded machine. It
+therefore runs in ``make gls-top`` alone.
+
+The ``xstart`` test asserts reset at time 0 and releases it after four
+cycles. At every falling clock edge from the first one, the testbench checks
+that no bit of the handshake outputs, 14 in all, is unknown (``core_ld_ready_o``,
+``core_ld_rsp_valid_o``, ``core_st_ready_o``, ``core_cmd_ready_o``,
+``core_cmd_rsp_valid_o``, ``core_restart_valid_o``, ``apb_pready_o``,
+``apb_pslverr_o``, ``fab_req_valid_o``, ``fab_snp_ready_o``,
+``fab_rsp_valid_o`` and ``fab_dat_ready_o``). The test idles until cycle 300,
+well past the L2 sweep, then reads and writes ``INIT_LEVEL``, runs DR-1 and
+reads ``COMMITS``, which must have grown by two. The first unknown cycle of
+each output is reported, and the test fails if fewer than 300 cycles were
+checked. The plusarg ``+known`` adds the same check to any directed test.
+``xstart`` is also part of ``make test`` at the testbench size, where the
+simulator checks the RTL in four states and Verilator, with two states, checks
+only the test's own results.
+
+The results of the last runs are listed below. Revision b529ca5 holds the
+snoop handler that decides a held line without waiting for its granted fill.
+The run times are wall-clock times on the shared 8-core machine, for the
+netlist run alone, and do not include synthesis (1 to 2 minutes at layout
+size).
+
+========================== ========== ========================================= =============
+Run                        Revision   Result                                    Time
+========================== ========== ========================================= =============
+``gls``, DR-1              b529ca5    passed, 5 fabric messages as on the RTL   3 s
+``gls-x``, ``xstart``      b529ca5    passed, no unknown output in 440 cycles   2 s
+``gls-top``, hot_counter   b529ca5    passed                                    81 s
+``gls-top``, hot_counter   0329ed9    failed in cycle 3315, see known issues    8 min
+``gls-top``, ``smoke``     e93035a    passed                                    135 s
+========================== ========== ========================================= =============
+
+The failed ``hot_counter`` run went on until the testbench stopped it for
+20,000 cycles without progress (cycle 23,812), which took most of its time.
+``gls`` and ``gls-x`` gave the same results on revisions e93035a and 0329ed9, in 10 to 23 s each on a more loaded machine, and ``hot_counter``
+failed in the same way on e93035a. ``smoke`` was run on e93035a alone.
 
 4. Coverage
 ===========
@@ -870,6 +1124,68 @@ It relies on the L2 MSHRs' pending mark, which holds the stall from the
 Nack's intake on DAT until the pipeline has passed the Nack on. With that mark
 tied low the proof fails at step 8.
 
+6.1 Unit splits
+---------------
+
+A split of a unit into submodules must keep its logic, so each unit after its
+split is proved equal to the same unit at revision 092c0c7, with the unit as
+the top module. ``bft_snoop``, ``bft_l2_mshr`` and ``bft_l1_mshr`` were proved
+by the equivalence checker (``make eq-unit``) from a reset of two clock
+cycles, with the registers not paired one to one. On ``bft_l1_pipe`` and
+``bft_l2_pipe`` the equivalence checker ended without an answer when its
+30-minute budget ran out. It found no relation between the registers, because
+the moved registers have new hierarchical names (662 and 4,042 registers
+without a partner). eqy stands in for it on these two units
+(``make eq-split``, jobs in ``formal/eq``).
+
+The eqy jobs read the old and the present tree with the slang front end of
+Yosys at the layout size (``L1Sets=32``, and ``L2Sets=128`` for the L2), with
+``BFT_ASAP7_MACROS`` defined. The ``fakeram*`` and ``fakeregfile*`` macros are
+black boxes, compared at their pins, and the unit is flattened. Unpacked
+arrays are read as registers rather than memories, which keeps a name for
+each word (the L2 recent-use array, 128 words of 16 bits at this size, is
+below the macro threshold and is built from flops). Names are paired as they
+stand first, then with the prefix of the new instance (``u_load`` and
+``u_bank_ports`` in the L1, ``u_lookup`` and ``u_arb`` in the L2). Every
+register of both designs is paired, by its own name or by the net that its
+port drives. The L2 tag macros, which moved into ``u_lookup``, are paired by
+the same rule. Each partition is proved with abc pdr for every value of the
+paired registers, so the proof needs no reset and is not bounded. Only a run
+in which every partition passes is a proof.
+
+Two rules apply to the L2 alone. The lookup and the arbitration each decode
+their own copy of ``p2_snoop``. The gold net is left unpaired, because paired
+with one copy it would be a free input beside the other. A partition
+that pdr does not finish within 120 s is proved by k-induction (SymbiYosys
+smtbmc with Bitwuzla, depth 2), which is a full proof when it passes. This
+applies to the tag write data and to the recent-use flops.
+
+The eqy jobs were run with ``eqy`` on the files of ``formal/eq``, two
+partitions at a time. The L2 run was continued once with its finished
+partitions kept, to add the k-induction step for the two partitions that pdr
+had not finished. A run of ``make eq-split`` from an empty build folder has
+not been made.
+
+The runs are listed below. Sizes are register bits after elaboration by
+Yosys, macros excluded. Run times are wall times of the whole run on the
+shared 8-core machine, at a load average near 20.
+
+================ ======================== ============ ========= ==========================
+Unit             Checker                  Result       Run time  Size
+================ ======================== ============ ========= ==========================
+``bft_snoop``    equivalence checker      equivalent   16 min    default parameters,
+                                                                 2,997 bits
+``bft_l1_mshr``  equivalence checker      equivalent   6.3 min   default parameters,
+                                                                 4,128 bits
+``bft_l2_mshr``  equivalence checker      equivalent   12.7 min  default parameters,
+                                                                 9,372 bits
+``bft_l1_pipe``  eqy, abc pdr             proved       12.4 min  ``L1Sets=32``, 8,776 bits,
+                                                                 800 partitions
+``bft_l2_pipe``  eqy, abc pdr and         proved       14.1 min  ``L1Sets=32``,
+                 k-induction                                     ``L2Sets=128``, 8,956 bits,
+                                                                 332 partitions
+================ ======================== ============ ========= ==========================
+
 7. Protocol Models
 ==================
 
@@ -904,10 +1220,11 @@ evictions, which has no Puts. The model lets a core access a line only after
 the PutAck of its Put, so a request that follows its own Put on REQ is not
 modelled.
 
-Both configurations were run by ``make model`` with no error found. The
-mixed configuration explored 3,213,693 states in 125 s, with the forward, Inv
-and Put covers hit 93,674, 50,238 and 582,756 times, and the configuration
-of three transactional cores 4,008,539 states in 128 s. The model was also run
+Both configurations were run by ``make model`` with no error found. In the
+last run the mixed configuration explored 3,213,693 states in 124 s of CPU,
+with the forward, Inv and Put covers hit 93,674, 50,238 and 582,756 times,
+and the configuration of three transactional cores 4,008,539 states in
+135 s. The model was also run
 on copies with deliberate faults. A Nack that leaves a kept Upgrade copy
 readable (second review case 2) broke the single-writer invariant. A staller
 whose level still rises while it is stalled was not caught: the freeze rule
@@ -917,8 +1234,8 @@ harnesses of the conflict resolution unit (Section 6).
 
 A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
 cycle by cycle, with the L1 probe, drain and fill paths and one L1 set of one
-way. The L2 has one or two sets, and line l is placed in set l modulo their
-number. The ways of all sets are held in one pool, and a set takes a free way
+or two ways. The L2 has one or two sets, and line l is placed in set l modulo
+their number. The ways of all sets are held in one pool, and a set takes a free way
 only while it holds fewer lines than its number of ways. Lookup passes go
 ahead of update passes. The lookup offered in a cycle is a free choice among
 the waiting entries, which includes every order that the design's pick,
@@ -929,12 +1246,30 @@ except behind a snoop pass of another line in P2, whose write P1 then reads.
 The store of a missed drain is written by the L1 install of the fill that
 answers its miss, with W set for a transactional store, and the store buffer
 entry is then done. A fill that brings S, or a transactional store whose
-transaction has ended, leaves the store to be sent again. A look of the line
-waits for the install, as for every fill, and no look is held after it. A
+transaction has ended, leaves the store to be sent again, and so does a fill
+that a snoop has cancelled. A look of a held line with a permission fill on
+its way is decided at once with the fill's set bits, while a look of a line
+that the L1 does not hold waits for the install. A
 transactional miss of an ended transaction that misses in the L2 is handed
 back at P2 and never reaches REQ. Its entry is sent again only for a
 non-transactional load or drain merged into it. A fill of an ended
 transaction is installed without set bits whenever it arrives.
+
+A snoop meets a fill on its way as given in Section 6.6 of the Interface
+Specification. A forward or Inv of a line that the L1 holds is looked up at
+once, also while a permission fill of that line (a Grant, or a drain miss
+answered from the L2 copy) is queued or waits in the fill unit. The look
+records the set bits that the fill will install, W for a transactional drain
+store of the active transaction and R for a transactional load waiting for
+the fill, and the conflict check counts them. A Nack leaves the fill, which
+installs after the act. Any other outcome takes the fill out of the queue or
+the fill unit, frees its L1 MSHR and returns the drain store to the store
+buffer, which sends it again. The answer is then taken from the L2 copy, and
+the act applies to the L1 line. An install waits while a probe lock is held
+on its own line, and the victim choice skips a way with a probe lock, so no
+probe waits for an install while it holds a lock. A snoop of a line that the
+L1 does not hold, and every L2 eviction probe, wait until a fill of that line
+has installed.
 
 Probe acts name the lock of their entry. The act of the next cycle is picked
 from the entries decided by then, including those deciding in that cycle, and
@@ -949,51 +1284,122 @@ checks both. A forward whose L1 copy was not M at the look, or had W set when
 its decision aborted the transaction, is answered from the L2 copy before its
 act.
 
+The properties that the model checks are listed below. Every one is checked
+in every state or at the step named. Rumur's deadlock check is also on, so a
+state from which no rule leads to another state is an error.
+
+=============================================== ===========================================================
+Property                                        Checked
+=============================================== ===========================================================
+Single owner                                    an L1 or L2 copy in E or M, and a queued L1 fill in E or M,
+                                                only while the home lists this core as owner or a snoop of
+                                                the line is in flight
+No store lost                                   a store is written into the L1, by the drain or by a fill,
+                                                only while the home lists this core as owner
+Last committed value                            every readable L1 copy, L2 copy, queued L1 fill, writeback of
+                                                an owned line, AckData beat and PutM of the owner holds it
+No committed read of a stale value              every load answered ``LdOk`` returns the last committed value
+                                                or this core's own speculative one, and no read-set line is
+                                                given to a writer while the transaction is active
+Write set                                       a line with W set stays in the L1 in M until the transaction
+                                                ends, its L2 copy holds the value before the transaction, and
+                                                no write-set line is given to another core while active
+Inclusion                                       every L1 copy has an L2 way
+Read set and tracking                           R and counted tracked bits only for lines of the active
+                                                read set
+Probe lock                                      an act names a held lock whose look has answered, and a held
+                                                lock keeps its line out of the drain write
+Progress                                        Rumur's deadlock check
+=============================================== ===========================================================
+
 ``make model`` runs the pipeline model in the configurations below, each with
-one transaction per round. Each run counts states and CPU time on one core,
-and seven covers must be hit (acts due for two entries at once, a missed
-drain written with the install of its fill, a look waiting for that install,
-a miss of an ended transaction handed back, an operation waiting behind a
-snoop pass of another line, dirty L1 data answered by beat, and a forward
-answered from the L2 before its act). A cover that a configuration cannot
+one transaction per round. Each run counts states and the CPU time of the
+verifier on one core, and nine covers must be hit: acts due for two entries
+at once, a missed drain written with the install of its fill, a look waiting
+for that install, a miss of an ended transaction handed back, an operation
+waiting behind a snoop pass of another line, dirty L1 data answered by beat,
+a forward answered from the L2 before its act, a snoop of a held line decided
+and not Nacked while its granted fill is queued, and a Nack that leaves a
+granted fill with a transactional store. A cover that a configuration cannot
 reach holds trivially there.
 
 =================== ============================================== ============ ========
 Configuration       Size                                           States       CPU
 =================== ============================================== ============ ========
-``pipeline_two``    two lines, one L2 set of two ways, two         217,094      46 s
-                    accesses, one other request
-``pipeline_evict``  three lines, one L2 set of two ways, three     578,219      118 s
-                    accesses, no other request
-``pipeline_acts``   two lines, two L2 sets of one way, two         722,241      170 s
-                    accesses, two transactional other requests
+``pipeline_two``    two lines, one L1 way, one L2 set of two ways,   217,528    52 s
+                    two accesses, one other request
+``pipeline_evict``  three lines, one L1 way, one L2 set of two       578,219    154 s
+                    ways, three accesses, no other request
+``pipeline_acts``   two lines, two L1 ways, two L2 sets of one       630,052    205 s
+                    way, two accesses, two transactional other
+                    requests
 =================== ============================================== ============ ========
 
-The figures come from one ``make model`` run of the three pipeline
-configurations on the final model, one at a time on one core, with the time
-that Rumur reports. ``pipeline_two`` and ``pipeline_evict`` found no error and
-hit every cover. ``pipeline_acts`` found no error other than the two covers
-below that it does not reach. The two message model configurations passed in
-a ``make model`` run of the same revision before the last fix of the pipeline
-model, which does not touch ``model/protocol.m``.
+The figures come from one ``make model`` run of every configuration on the
+final model, at most two configurations at a time, with the user CPU time of
+the verifier. Rumur's own figure is wall time, which was longer on the
+loaded machine. Every configuration found no error and hit every cover that
+it can reach. The two message model configurations passed in the same
+run.
 
 ``pipeline_acts`` is the configuration with two probes in flight. Its two
 lines are in different L2 sets, so the second lookup enters P0 in the cycle
-after the first and is decided one cycle after it. Its sets of one way never
-choose an L2 victim, which ``pipeline_evict`` covers. With requests of other
-cores of both kinds it ran past five minutes of CPU (910,000 states in 266 s,
-with the queue still growing), so the other cores make only transactional
+after the first and is decided one cycle after it. Its L1 set of two ways
+holds both lines, so both probes can hit in the L1, and a forward that hits
+a clean copy is answered from the L2 before its act. With two lines in two
+ways no fill needs an L1 victim, which the other two configurations cover.
+Its L2 sets of one way never choose an L2 victim, which ``pipeline_evict``
+covers. With requests of other cores of both kinds an earlier revision ran
+past five minutes of CPU, so the other cores make only transactional
 requests there, and each conflict is decided either way.
 
-``pipeline_acts`` reaches every cover except two (two acts due at once, a
-forward answered from the L2 before its act), so ``make model`` fails there.
-The first act is taken in the cycle the second lookup is decided unless a
-line read holds it. The L1 of the model has one way, and a read of its line
-(a push, a victim or a dirty act) cannot start in that cycle, because the two
-looks hold the drains of both lines and a fill of either line holds its look.
-A forward that hits a clean L1 copy and waits for its act needs that read to
-be of a second L1 line. Both covers therefore need an L1 set of two ways and a
-third line, and acts out of look order are not yet explored.
+No configuration reaches two acts due at once, and that cover holds
+trivially with fewer than three lines. The first act is taken in the cycle
+the second probe is decided unless a line read started in the cycle before
+holds it. A dirty act of either probe comes too late, and the victim choice
+skips the ways of both probes, so the read must be a push or a victim of a
+third line held in the L1 beside the two probed lines. A configuration with
+three lines and two L1 ways was not run. Acts out of look order are
+therefore not explored.
+
+Four faults of the rule for snoops and fills on their way were planted, one
+at a time, in copies that are not kept of the model as it was before its L1
+set could have two ways. Each copy was run in the configuration listed with
+it, and Rumur stops at the first error.
+
+================================================ ============================ ===================================================
+Planted fault                                    Configuration                Result
+================================================ ============================ ===================================================
+A decision that is not a Nack leaves the         ``pipeline_two``             caught at 209,456 states: the answer to FwdGetS
+granted fill in place                                                         carried the L2 copy, and the fill then wrote the
+                                                                              non-transactional drain store (stale answer)
+A snoop of a line not held does not wait for     ``pipeline_two``             caught: Inv answered Ack while the fill waited for
+its fill                                                                      its L1 victim, and the load then returned the
+                                                                              value before the other core's write (180,686
+                                                                              states)
+A snoop holds its probe lock until the install   ``pipeline_two``             caught as a deadlock, because the install waits
+of its line                                                                   for the lock (206,011 states)
+The same, with the install going ahead under     ``pipeline_two`` with three  caught at 1,665,692 states as a lost store: the
+the lock                                         accesses                     snoop looked before the install and answered from
+                                                                              the L2 copy after it. The deadlock with a fill of
+                                                                              another line choosing the locked way lies deeper
+                                                                              and was not reached first
+An L2 eviction probe does not wait for a fill    two lines, one L2 way, three not caught (122,145 states, no error)
+of a held line                                   accesses, no other request
+================================================ ============================ ===================================================
+
+The last fault cannot occur in that configuration. A granted fill with no
+fill ahead of it is installed in the fourth cycle after its L2 write, and the
+fill that picks its line as the L2 victim passes P1 only after the granted
+fill has left P2, because the way is in flight until then, so the eviction
+probe is looked up after the install. A longer wait needs a fill ahead of
+it, which takes a third line. A Nacked snoop of the line holds the fill only
+until its act, and an eviction probe of the same line waits for that snoop
+to finish, which comes after the install, as read from the model and not
+run.
+The invariants that it would break (write-set lines stay in the L1, inclusion
+and the value of writebacks) are checked, and the rule is left to the
+directed tests.
 
 The model has failed on faults of its own, which were corrected. An Inv that
 met a copy kept for a pending Upgrade by an earlier Inv round dropped it,
@@ -1006,7 +1412,7 @@ missed drain of another line, because the store mark of the MSHR entry
 outlived the dropped store. A fill now takes only a missed drain of its own
 line.
 
-The model has given two cases, written up in ``dv/tests/cases``. In the
+The model has given four cases, written up in ``dv/tests/cases``. In the
 first, a clean-copy push answered in the cycle the L2 takes it was lost by the
 drain. The RTL takes that answer, so the model was corrected to match, and
 ``l1_pipe_push`` and ``dr3_push_vs_fwdgets`` cover it. In the second, a fill
@@ -1018,11 +1424,15 @@ first waiting lookup, as the snoop handler then did, showed a forward held
 after a missed drain's fill holding back a forward of another line. The
 design has since dropped that hold and moves its pick on in every cycle, and
 the model follows both.
+The other two come from the planted faults above and guard the rule for
+snoops and fills on their way: a FwdGetS of a held line whose Upgrade is
+granted but not installed (``model_snoop_granted_fill``), and an Inv of a line
+not held while its fill waits for an L1 victim (``model_inv_queued_fill``).
 
 The pipeline model leaves out the ownership requests of the store buffer, the
 second load port and the depths of the load queue and store buffer (one load
 and one store are in flight), all but one L1 MSHR per line and one writeback
-entry, the L2 recent-use bits (a tie between victims goes either way), the
+entry, the L1 and L2 recent-use bits (a tie between victims goes either way), the
 CRU levels (a decision is Nack or abort by free choice), backoff timing,
 restart, reset and the sweep. It also leaves out the cycle between the
 install of a missed drain's store and its report to the store buffer, the L1
@@ -1030,8 +1440,12 @@ MSHRs taking a request back from their output register (the hand-back at P2
 stands for both), the four answer slots, the rule that starts no other data
 answer in the cycle before the L1 data of a conflicting forward, and the
 beats of L2 data, which reach the snoop entry whole one cycle after P2, so an
-answer from the L2 is raised in the same cycle as in the design. Other cores
-are abstract, and each round runs one transaction from a cold start.
+answer from the L2 is raised in the same cycle as in the design. The fill
+unit takes a queued fill as soon as it is ready and never stalls it for
+another cause, so a fill waits only for the fill ahead of it, its victim and
+a probe lock. The set bits of a granted fill are taken at the look, which is
+exact because the lock keeps the fill from installing before the act. Other
+cores are abstract, and each round runs one transaction from a cold start.
 
 8. Status
 =========
@@ -1046,23 +1460,26 @@ Unit tests                      83 tests, every one passing under both
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  59 tests. Every one passes under both
-                                simulators on the final RTL
-Top-level tests                 ``tb_top`` with 30 tests, the fixed seeds of the
-                                sweep included. On the final RTL every one
-                                passes under both simulators except
-                                ``bank_transfer`` (both), ``bank_transfer_seed3``
-                                and ``zipf_mix_seed2`` (under Verilator), which
-                                are listed in the known issues
+Directed tests                  84 tests. The tests of snoops that meet a
+                                granted fill and the FR-4 test that does not
+                                reach its case are listed in the known issues
+Top-level tests                 ``tb_top`` with 38 tests, the fixed seeds of the
+                                sweeps included. Those that failed on a late
+                                Nack before the change to snoops of held lines
+                                pass under both simulators after it (Section
+                                3.2)
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passes on the final
                                 RTL, the snoop job bounded at depth 18
 Message model                   both configurations pass (``make model``)
-Pipeline model                  ``pipeline_two`` and ``pipeline_evict`` pass,
-                                ``pipeline_acts`` misses two covers and fails
-                                (``make model``, probe acts in look order)
+Pipeline model                  every configuration passes (``make model``).
+                                Two acts due at once are not reached, so acts
+                                out of look order are not explored
 Mutation runs                   table of 30 rows, all run by ``make mutants`` on
                                 the final RTL and all killed
+Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
+                                on sixteen netlists pass on the layout netlist of
+                                b529ca5 (Section 3.8)
 Coverage                        ``make coverage`` passes on the final RTL with
                                 99.9 % of lines, 99.5 % of branches and every
                                 cover bin hit (Section 4)

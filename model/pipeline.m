@@ -8,6 +8,7 @@
 
 const
   NumLines   : 2;     -- lines of the one L1 set
+  L1Ways     : 1;     -- ways of the L1 set
   L2Sets     : 1;     -- line l is in L2 set l mod L2Sets
   L2Ways     : 2;     -- ways of each L2 set
   NumValues  : 3;     -- data values, counted modulo their number
@@ -29,6 +30,7 @@ const
 type
   line_t  : 0..NumLines-1;
   way_t   : scalarset(L2Sets * L2Ways);  -- ways of every set, held in one pool
+  l1way_t : 0..L1Ways-1;
   value_t : 0..NumValues-1;
   epoch_t : 0..1;
   entry_t : 0..SnpEntries-1;
@@ -37,7 +39,7 @@ type
   mesi_e  : enum { MI, MS, ME, MM };
   req_e   : enum { ReqGetS, ReqGetX, ReqUpgrade };
 
-  -- L1 side, one way
+  -- L1 side
   l1_line_t : record
     state   : mesi_e;
     line    : line_t;
@@ -82,6 +84,7 @@ type
 
   fill_unit_t : record
     state : fu_e;
+    way   : l1way_t;
     line  : line_t;
     mesi  : mesi_e;
     value : value_t;
@@ -211,6 +214,9 @@ type
     l1_r        : boolean;
     l1_w        : boolean;
     l1_m        : boolean;
+    fill        : boolean;
+    fill_r      : boolean;
+    fill_w      : boolean;
     decided     : boolean;
     nack        : boolean;
     abort_wait  : boolean;
@@ -313,7 +319,7 @@ type
     l1cap      : boolean;
     l2cap      : boolean;
     -- L1
-    l1         : l1_line_t;
+    l1         : array [l1way_t] of l1_line_t;
     ld         : load_t;
     sb         : store_t;
     push       : push_t;
@@ -378,8 +384,30 @@ end;
 
 function l1_has(o : sys_t; l : line_t) : boolean;
 begin
-  return o.l1.state != MI & o.l1.line = l;
+  for v : l1way_t do
+    if o.l1[v].state != MI then
+      if o.l1[v].line = l then return true; endif;
+    endif;
+  endfor;
+  return false;
 end;
+
+-- Way holding line l, for a line that the L1 holds
+function l1w(o : sys_t; l : line_t) : l1way_t;
+begin
+  for v : l1way_t do
+    if o.l1[v].state != MI then
+      if o.l1[v].line = l then return v; endif;
+    endif;
+  endfor;
+  return 0;
+end;
+
+function l1_leaving(o : sys_t; l : line_t) : boolean;
+begin
+  return l1_has(o, l) & o.l1[l1w(o, l)].leaving;
+end;
+
 
 function same_set(a : line_t; b : line_t) : boolean;
 begin
@@ -405,16 +433,6 @@ begin
   for e : entry_t do
     if o.snp[e].valid then
       if o.snp[e].l1lock & o.snp[e].line = l then return true; endif;
-    endif;
-  endfor;
-  return false;
-end;
-
-function any_l1lock(o : sys_t) : boolean;
-begin
-  for e : entry_t do
-    if o.snp[e].valid then
-      if o.snp[e].l1lock then return true; endif;
     endif;
   endfor;
   return false;
@@ -484,15 +502,45 @@ begin
   return fq_has(o, l) | (o.fu.state != FuIdle & o.fu.line = l);
 end;
 
+-- A held line whose permission fill is granted but not installed
+function held_fill(o : sys_t; l : line_t) : boolean;
+begin
+  return l1_has(o, l) & fill_busy(o, l);
+end;
+
+-- Snoops of a held line go ahead of its fill, eviction probes never do
+function waits_fill(o : sys_t; k : kind_e; l : line_t) : boolean;
+begin
+  return fill_busy(o, l) & (k = KindEvict | !l1_has(o, l));
+end;
+
+-- Ways a fill may take as its victim
+function victim_ok(o : sys_t; v : l1way_t) : boolean;
+begin
+  if o.l1[v].state = MI | o.l1[v].leaving | o.l1[v].wset then return false; endif;
+  if locked_line(o, o.l1[v].line) then return false; endif;
+  if o.sb.stage = SbD2 & o.sb.decision = DecWrite & o.sb.line = o.l1[v].line then return false; endif;
+  return !(o.push.state != PushIdle & o.push.line = o.l1[v].line);
+end;
+
+function l1_free(o : sys_t) : boolean;
+begin
+  return exists v : l1way_t do o.l1[v].state = MI & !o.l1[v].leaving endexists;
+end;
+
+-- A victim choice between two ways
+function l1_tie(o : sys_t) : boolean;
+begin
+  return o.fu.state = FuChoose & !l1_has(o, o.fu.line) & !l1_free(o) &
+         exists v : l1way_t do exists u : l1way_t do
+           v != u & victim_ok(o, v) & victim_ok(o, u)
+         endexists endexists;
+end;
+
 -- Loads and drains of the set wait while the fill chooses its way or finishes
 function set_hold(o : sys_t) : boolean;
 begin
   return o.fu.state = FuChoose | o.fu.state = FuWrite;
-end;
-
-function busy_line(o : sys_t; l : line_t) : boolean;
-begin
-  return fill_busy(o, l) | (o.wbr.busy & o.wbr.line = l);
 end;
 
 function tx_live(o : sys_t; e : epoch_t) : boolean;
@@ -616,7 +664,7 @@ begin
   s.commit_req := false;
   s.l1cap := false;
   s.l2cap := false;
-  clear_l1(s.l1);
+  for v : l1way_t do clear_l1(s.l1[v]); endfor;
   clear_load(s.ld);
   clear_store(s.sb);
   undefine s.push;
@@ -938,18 +986,20 @@ begin
           ((o.p2.op = OpLook | o.p2.op = OpUpdate) & o.p2.line != l));
 end;
 
--- Snoop lookup waiting, with no fill or writeback of its line in the L2
+-- Snoop lookup waiting, with no writeback of its line in the L2 and no fill
+-- that it must wait for
 function lookup_ready(o : sys_t; e : entry_t) : boolean;
 begin
-  return o.snp[e].valid & !o.snp[e].issued & !busy_line(o, o.snp[e].line) &
+  return o.snp[e].valid & !o.snp[e].issued &
+         !(o.wbr.busy & o.wbr.line = o.snp[e].line) &
+         !waits_fill(o, o.snp[e].kind, o.snp[e].line) &
          (forall f : entry_t do !o.snp[e].after[f] endforall);
 end;
 
--- L1 look ready: a free lock and no fill of the line between its first beat
--- and its install
-function look_ready(o : sys_t; l : line_t) : boolean;
+-- L1 look ready: a free lock
+function look_ready(o : sys_t) : boolean;
 begin
-  return l1locks(o) < NumLocks & !fill_busy(o, l);
+  return l1locks(o) < NumLocks;
 end;
 
 -- The lookup pick moves on in every cycle, so any waiting entry may be the
@@ -987,11 +1037,11 @@ begin
     tracked := n.l2_done & n.l2_hit & n.l2_tracked;
   endif;
   if n.kind = KindFwdGetS then
-    c := n.l1_hit & n.l1_w;
+    c := n.l1_hit & (n.l1_w | n.fill_w);
   elsif n.kind = KindEvict then
     c := n.l1_hit & (n.l1_r | n.l1_w);
   else
-    c := (n.l1_hit & (n.l1_r | n.l1_w)) | tracked;
+    c := (n.l1_hit & (n.l1_r | n.l1_w | n.fill_r | n.fill_w)) | tracked;
   endif;
   return c & n.issued & tx_live(o, n.epoch);
 end;
@@ -1066,12 +1116,14 @@ begin
 end;
 
 -- nack_pick serves the CRU decision and the requester rule of a Nack, last_way
--- breaks a tie between victim ways (either way of two), act_choice names the
+-- and l1_last break a tie between L2 and L1 victim ways, act_choice names the
 -- act picked for the next cycle and look_choice the lookup offered in this
 -- one. Each is taken only where it matters.
-ruleset nack_pick : boolean; last_way : boolean; act_choice : entry_t; look_choice : entry_t do
+ruleset nack_pick : boolean; last_way : boolean; l1_last : boolean; act_choice : entry_t;
+        look_choice : entry_t do
 rule "clock"
   (!last_way | s.p1.valid) &
+  (!l1_last | l1_tie(s)) &
   (act_choice = 0 | (s.snp[act_choice].valid & !s.snp[act_choice].act_sent)) &
   work(s) &
   act_ok(s, act_choice) &
@@ -1095,6 +1147,8 @@ var
   n            : snp_t;
   l            : line_t;
   act_line     : line_t;
+  act_way      : l1way_t;
+  v            : l1way_t;
   act_fire     : boolean;
   act_arrive   : array [entry_t] of boolean;
   act_end      : array [entry_t] of boolean;
@@ -1108,6 +1162,7 @@ var
   mark_tracked : boolean;
   nack_event   : boolean;
   nack_abort   : boolean;
+  cancel       : array [line_t] of boolean;
   found        : boolean;
   kind         : vkind_e;
   msg          : msg_t;
@@ -1127,6 +1182,7 @@ begin
   mark_tracked := false;
   nack_event := false;
   nack_abort := false;
+  for k : line_t do cancel[k] := false; endfor;
 
   -- ===========================================================================
   -- L2 P2 lookup result, used by S3 in the same cycle
@@ -1177,9 +1233,11 @@ begin
             s.snp[e].nack := false;
             s.snp[e].abort_wait := true;
             gang_abort := true;
+            if o.snp[e].fill then cancel[o.snp[e].line] := true; endif;
           endif;
         endif;
       else
+        if o.snp[e].fill & o.snp[e].kind != KindEvict then cancel[o.snp[e].line] := true; endif;
         s.snp[e].decided := true;
         s.snp[e].conflict := false;
         s.snp[e].nack := false;
@@ -1242,16 +1300,17 @@ begin
   if act_fire then
     n := o.snp[o.act.idx];
     act_line := n.line;
+    act_way := l1w(o, act_line);
     act_hit := n.l1_hit & l1_has(o, act_line) &
-               !(o.p2.valid & o.p2.op = OpVictim & o.l1.leaving);
+               !(o.p2.valid & o.p2.op = OpVictim & o.p2.line = act_line & o.l1[act_way].leaving);
     s.snp[o.act.idx].act_sent := true;
     s.snp[o.act.idx].l1lock := false;
-    if act_hit & o.l1.state = MM & n.kind != KindInv & !n.nack & !n.capacity then
+    if act_hit & o.l1[act_way].state = MM & n.kind != KindInv & !n.nack & !n.capacity then
       rd_start := true;
       s.act_read.valid := true;
       s.act_read.third := false;
       s.act_read.idx := o.act.idx;
-      s.act_read.value := o.l1.value;
+      s.act_read.value := o.l1[act_way].value;
     else
       s.act_ans.valid := true;
       s.act_ans.idx := o.act.idx;
@@ -1377,12 +1436,18 @@ begin
   if o.look.valid then
     l := o.look.line;
     hit := l1_has(o, l);
+    v := l1w(o, l);
     s.snp[o.look.idx].l1_done := true;
     s.snp[o.look.idx].l1_hit := hit;
-    s.snp[o.look.idx].l1_r := (hit & o.l1.rset) |
+    s.snp[o.look.idx].l1_r := (hit & o.l1[v].rset) |
       ((o.ld.stage = LdL0 | o.ld.stage = LdL1) & o.ld.tx & o.ld.line = l & tx_live(o, o.ld.epoch));
-    s.snp[o.look.idx].l1_w := hit & o.l1.wset;
-    s.snp[o.look.idx].l1_m := hit & o.l1.state = MM;
+    s.snp[o.look.idx].l1_w := hit & o.l1[v].wset;
+    s.snp[o.look.idx].l1_m := hit & o.l1[v].state = MM;
+    s.snp[o.look.idx].fill := held_fill(o, l);
+    s.snp[o.look.idx].fill_r := held_fill(o, l) & o.l1m[l].state != MFree & o.l1m[l].ld &
+      o.ld.stage = LdMiss & o.ld.line = l & o.ld.tx & tx_live(o, o.ld.epoch);
+    s.snp[o.look.idx].fill_w := held_fill(o, l) & o.l1m[l].state != MFree & o.l1m[l].st &
+      o.sb.stage = SbMiss & o.sb.line = l & o.sb.tx & tx_live(o, o.sb.epoch);
     undefine s.look;
     s.look.valid := false;
   endif;
@@ -1459,8 +1524,8 @@ begin
       undefine s.victim;
       s.victim.valid := false;
       -- victim gone from the L1
-      if o.l1.leaving then
-        clear_l1(s.l1);
+      if o.l1[o.fu.way].leaving then
+        clear_l1(s.l1[o.fu.way]);
       endif;
       s.fu.state := FuWrite;
 
@@ -1468,8 +1533,8 @@ begin
       if p.hit & !o.way[w].kept & o.way[w].hint & owned(o.way[w].state) then
         s.way[w].state := MM;
         s.way[w].value := o.push.value;
-        if o.push.clean & l1_has(o, l) & o.l1.state = MM then
-          s.l1.state := ME;
+        if o.push.clean & l1_has(o, l) then
+          if o.l1[l1w(o, l)].state = MM then s.l1[l1w(o, l)].state := ME; endif;
         endif;
       endif;
       -- The answer leaves with the ready of P2, and the drain takes it in
@@ -1698,7 +1763,7 @@ begin
   -- lookup pass together with the L1 look, ahead of update passes
   lookup_go := false;
   if lookup_ready(o, look_choice) then
-    if look_ready(o, o.snp[look_choice].line) then
+    if look_ready(o) then
       lookup_go := true;
       look_idx := look_choice;
     endif;
@@ -1841,6 +1906,9 @@ begin
       s.snp[e].wb_hit := false;
       s.snp[e].l1lock := false;
       s.snp[e].act_sent := false;
+      s.snp[e].fill := false;
+      s.snp[e].fill_r := false;
+      s.snp[e].fill_w := false;
     endif;
   endfor;
 
@@ -1894,31 +1962,48 @@ begin
       endif;
     endif;
   case FuChoose:
-    if any_l1lock(o) then
-      -- wait for the probes of the set
+    if locked_line(o, o.fu.line) | (look_fire & o.snp[look_idx].line = o.fu.line) then
+      -- the install waits for the act of a probe of its line
     elsif l1_has(o, o.fu.line) then
-      if !o.l1.leaving then s.fu.state := FuWrite; endif;
-    elsif o.l1.state = MI then
+      if !l1_leaving(o, o.fu.line) then
+        s.fu.state := FuWrite;
+        s.fu.way := l1w(o, o.fu.line);
+      endif;
+    elsif l1_free(o) then
+      chosen := false;
+      for u : l1way_t do
+        if !chosen & o.l1[u].state = MI & !o.l1[u].leaving then
+          chosen := true;
+          s.fu.way := u;
+        endif;
+      endfor;
       s.fu.state := FuWrite;
-    elsif o.l1.wset then
+    elsif forall u : l1way_t do o.l1[u].wset endforall then
       if o.active then s.l1cap := true; endif;
-    elsif (o.sb.stage = SbD2 & o.sb.decision = DecWrite & o.sb.line = o.l1.line) |
-          (o.push.state != PushIdle & o.push.line = o.l1.line) then
-      -- the way being written or pushed is not a victim
-    else
-      s.l1.leaving := true;
-      s.victim.line := o.l1.line;
+    elsif exists u : l1way_t do victim_ok(o, u) endexists then
+      -- a way with a probe lock, a drain write or a push is skipped, and a tie
+      -- between two ways goes either way
+      chosen := false;
+      for u : l1way_t do
+        if victim_ok(o, u) & (l1_last | !chosen) then
+          chosen := true;
+          s.fu.way := u;
+        endif;
+      endfor;
+      s.l1[s.fu.way].leaving := true;
+      s.victim.line := o.l1[s.fu.way].line;
       s.fu.state := FuVictim;
     endif;
   case FuVictim:
     -- an M victim waits for the line read, which an act takes first
-    if o.l1.state != MM | !(o.rd_second | rd_start) then
-      if o.l1.state = MM then rd_start := true; endif;
+    v := o.fu.way;
+    if o.l1[v].state != MM | !(o.rd_second | rd_start) then
+      if o.l1[v].state = MM then rd_start := true; endif;
       s.victim.valid := true;
-      s.victim.mesi := o.l1.state;
-      s.victim.rset := o.l1.rset;
+      s.victim.mesi := o.l1[v].state;
+      s.victim.rset := o.l1[v].rset;
       s.victim.epoch := o.epoch;
-      if o.l1.state = MM then s.victim.value := o.l1.value; endif;
+      if o.l1[v].state = MM then s.victim.value := o.l1[v].value; endif;
       s.fu.state := FuSend;
     endif;
   case FuSend:
@@ -1927,13 +2012,14 @@ begin
     l := o.fu.line;
     set_r := o.l1m[l].state != MFree & o.l1m[l].ld & o.ld.stage = LdMiss & o.ld.tx &
              tx_live(o, o.ld.epoch);
-    s.l1.state := o.fu.mesi;
-    s.l1.line := l;
-    s.l1.value := o.fu.value;
+    v := o.fu.way;
+    s.l1[v].state := o.fu.mesi;
+    s.l1[v].line := l;
+    s.l1[v].value := o.fu.value;
     -- an install over the line itself keeps its set bits
-    s.l1.rset := set_r | (l1_has(o, l) & o.l1.rset);
-    s.l1.wset := l1_has(o, l) & o.l1.wset;
-    s.l1.leaving := false;
+    s.l1[v].rset := set_r | (l1_has(o, l) & o.l1[v].rset);
+    s.l1[v].wset := l1_has(o, l) & o.l1[v].wset;
+    s.l1[v].leaving := false;
     undefine s.fu;
     s.fu.state := FuIdle;
     -- fill done: answer the merged load, write the missed drain's store
@@ -1949,12 +2035,12 @@ begin
       if o.l1m[l].st & o.sb.stage = SbMiss & o.sb.line = l then
         -- An S fill or an ended transaction leaves the store to be sent again
         if owned(o.fu.mesi) & !(o.sb.tx & !tx_live(o, o.sb.epoch)) then
-          if o.home[l].blk != HO then error "store written without ownership"; endif;
-          s.l1.state := MM;
-          s.l1.value := next_value(o.fu.value);
+          if o.home[l].blk != HO then error "store lost: written by a fill without ownership"; endif;
+          s.l1[v].state := MM;
+          s.l1[v].value := next_value(o.fu.value);
           if o.sb.tx then
             -- an abort in this cycle invalidates the line with the gang
-            s.l1.wset := true;
+            s.l1[v].wset := true;
             s.ws[l] := true;
           else
             s.golden[l] := next_value(o.fu.value);
@@ -1969,13 +2055,43 @@ begin
   endswitch;
 
   -- ===========================================================================
+  -- Granted fills cancelled by a snoop decision
+  -- ===========================================================================
+
+  for k : line_t do
+    if cancel[k] then
+      for i : 0..FqDepth-1 do
+        if i < s.fq.count then
+          if s.fq.slot[i].line = k then
+            for j : 0..FqDepth-2 do
+              if j >= i then s.fq.slot[j] := s.fq.slot[j+1]; endif;
+            endfor;
+            undefine s.fq.slot[FqDepth-1];
+            s.fq.count := s.fq.count - 1;
+          endif;
+        endif;
+      endfor;
+      if s.fu.state != FuIdle & s.fu.line = k then
+        if s.fu.state != FuChoose then error "cancel of a fill past its way choice"; endif;
+        undefine s.fu;
+        s.fu.state := FuIdle;
+      endif;
+      if s.l1m[k].state != MFree then
+        if s.l1m[k].st & s.sb.stage = SbMiss & s.sb.line = k then s.sb.stage := SbReady; endif;
+        if s.l1m[k].ld & s.ld.stage = LdMiss & s.ld.line = k then s.ld.stage := LdQueue; endif;
+        clear_l1m(s.l1m[k]);
+      endif;
+    endif;
+  endfor;
+
+  -- ===========================================================================
   -- L1 load pipeline
   -- ===========================================================================
 
   switch o.ld.stage
   case LdQueue:
     if !locked_line(o, o.ld.line) & !fill_busy(o, o.ld.line) & !set_hold(o) &
-       !(l1_has(o, o.ld.line) & o.l1.leaving) then
+       !l1_leaving(o, o.ld.line) then
       s.ld.stage := LdL0;
     endif;
   case LdL0:
@@ -1984,11 +2100,12 @@ begin
     l := o.ld.line;
     if o.ld.tx & (!tx_live(o, o.ld.epoch) | gang_abort) then
       clear_load(s.ld);
-    elsif locked_line(o, l) | fill_busy(o, l) | set_hold(o) | (l1_has(o, l) & o.l1.leaving) then
+    elsif locked_line(o, l) | fill_busy(o, l) | set_hold(o) | l1_leaving(o, l) then
       s.ld.stage := LdQueue;
     elsif l1_has(o, l) then
-      load_ok(s, o, l, o.l1.value, o.l1.wset);
-      if o.ld.tx & !gang_abort & !gang_commit then s.l1.rset := true; endif;
+      v := l1w(o, l);
+      load_ok(s, o, l, o.l1[v].value, o.l1[v].wset);
+      if o.ld.tx & !gang_abort & !gang_commit then s.l1[v].rset := true; endif;
     elsif s.l1m[l].state = MFree then
       -- an entry freed in this cycle is not merged into
       s.l1m[l].state := MSend;
@@ -2013,21 +2130,22 @@ begin
   case SbReady:
     l := o.sb.line;
     if !locked_line(o, l) & !fill_busy(o, l) & !set_hold(o) & o.push.state = PushIdle &
-       !(l1_has(o, l) & o.l1.leaving) then
+       !l1_leaving(o, l) then
       s.sb.stage := SbD1;
     endif;
   case SbD1:
     l := o.sb.line;
     hit := l1_has(o, l);
+    v := l1w(o, l);
     d1_hold := locked_line(o, l) | (look_fire & o.snp[look_idx].line = l) | fill_busy(o, l) |
                set_hold(o);
-    writable := hit & owned(o.l1.state);
+    writable := hit & owned(o.l1[v].state);
     if o.sb.tx & !tx_live(o, o.sb.epoch) then
       dec := DecDrop;
-    elsif d1_hold | o.push.state != PushIdle | (hit & o.l1.leaving) then
+    elsif d1_hold | o.push.state != PushIdle | (hit & o.l1[v].leaving) then
       dec := DecRetry;
     elsif writable then
-      if o.sb.tx & o.l1.state = MM & !o.l1.wset then
+      if o.sb.tx & o.l1[v].state = MM & !o.l1[v].wset then
         dec := DecRetry;
         s.push.state := PushRead;
         s.push.line := l;
@@ -2051,7 +2169,7 @@ begin
     endif;
     s.sb.stage := SbD2;
     s.sb.decision := dec;
-    s.sb.tx_write := o.sb.tx | (hit & o.l1.wset & o.active);
+    s.sb.tx_write := o.sb.tx | (hit & o.l1[v].wset & o.active);
     s.sb.abort_seen := gang_abort;
   case SbD2:
     l := o.sb.line;
@@ -2061,18 +2179,19 @@ begin
     endif;
     switch dec
     case DecWrite:
-      if !l1_has(o, l) | !owned(o.l1.state) | o.home[l].blk != HO then
+      v := l1w(o, l);
+      if !l1_has(o, l) | !owned(o.l1[v].state) | o.home[l].blk != HO then
         error "store written without ownership";
       endif;
-      s.l1.state := MM;
-      s.l1.value := next_value(o.l1.value);
+      s.l1[v].state := MM;
+      s.l1[v].value := next_value(o.l1[v].value);
       if o.sb.tx_write then
         if !gang_abort & !gang_commit then
-          s.l1.wset := true;
+          s.l1[v].wset := true;
           s.ws[l] := true;
         endif;
       else
-        s.golden[l] := next_value(o.l1.value);
+        s.golden[l] := next_value(o.l1[v].value);
       endif;
       clear_store(s.sb);
     case DecMiss:
@@ -2093,7 +2212,7 @@ begin
   if o.push.state = PushRead & !(o.rd_second | rd_start) then
     if !l1_has(o, o.push.line) then error "push of a line not in the L1"; endif;
     rd_start := true;
-    s.push.value := o.l1.value;
+    s.push.value := o.l1[l1w(o, o.push.line)].value;
     s.push.state := PushSend;
   endif;
   s.rd_second := rd_start;
@@ -2110,10 +2229,11 @@ begin
   if act_hit then
     n := o.snp[o.act.idx];
     if l1_has(s, act_line) & !n.nack & !n.capacity then
+      v := l1w(s, act_line);
       if n.kind = KindFwdGetS then
-        s.l1.state := MS;
+        s.l1[v].state := MS;
       else
-        clear_l1(s.l1);
+        clear_l1(s.l1[v]);
       endif;
     endif;
   endif;
@@ -2123,14 +2243,16 @@ begin
   -- ===========================================================================
 
   if gang_commit | gang_abort then
-    if gang_commit then
-      if s.l1.state != MI & s.l1.wset then s.golden[s.l1.line] := s.l1.value; endif;
-    elsif s.l1.state != MI & s.l1.wset then
-      if s.l1.leaving then error "leaving line with W set"; endif;
-      clear_l1(s.l1);
-    endif;
-    s.l1.rset := false;
-    s.l1.wset := false;
+    for u : l1way_t do
+      if gang_commit then
+        if s.l1[u].state != MI & s.l1[u].wset then s.golden[s.l1[u].line] := s.l1[u].value; endif;
+      elsif s.l1[u].state != MI & s.l1[u].wset then
+        if s.l1[u].leaving then error "leaving line with W set"; endif;
+        clear_l1(s.l1[u]);
+      endif;
+      s.l1[u].rset := false;
+      s.l1[u].wset := false;
+    endfor;
     s.current := false;
     s.active := false;
     s.commit_req := false;
@@ -2184,25 +2306,55 @@ endruleset;
 
 invariant "owned copies only with the home's ownership"
   forall l : line_t do
-    ((s.l1.state = ME | s.l1.state = MM) & s.l1.line = l ->
-       s.home[l].blk = HO | snp_busy(s, l)) &
+    forall v : l1way_t do
+      ((s.l1[v].state = ME | s.l1[v].state = MM) & s.l1[v].line = l) ->
+        s.home[l].blk = HO | snp_busy(s, l)
+    endforall &
     forall w : way_t do
       (owned(s.way[w].state) & s.way[w].line = l) ->
         s.home[l].blk = HO | snp_busy(s, l) | in_pipe(s, l)
     endforall
   endforall;
 
+invariant "owned L1 fills only with the home's ownership"
+  forall i : 0..FqDepth-1 do
+    (i < s.fq.count & owned(s.fq.slot[i].mesi)) ->
+      (s.home[s.fq.slot[i].line].blk = HO | snp_busy(s, s.fq.slot[i].line))
+  endforall &
+  ((s.fu.state != FuIdle & owned(s.fu.mesi)) -> (s.home[s.fu.line].blk = HO | snp_busy(s, s.fu.line)));
+
+invariant "queued L1 fills hold the last committed value"
+  forall i : 0..FqDepth-1 do
+    (i < s.fq.count & !snp_busy(s, s.fq.slot[i].line)) ->
+      s.fq.slot[i].value = s.golden[s.fq.slot[i].line]
+  endforall &
+  ((s.fu.state != FuIdle & !snp_busy(s, s.fu.line)) -> s.fu.value = s.golden[s.fu.line]);
+
+invariant "write-set lines stay in the L1 until the transaction ends"
+  forall l : line_t do
+    (s.active & s.ws[l]) -> (l1_has(s, l) & s.l1[l1w(s, l)].wset)
+  endforall;
+
+invariant "writebacks of an owned line carry the last committed value"
+  ((s.wbr.busy & s.wbr.dirty & s.home[s.wbr.line].blk = HO) -> s.wbr.value = s.golden[s.wbr.line]) &
+  ((s.wbe.valid & s.wbe.dirty & s.home[s.wbe.line].blk = HO) -> s.wbe.value = s.golden[s.wbe.line]);
+
 invariant "L1 copies are included in the L2"
-  s.l1.state != MI ->
-    exists w : way_t do way_valid(s.way[w]) & s.way[w].line = s.l1.line endexists;
+  forall v : l1way_t do
+    s.l1[v].state != MI ->
+      exists w : way_t do way_valid(s.way[w]) & s.way[w].line = s.l1[v].line endexists
+  endforall;
 
 invariant "readable L1 copies hold the last committed value"
-  (s.l1.state != MI & !s.l1.wset & !snp_busy(s, s.l1.line)) -> s.l1.value = s.golden[s.l1.line];
+  forall v : l1way_t do
+    (s.l1[v].state != MI & !s.l1[v].wset & !snp_busy(s, s.l1[v].line)) ->
+      s.l1[v].value = s.golden[s.l1[v].line]
+  endforall;
 
 invariant "L2 copies hold the last committed value"
   forall w : way_t do
     (s.way[w].state != MI & !locked_line(s, s.way[w].line) &
-     !(s.l1.state = MM & s.l1.line = s.way[w].line) &
+     !(exists v : l1way_t do s.l1[v].state = MM & s.l1[v].line = s.way[w].line endexists) &
      !(s.victim.valid & s.victim.line = s.way[w].line) &
      !(s.fu.state = FuSend & s.victim.line = s.way[w].line) &
      !snp_busy(s, s.way[w].line) &
@@ -2211,14 +2363,19 @@ invariant "L2 copies hold the last committed value"
   endforall;
 
 invariant "write-set lines keep the value before the transaction in the L2"
-  (s.l1.state != MI & s.l1.wset) ->
-    (s.active & s.l1.state = MM &
-     exists w : way_t do
-       owned(s.way[w].state) & s.way[w].line = s.l1.line & s.way[w].value = s.golden[s.l1.line]
-     endexists);
+  forall v : l1way_t do
+    (s.l1[v].state != MI & s.l1[v].wset) ->
+      (s.active & s.l1[v].state = MM &
+       exists w : way_t do
+         owned(s.way[w].state) & s.way[w].line = s.l1[v].line &
+         s.way[w].value = s.golden[s.l1[v].line]
+       endexists)
+  endforall;
 
 invariant "read-set bits only in the active transaction"
-  s.l1.state != MI & s.l1.rset -> s.active & s.rs[s.l1.line];
+  forall v : l1way_t do
+    (s.l1[v].state != MI & s.l1[v].rset) -> (s.active & s.rs[s.l1[v].line])
+  endforall;
 
 invariant "counted tracked bits belong to the active read set"
   forall w : way_t do
@@ -2245,8 +2402,12 @@ invariant "a held probe lock keeps its line out of the drain write"
 -- configurations.
 -- =============================================================================
 
+-- Two acts are due at once only when a line read holds the first act in the
+-- cycle the second probe decides. With the victim choice skipping locked
+-- ways, that read is a push or victim read of a line that neither probe
+-- holds, which takes a third line.
 cover "two acts due at once"
-  FabBudget < 2 |
+  FabBudget < 2 | NumLines < 3 |
   exists e : entry_t do exists f : entry_t do
     e != f &
     s.snp[e].valid & s.snp[e].decided & !s.snp[e].act_sent &
@@ -2278,6 +2439,18 @@ cover "operation of another line waits for P0 behind a snoop pass in P2"
 cover "dirty L1 data answered beat by beat"
   FabBudget = 0 |
   s.rsp_beat.valid & s.snp[s.rsp_beat.idx].dirty;
+
+cover "snoop of a held line decided with its granted fill queued"
+  FabBudget = 0 |
+  exists e : entry_t do
+    s.snp[e].valid & s.snp[e].decided & s.snp[e].fill & !s.snp[e].nack
+  endexists;
+
+cover "Nack leaves a granted fill with a transactional store"
+  FabBudget = 0 |
+  exists e : entry_t do
+    s.snp[e].valid & s.snp[e].decided & s.snp[e].fill & s.snp[e].nack & s.snp[e].fill_w
+  endexists;
 
 cover "forward answered with L2 data before its act"
   FabBudget < 2 |
