@@ -409,6 +409,17 @@ module bft_l1_drain
   logic       push_read_pending_q;
   line_data_t push_data_q;
   logic       push_answer;
+  logic       act_on_new_push;
+  logic       act_on_push;
+
+  // A probe action in the cycle that starts a push names the new push's line
+  // (set and way of the D1 look); after that cycle it names the held one. No
+  // push is held while idle, so the held set and way, which have no reset,
+  // are not compared then.
+  assign act_on_new_push = act_valid_i && (act_set_i == d1_line[SetWidth-1:0])
+                           && (act_way_i == hit_way);
+  assign act_on_push     = act_valid_i && (push_state_q != PushIdle)
+                           && (act_set_i == push_set_q) && (act_way_i == push_way_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -421,7 +432,7 @@ module bft_l1_drain
           if (push_start) begin
             push_state_q        <= PushRead;
             push_read_pending_q <= 1'b1;
-            push_clean_q        <= 1'b1;
+            push_clean_q        <= !act_on_new_push;
           end
         end
         PushRead: begin
@@ -445,7 +456,7 @@ module bft_l1_drain
       endcase
 
       // A probe action on the line keeps the answer from marking it clean
-      if (act_valid_i && (act_set_i == push_set_q) && (act_way_i == push_way_q)) begin
+      if (act_on_push) begin
         push_clean_q <= 1'b0;
       end
     end
