@@ -544,23 +544,59 @@
   // FR-4 L2 eviction of a line with a transactional drain fill queued
   // ===========================================================================
 
+  // Eviction probe of line X from the cycle the snoop handler takes it to its
+  // end, whether a fill of X toward the L1 was on its way meanwhile, and the
+  // L2 answer to the drain of X
+  typedef enum int {Fr4Kept, Fr4Before, Fr4Queued, Fr4After} fr4_evict_e;
+
+  line_addr_t fr4_line;
+  int         fr4_answer_cycle;
+  int         fr4_probe_cycle;
+  bit         fr4_probe_open;
+  bit         fr4_probe_queued;
+
+`ifndef BFT_TB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_l2_pipe.fq_alloc && u_dut.u_l2_pipe.p2_line_q == fr4_line
+        && fr4_answer_cycle < 0) begin
+      fr4_answer_cycle = cycle;
+    end
+    if (rst_n && u_dut.l2p_snp_evict_valid && u_dut.snp_l2p_evict_ready
+        && u_dut.l2p_snp_evict == fr4_line && fr4_probe_cycle < 0) begin
+      fr4_probe_cycle = cycle;
+      fr4_probe_open  = 1'b1;
+    end
+    if (rst_n && fr4_probe_open) begin
+      for (int mark = 0; mark < bft_l2_pkg::FillMarks; mark++) begin
+        fr4_probe_queued |= u_dut.u_l2_pipe.fq_busy[mark].valid
+                         && u_dut.u_l2_pipe.fq_busy[mark].line == fr4_line;
+      end
+      if (u_dut.snp_l2p_evict_done) fr4_probe_open = 1'b0;
+    end
+  end
+`endif
+
   // Line X and fifteen other lines fill one L2 set of a block fresh from
-  // reset. The other lines were written by two aborted transactions, so they
-  // left the L1 while the L2 still counts them as held there, and X left the
-  // L1 as they came in. An older plain store whose miss the home holds keeps
-  // the transactional store to X in the store buffer while its Upgrade is
-  // granted. The home then releases the older store, and the Data of a
-  // sixteenth line Y of the set follows at a range of gaps around the drain
-  // of X, which is answered from the L2 copy. An eviction of X with that fill
-  // queued must take the capacity abort, an eviction before the drain makes
+  // reset. The transaction reads the other fifteen and then eight lines of
+  // other L2 sets that share the L1 set, which push them out of the L1, so the
+  // L2 tracks all fifteen. X is loaded last, without R, and is the only line
+  // of its L2 set that the L1 holds, which makes it the only victim the L2 may
+  // take before a tracked line. An older plain store whose miss the home holds
+  // keeps the transactional store to X in the store buffer while its
+  // ownership request is granted in the L2. The home then releases the older
+  // store, and the Data of a sixteenth line Y of the set follows at a range of
+  // gaps around the drain of X, which the L2 answers from its own copy with a
+  // permission fill. An eviction of X with that fill queued must wait for the
+  // install and take the capacity abort, an eviction before the drain makes
   // the drain ask the home again, and no Put may carry the speculative store.
-  task automatic fr4_round(int gap, int round);
+  task automatic fr4_round(int gap, int round, output fr4_evict_e kind);
     int           base     = 3600 + 32 * round;
     int           l2_set   = 5;
     line_addr_t   line     = line_at(base, l2_set);
     line_addr_t   third    = line_at(base + 1, l2_set);
     line_addr_t   blocker  = line_at(base + 20, 6);
-    line_addr_t   others [15];
+    line_addr_t   others   [15];
+    line_addr_t   pushers  [8];
     line_data_t   old_line = memory_of(line);
     word_t        value    = {16'h6F14, 8'(round), 8'(gap), 32'h0000_0002};
     string        what     = $sformatf("gap %0d", gap);
@@ -568,8 +604,9 @@
     message_t     m;
     line_data_t   pulled;
     int           id;
-    int           put_at   = -1;
+    int           put_index = -1;
     int           first_req;
+    bit           asked     = 1'b0;
     word_t        data;
     ld_status_e   status;
     bit           aborted;
@@ -579,24 +616,31 @@
     wait_ready();
     apb_write(12'h000, {31'b0, fill_chain});
     for (int k = 0; k < 15; k++) others[k] = line_at(base + 2 + k, l2_set);
+    for (int k = 0; k < 8; k++) pushers[k] = line_at(base + 21 + k, k % 2 == 0 ? 9 : 13);
+
+    // Tracked lines of the set, then X held S
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    foreach (others[k]) begin
+      load_expect(word_at(others[k], 1), 1'b1, word_of(memory_of(others[k]), 1), "read of the L2 set");
+    end
+    foreach (pushers[k]) begin
+      load_expect(word_at(pushers[k], 1), 1'b1, word_of(memory_of(pushers[k]), 1), "read of the L1 set");
+    end
     gets_state[line] = MesiS;
     fetch_line(line, "shared copy");
     gets_state.delete(line);
-    for (int batch = 0; batch < 2; batch++) begin
-      command_expect(CmdBegin, CmdOk, 1, "batch begin");
-      for (int k = 8 * batch; k < 8 * batch + 8 && k < 15; k++) begin
-        store(word_at(others[k], 3), {16'h6F18, 8'(round), 8'(k), 32'h0}, 1'b1);
-      end
-      drain_wait(150);
-      command_expect(CmdAbort, CmdAborted, 0, "batch abort", 8'h18);
-      expect_restart(CauseExplicit, "batch abort");
-    end
+    drain_wait(40);
+
+    fr4_line          = line;
+    fr4_answer_cycle  = -1;
+    fr4_probe_cycle   = -1;
+    fr4_probe_open    = 1'b0;
+    fr4_probe_queued  = 1'b0;
     scripted[line]    = 1'b1;
     scripted[third]   = 1'b1;
     scripted[blocker] = 1'b1;
     first_req = req_log.size();
 
-    command_expect(CmdBegin, CmdOk, 1, "begin");
     store(word_at(blocker, 0), {16'h6F17, 48'(round)}, 1'b0);
     expect_req(blocker, m);
     store(word_at(line, 0), value, 1'b1);
@@ -630,30 +674,34 @@
     if (status != LdOk || data != word_of(memory_of(third), 0)) fail($sformatf("%s: load of Y answered 0x%0h", what, data));
     drain_wait(100);
 
+    // Puts and new requests of X
     for (int i = first_req; i < req_log.size(); i++) begin
+      if (req_log[i].addr == line && put_index >= 0 && req_log[i].msg inside {MsgGetX, MsgUpgrade}) asked = 1'b1;
       if (!(req_log[i].msg inside {MsgPutM, MsgPutE})) continue;
       puts = {puts, $sformatf(" %s 0x%0h", req_log[i].msg.name(), req_log[i].addr)};
       if (req_log[i].addr != line) continue;
-      put_at = req_log[i].cycle;
+      put_index = i;
       if (req_log[i].msg == MsgPutM && word_of(req_log[i].data, 0) == value) begin
         fail($sformatf("%s: PutM of X carries the speculative store 0x%0h", what, value));
       end
     end
-    note($sformatf("%s: older store released in cycle %0d, Y Data in cycle %0d, abort %0b %s, Puts:%s",
-                   what, dat_first_accept[blocker], dat_first_accept[third], aborted, cause.name(), puts));
 
+    if (fr4_probe_cycle < 0) kind = Fr4Kept;
+    else if (fr4_probe_queued) kind = Fr4Queued;
+    else if (fr4_answer_cycle < 0 || fr4_probe_cycle < fr4_answer_cycle) kind = Fr4Before;
+    else kind = Fr4After;
+    note($sformatf("%s: older store released in cycle %0d, Y Data in cycle %0d, drain answered in %0d, X probed in %0d (%s), abort %0b %s, Puts:%s",
+                   what, dat_first_accept[blocker], dat_first_accept[third], fr4_answer_cycle,
+                   fr4_probe_cycle, kind.name(), aborted, cause.name(), puts));
+
+    if (kind == Fr4Queued && !aborted) fail($sformatf("%s: X evicted with its fill queued and no abort", what));
+    if (kind == Fr4After && !aborted) fail($sformatf("%s: X evicted after its install with no abort", what));
     if (aborted) begin
       if (cause != CauseL2Capacity) fail($sformatf("%s: abort cause %s, expected L2 capacity", what, cause.name()));
-      if (put_at >= 0) fill_conflicts++;
       if (word_of(memory_of(line), 0) == value) fail($sformatf("%s: speculative store reached the home", what));
       load_expect(word_at(line, 0), 1'b0, word_of(old_line, 0), $sformatf("%s plain load after the abort", what));
     end else begin
-      if (put_at >= 0) begin
-        fr4_early++;
-        if (!permission_sent(line, put_at)) fail($sformatf("%s: X evicted with no abort and no new request for its store", what));
-      end else begin
-        fill_quiet++;
-      end
+      if (put_index >= 0 && !asked) fail($sformatf("%s: X evicted with no abort and no new request for its store", what));
       command_expect(CmdCommit, CmdOk, 0, "commit");
       pull_line(line, pulled, what);
       if (word_of(pulled, 0) != value) fail($sformatf("%s: committed store missing, home gets 0x%0h", what, word_of(pulled, 0)));
@@ -661,18 +709,23 @@
     check_quiet(what);
   endtask
 
-  int fr4_early;
-
-  // The L2 chooses its victim, so a sweep that never evicts X with its fill
-  // queued has not run the check and fails
+  // The victim choice of the L2 decides which rounds evict X with its fill
+  // queued, so a sweep in which none does has not run the check and fails
   task automatic fr4_l2_evict_capacity();
-    int round = 0;
+    int         count [4] = '{default: 0};
+    fr4_evict_e kind;
+    int         round = 0;
     fill_policy();
-    fr4_early = 0;
-    for (int gap = 14; gap <= 44; gap += 2) fr4_round(gap, round++);
-    $display("%s: X evicted with its fill queued in %0d rounds, before its drain in %0d, kept in %0d",
-             test_name, fill_conflicts, fr4_early, fill_quiet);
-    if (fill_conflicts == 0) fail("no round evicted X while its fill was queued, the capacity abort is not checked");
+`ifdef BFT_TB_NETLIST
+    fail("the eviction probe and the fill marks are not kept in a netlist");
+`endif
+    for (int gap = 14; gap <= 44; gap++) begin
+      fr4_round(gap, round++, kind);
+      count[kind]++;
+    end
+    $display("%s: X evicted with its fill queued in %0d rounds, after its install in %0d, before its drain in %0d, kept in %0d",
+             test_name, count[Fr4Queued], count[Fr4After], count[Fr4Before], count[Fr4Kept]);
+    if (count[Fr4Queued] == 0) fail("no round evicted X while its fill was queued, the capacity abort is not checked");
   endtask
 
   // ===========================================================================
