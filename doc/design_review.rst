@@ -573,9 +573,9 @@ of the simulator on the RTL before the change.
      - An L2 eviction probe still waits for the L1 install of a queued fill
        of its line, so it sees W and takes the L2 capacity abort. No Put
        carries the speculative store.
-     - ``fr4_l2_evict_capacity`` (failing, because no round evicted X while
-       its fill was queued, the L2 evicting X only before the drain had
-       looked it up)
+     - ``fr4_l2_evict_capacity`` (passes on the RTL after the change under
+       both simulators, and fails on a copy whose eviction probe neither
+       waits for the fill nor counts its set bits)
    * - FR-5
      - A permission fill of held line X takes its first DAT flit in cycle c,
        and a conflicting FwdGetX is accepted a few cycles before or after c.

@@ -791,8 +791,14 @@ Test                        Stimulus
                             Grant and seven W lines in the set, 63 rounds. Every answer, load and
                             store must complete
 ``fr4_l2_evict_capacity``   a Data of line Y 14 to 44 cycles after the release of an older store that
-                            holds back the transactional drain of X, in a full L2 set of a block
-                            fresh from reset, 16 rounds
+                            holds back the transactional drain of X, in steps of one cycle, 31 rounds.
+                            X is held S in the L1. The other fifteen lines of its full L2 set were
+                            read by the transaction and pushed out of the L1, so the L2 tracks them
+                            and may evict only X before a tracked line. The L2 answers the drain from
+                            its own copy with a permission fill. A round whose eviction probe of X
+                            meets that fill queued, as the testbench reads it from the fill marks of
+                            the L2, must take ``CauseL2Capacity``, and the test fails if no round
+                            does. No Put may carry the speculative store
 ``fr5_forward_fill_beats``  a FwdGetX accepted from 2 cycles before to 23 cycles after the first DAT
                             flit of the Grant or Data that answers the Upgrade of a held read-set line
 ``fill_four_locks``         three forwards of lines held M or E and an Inv, of a shared line or of a
@@ -808,11 +814,37 @@ check, so its figures are those of the first late answer.
 ``fr1_plain_store_kept`` and ``fr5_forward_fill_beats``, with their ``_wins``
 lines, fail there on the 8-cycle limit alone, with answers after up to 16
 cycles for forwards accepted while the fill waited for its L1 install.
-``fr4_l2_evict_capacity`` fails because the L2 evicted X only before its drain
-had looked it up, so the eviction of a line with its fill queued was not
-reached and its check did not run. These are listed in the known issues.
 ``fill_upgrade_inv``, ``fill_four_locks``, ``fr2_tx_load_inv`` and
 ``fr3_fwdgets_victim`` pass under both policies.
+
+The earlier form of ``fr4_l2_evict_capacity`` failed there and after the
+change, because the L2 evicted X only before its drain had looked it up. In
+that form X had left the L1, so the drain missed with a GetX, whose fill every
+snoop waits for, and the L2 held X in M without an L1 copy and took it first.
+Once the drain had looked X up, X was one of sixteen lines that the L1 held
+and the one most recently used, and the victim choice passes over such a line.
+The present form was run on the RTL after the change only.
+
+On that RTL ``fr4_l2_evict_capacity`` and its ``_wins`` line pass under both
+simulators (test runner of ``make test``, ``--filter '^fr4_'``, Verilator
+model built with ``--no-coverage``). Under each policy and each simulator the
+eviction probe of X met its drain fill on its way in 10 rounds, those in which
+the first DAT flit of Y was accepted 22 to 31 cycles after that of the older
+store. The gaps of these rounds are 23 to 32 under the simulator and 22 to 31
+under Verilator, whose testbench accepts the older store's Data one cycle
+earlier. The probe came after the install in 12 rounds and before the drain's
+lookup in 9 under the simulator, and in 13 and 8 under Verilator. Every round
+after the lookup took ``CauseL2Capacity`` with no Put of X.
+
+A copy of the RTL whose eviction probe does not wait for a queued fill fails
+the run on the snoop checker (``no_probe_over_fill``) alone, because the probe
+still counts the W bit of the queued fill of a held line and takes the
+capacity abort. A copy whose probe also leaves out the set bits of the fill,
+with that assertion removed, fails the test's own checks in the 7 rounds with
+gaps of 23 to 29 cycles, in which the probe looked X up before the install. X
+is then written back with no abort and the committed store is lost. In the
+other three rounds the install came first. Both copies were run under the
+simulator only, under each policy.
 
 3.8 Gate-level simulation
 -------------------------
@@ -822,7 +854,7 @@ that synthesis writes, with the simulation models of the RAM macros and the
 RVT cell models of the ASAP7 kit, without delays. No initial value is given,
 so every register and RAM word starts unknown and leaves that state only
 through reset or a write. The netlist keeps no internal names of the RTL, so
-the testbenches read it at its ports alone, and the three directed tests that
+the testbenches read it at its ports alone, and the four directed tests that
 read internal registers fail on it by design. The make targets below run the
 netlist outside CI, and each runs the same test on the RTL at layout size
 first.
@@ -1460,9 +1492,10 @@ Unit tests                      83 tests, every one passing under both
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  84 tests. The tests of snoops that meet a
-                                granted fill and the FR-4 test that does not
-                                reach its case are listed in the known issues
+Directed tests                  84 tests. ``fr1_plain_store_kept`` and its
+                                ``_wins`` line have not been run under
+                                Verilator since their check was corrected
+                                (known issues)
 Top-level tests                 ``tb_top`` with 38 tests, the fixed seeds of the
                                 sweeps included. Those that failed on a late
                                 Nack before the change to snoops of held lines
