@@ -10,8 +10,6 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``fr1_plain_store_kept@verilator``: not yet run under Verilator after its check was corrected to the outcomes of Section 9 of the Interface Specification. It passes under the simulator
-- ``fr1_plain_store_kept_wins@verilator``: not yet run under Verilator after the check of its pair was corrected to the outcomes of Section 9 of the Interface Specification. It passes under the simulator, and it passed under Verilator with the check before the correction
 - sweep: the 20-seed sweep of the top-level random and workload tests under both simulators has not been completed on any one revision. On the RTL of revision 4003d2f a sweep of both simulators was stopped after two runs under the simulator, and a second sweep under the simulator alone after 34 runs (seeds 1 to 3 and four tests of seed 4), all passed. No seed was swept under Verilator (Section 3.2 of the verification plan)
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision b529ca5 with an empty HOME it passed on this 8-core machine in 57.4 minutes, while place and route, gate-level simulation, equivalence runs and the test runs of other work kept the load average between 20 and 78 for most of that time, so the figure is not that of an idle machine. Its lint and ``make test`` steps ended after 50 minutes (404 runs passed, 6 listed failures), and ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` took the last 7.5 minutes together. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes, 11,663 s of CPU), with the ``tb_top.f`` model built in 1,388 s and the directed testbench in 1,521 s of wall time. A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision b529ca5 (the RTL of this revision), passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit

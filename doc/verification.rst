@@ -1493,9 +1493,10 @@ Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
 Directed tests                  84 tests. ``fr1_plain_store_kept`` and its
-                                ``_wins`` line have not been run under
-                                Verilator since their check was corrected
-                                (known issues)
+                                ``_wins`` line passed under Verilator after
+                                their check was corrected (run on their own,
+                                on the RTL before the clear of
+                                ``push_clean_q`` was changed)
 Top-level tests                 ``tb_top`` with 38 tests, the fixed seeds of the
                                 sweeps included. Those that failed on a late
                                 Nack before the change to snoops of held lines
