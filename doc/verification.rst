@@ -845,9 +845,9 @@ with the committed data, the conflict abort and its restart, and a second
 fill and commit. The sixteen-subsystem testbench is several times slower
 with sixteen netlists: its ``smoke`` test (917 cycles, no transaction) took
 135 s against 27 s on the RTL, and ``hot_counter``, whose 16 cores increment
-one counter in transactions (8,062 cycles and 104 s on the RTL), passed in
-81 s with sixteen netlists on a lightly loaded machine. It
-therefore runs in ``make gls-top`` alone.
+one counter in transactions, took 103 to 123 s against 41 to 52 s on the RTL
+on revision 5648d7d. It therefore runs in ``make gls-top`` alone. The netlist
+run of ``hot_counter`` peaks at about 4.2 GB of memory.
 
 The ``xstart`` test asserts reset at time 0 and releases it after four
 cycles. At every falling clock edge from the first one, the testbench checks
@@ -865,7 +865,9 @@ simulator checks the RTL in four states and Verilator, with two states, checks
 only the test's own results.
 
 The results of the last runs are listed below. Revision b529ca5 holds the
-snoop handler that decides a held line without waiting for its granted fill.
+snoop handler that decides a held line without waiting for its granted fill,
+and revision 5648d7d the compare of the ``push_clean_q`` clear described
+below. The cycle counts are those of the testbench at the end of the test.
 The run times are wall-clock times on the shared 8-core machine, for the
 netlist run alone, and do not include synthesis (1 to 2 minutes at layout
 size).
@@ -873,17 +875,49 @@ size).
 ========================== ========== ========================================= =============
 Run                        Revision   Result                                    Time
 ========================== ========== ========================================= =============
-``gls``, DR-1              b529ca5    passed, 5 fabric messages as on the RTL   3 s
-``gls-x``, ``xstart``      b529ca5    passed, no unknown output in 440 cycles   2 s
+``gls``, DR-1              5648d7d    passed in 267 cycles, 5 fabric messages   7 s
+                                      as on the RTL
+``gls-x``, ``xstart``      5648d7d    passed in 434 cycles, no unknown output   4 s
+                                      in 440 checked cycles
+``gls-top``, hot_counter   5648d7d    passed in 8,553 cycles, as on the RTL     122 s
 ``gls-top``, hot_counter   b529ca5    passed                                    81 s
-``gls-top``, hot_counter   0329ed9    failed in cycle 3315, see known issues    8 min
+``gls-top``, hot_counter   0329ed9    failed in cycle 3315                      8 min
 ``gls-top``, ``smoke``     e93035a    passed                                    135 s
 ========================== ========== ========================================= =============
 
-The failed ``hot_counter`` run went on until the testbench stopped it for
-20,000 cycles without progress (cycle 23,812), which took most of its time.
-``gls`` and ``gls-x`` gave the same results on revisions e93035a and 0329ed9, in 10 to 23 s each on a more loaded machine, and ``hot_counter``
-failed in the same way on e93035a. ``smoke`` was run on e93035a alone.
+On revisions e93035a and 0329ed9 the clear of ``push_clean_q`` in the L1
+drain compared a probe action with ``push_set_q`` and ``push_way_q``, which
+have no reset, also while no push was held, and in the cycle that started a
+push it compared with the previous push's set and way. In cycle 3300 the
+first push of subsystem 5 started (set 0, way 1) beside an action on set 0,
+way 0. The netlist's ``push_clean_q`` became unknown where the RTL, which
+takes the unknown condition of its ``if`` as false, has 1. The unknown value
+reached the L1 line state of set 0 at the push answer (cycle 3309) and the
+L1 MSHRs, and ``core_st_ready_o``, ``core_cmd_ready_o`` and
+``core_cmd_rsp_valid_o`` were unknown from cycle 3315 and ``fab_req_valid_o``
+from cycle 3317, where 0 or 1 was expected. The run went on until the
+testbench stopped it for 20,000 cycles without progress (cycle 23,812), which
+took most of its time. ``hot_counter`` failed in the same way on e93035a.
+
+Since revision 5648d7d a probe action in the cycle that starts a push is
+compared with the set and way of the new push, taken from the D1 look, and
+no action is compared while no push is held. The ``make gls-top`` run of
+that revision passed. The cycle counts of the table and the state of the
+drain were read in further runs of the same commands, with a module bound
+into the testbench and into each ``bft_l1_pipe`` of the netlist, because the
+tests do not print them. In all sixteen netlists the register of
+``push_clean_q`` was known in each of the 8,544 cycles after reset, while
+``push_set_q[0]`` stayed unknown until the first push of its subsystem. Of
+the sixteen subsystems, 14 started a push, the first in cycle 231 and the
+last in cycle 8104, so each of those first pushes started while the held set
+was still unknown.
+
+A first ``make gls-top`` run on revision 5648d7d was stopped by the kernel
+for lack of memory, while other work on the machine held most of its 23 GB,
+after 75 s of its netlist run. It is not a result of the design, and the
+run was repeated. ``gls`` and ``gls-x`` also passed on revisions e93035a and
+0329ed9, in 10 to 23 s each on a more loaded machine. ``smoke`` was run on
+e93035a alone.
 
 4. Coverage
 ===========
@@ -1479,7 +1513,7 @@ Mutation runs                   table of 30 rows, all run by ``make mutants`` on
                                 the final RTL and all killed
 Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
                                 on sixteen netlists pass on the layout netlist of
-                                b529ca5 (Section 3.8)
+                                5648d7d (Section 3.8)
 Coverage                        ``make coverage`` passes on the final RTL with
                                 99.9 % of lines, 99.5 % of branches and every
                                 cover bin hit (Section 4)
