@@ -27,9 +27,8 @@ built".
 The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
-- the clear of ``push_clean_q`` in the L1 drain compares a probe action with ``push_set_q`` and ``push_way_q``, which have no reset, and in a cycle that starts a push it compares with the previous push's set and way, so an action on the new push's line in that cycle does not clear it (found by reading, not run). On sixteen copies of the layout netlist (``make gls-top``, revisions e93035a and 0329ed9) ``hot_counter`` failed on it: in cycle 3300 the first push of subsystem 5 started (set 0, way 1) beside an action on set 0, way 0, ``push_clean_q`` became unknown at the edge that begins cycle 3301 where the RTL, which takes the unknown condition of its ``if`` as false, has 1, the unknown value reached the L1 line state of set 0 at the push answer (cycle 3309) and the L1 MSHRs, and ``core_st_ready_o``, ``core_cmd_ready_o`` and ``core_cmd_rsp_valid_o`` were unknown from cycle 3315 and ``fab_req_valid_o`` from cycle 3317, expected 0 or 1. On revision b529ca5 the same test passes on the netlists (not traced), and the comparison is unchanged
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is a certain member only after a Nack of a FwdGetS of it, and until then a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts. The Nack-received, retry and stall counters are therefore checked against a range. A Nack or a retry of a transactional GetS counts toward the low bound only once the transaction is seen active after the Nack could have been applied (a transactional load answered ``LdOk`` or the commit), because an abort that the ports show later, or never, may come first. A later request or Nack whose level only an applied Nack of a GetX or Upgrade could have given would narrow the range, and the model does not use it
-- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period; aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. The last run, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps at full size (store buffer head into its ownership register) and 60.1 ps at layout size (load request into the store buffer forwarding register), with the snoop act path into the L1 line state at 279.5 ps. The run before it met 2.5 ns by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, an earlier one by 8.5 ps and 23.7 ps, and a path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone)
+- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. ``make synth`` on revision 5648d7d met 2.5 ns by 42.7 ps at full size (the L2 fill queue head through the snoop handler and the L1 pipeline into the forward tag register of the L2 lookup) and 92.1 ps at layout size (an APB event register into its counter), with the clear of ``push_clean_q`` in the L1 drain at 174.4 ps and 338.9 ps. The run before it, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps and 60.1 ps, the run before that by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, and an earlier one by 8.5 ps and 23.7 ps. A path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone). The synthesis is repeatable, because a second run of the layout size on revision 5648d7d wrote the same netlist. The synthesis step of ``make pnr``, which also keeps every register whose power-up value can outlast two reset cycles and writes the stages for the equivalence checker, met the layout size by 139.4 ps on the same revision when run alone on two threads
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers a stream of an Inv beside three forwards waiting for their line reads in 64 arrangements under each policy and measured 7 cycles at worst under both simulators on the RTL with four locks. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
