@@ -604,7 +604,7 @@ Tests                                            Case
 ``sr5_conflict_data_latency``                    SR-5
 ``sr5_conflict_l1_data_latency``                 SR-5 with the answer from the L1, behind eight
                                                  forwards of lines held M
-``sr5_two_conflict_nack``                         SR-5 with two conflicting forwards back to back
+``sr5_two_conflict_nack``                        SR-5 with two conflicting forwards back to back
                                                  after forwards of E or M lines and Invs, both
                                                  Nacked, both answers waiting for RSP in one
                                                  cycle at least once
@@ -883,7 +883,7 @@ run of ``hot_counter`` peaks at about 4.2 GB of memory.
 
 The ``xstart`` test asserts reset at time 0 and releases it after four
 cycles. At every falling clock edge from the first one, the testbench checks
-that no bit of the handshake outputs, 14 in all, is unknown (``core_ld_ready_o``,
+that no bit of the handshake outputs, 14 bits of 12 ports, is unknown (``core_ld_ready_o``,
 ``core_ld_rsp_valid_o``, ``core_st_ready_o``, ``core_cmd_ready_o``,
 ``core_cmd_rsp_valid_o``, ``core_restart_valid_o``, ``apb_pready_o``,
 ``apb_pslverr_o``, ``fab_req_valid_o``, ``fab_snp_ready_o``,
