@@ -522,8 +522,9 @@ faults that this change must avoid are listed in the following table. In it,
 critical marks a case that loses a store, makes a speculative store visible
 or lets a transaction commit a value another core has replaced, and high a
 hang or a missed 8-cycle target. Each test has a second line with the suffix
-``_wins`` that runs it under the requester-wins policy. The results are those
-of the simulator on the RTL before the change.
+``_wins`` that runs it under the requester-wins policy. The results in the
+last column are those of the RTL after the change, under both simulators,
+with both policies, run through the test runner on the directed testbench.
 
 .. list-table::
    :header-rows: 1
@@ -543,8 +544,7 @@ of the simulator on the RTL before the change.
      - critical
      - A decision other than Nack cancels the fill with its store, whatever
        the store's flag, and the store drains again with a new request.
-     - ``fr1_plain_store_kept`` (passes under the simulator, not yet run
-       under Verilator)
+     - ``fr1_plain_store_kept`` (passes under both simulators)
    * - FR-2
      - A transactional load misses on line X, absent from the L1, and its
        fill is queued. An Inv decided at once is answered Ack, and the fill
@@ -585,5 +585,5 @@ of the simulator on the RTL before the change.
      - A look of a held line is not refused during the beats of its
        permission fill, and every snoop entry can hold a probe lock, so no
        look waits for a free lock.
-     - ``fr5_forward_fill_beats`` (passes under the simulator, not yet run
-       under Verilator), ``fill_four_locks`` (passes)
+     - ``fr5_forward_fill_beats`` (passes under both simulators),
+       ``fill_four_locks`` (passes)
