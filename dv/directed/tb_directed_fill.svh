@@ -904,3 +904,260 @@
     end
     fill_summary(test_name);
   endtask
+
+  // ===========================================================================
+  // Drain miss answered from the L2 copy and taken by a snoop
+  // ===========================================================================
+
+  // The ports show the same answer and the same new request for a snoop that
+  // cancels the queued fill and for one that comes before the drain has looked
+  // the line up, so the cancel is read from the snoop act through the hierarchy.
+  int drain_cancel [line_addr_t];
+
+`ifndef BFT_TB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_snoop.snp_l1_act_valid_o && u_dut.u_snoop.l1_snp_act_ready_i
+        && u_dut.u_snoop.snp_l1_act_o.cancel_fill) begin
+      drain_cancel[u_dut.u_snoop.snp_l1_act_o.line] = cycle;
+    end
+  end
+`endif
+
+  localparam int unsigned DrainRequests  = 2;
+  localparam int unsigned DrainInvWait   = 300;
+  localparam int          DrainFirst     = 20;
+  localparam int          DrainLast      = 56;
+
+  int drain_taken;
+  int drain_early;
+  int drain_landed;
+  int drain_most;
+
+  // Line X is shared and a store to it waits in the store buffer behind an
+  // older plain store whose GetX the home holds. The ownership request of the
+  // store is granted, so the L2 holds X in M and the L1 in S. The home then
+  // releases the older store, and the snoop of X follows at the offset, before,
+  // during or after the drain of X that the L2 answers from its own copy. A
+  // plain load of X is issued with the snoop. A plain store that an Inv finds
+  // installed is acknowledged without its data, as the home sends an Inv only
+  // to a sharer, so such a round is known by the absence of a new request
+  // within DrainInvWait cycles and its value is not checked.
+  task automatic drain_round(logic store_tx, msg_e snoop, requester_t who, int offset, int round);
+    line_addr_t                 line     = line_at(6000 + 4 * round, round % 16);
+    line_addr_t                 blocker  = line_at(6001 + 4 * round, (round + 7) % 16);
+    line_data_t                 old_line = memory_of(line);
+    word_t                      value    = {16'h6F19, 8'(round), 8'(offset), 31'h0, store_tx};
+    string                      what     = $sformatf("%s store, %s of line 0x%0h from %s, offset %0d",
+                                                     store_tx ? "tx" : "plain", snoop.name(), line,
+                                                     who_text(who), offset);
+    bft_conflict_pkg::outcome_t expected = fill_decision(who);
+    message_t                   m;
+    message_t                   answer;
+    line_data_t                 pulled;
+    int                         requests = 0;
+    int                         number;
+    int                         accepted;
+    int                         latency;
+    int                         id;
+    int                         waited   = 0;
+    word_t                      data;
+    ld_status_e                 status;
+    bit                         aborted;
+    bit                         carried;
+    bit                         cancelled;
+    bit                         pending;
+    bit                         optional;
+    bit                         unseen   = 1'b0;
+    abort_cause_e               cause;
+    string                      cancel_text;
+    string                      store_text;
+
+    // Shared line, older store held at the home
+    gets_state[line] = MesiS;
+    fetch_line(line, "shared copy");
+    scripted[line]    = 1'b1;
+    scripted[blocker] = 1'b1;
+    if (store_tx) command_expect(CmdBegin, CmdOk, 1, "begin");
+    store(word_at(blocker, 0), {16'h6F1A, 48'(round)}, 1'b0);
+    expect_req(blocker, m);
+    if (m.msg != MsgGetX) fail($sformatf("%s: older store sent %s", what, msg_text(m)));
+    store(word_at(line, 0), value, store_tx);
+
+    // Ownership request granted into the L2
+    expect_req(line, m);
+    requests++;
+    if (m.msg != MsgUpgrade || m.tx != store_tx) begin
+      fail($sformatf("%s: store to a shared line sent %s", what, msg_text(m)));
+    end
+    send_grant(line);
+    dir_owner[line]  = 1'b1;
+    dir_sharer[line] = 1'b0;
+    wait_compack(line);
+
+    // Older store released, snoop and load at the offset
+    send_data(blocker, MesiM, memory_of(blocker));
+    dir_owner[blocker] = 1'b1;
+    tick(offset);
+    number = send_snp(snoop, line, who.id, '0, who.tx);
+    issue_load(1, word_at(line, 1), 1'b0, id);
+    wait_snp_accepted(number, accepted);
+    expect_rsp(line, answer);
+    latency   = answer.cycle - accepted;
+    cancelled = drain_cancel.exists(line) && drain_cancel[line] >= accepted;
+    carried   = answer.msg == MsgAckData && word_of(answer.data, 0) == value;
+    home_after_snoop(answer, snoop);
+
+    // Answer and decision
+    if (answer.msg == MsgAckData) begin
+      if (answer.state != MesiM) fail($sformatf("%s: AckData in state %s, expected M", what, answer.state.name()));
+      if (!carried && answer.data != old_line) begin
+        fail($sformatf("%s: answer word 0 0x%0h word 1 0x%0h, expected the store 0x%0h or the L2 copy",
+                       what, word_of(answer.data, 0), word_of(answer.data, 1), value));
+      end
+      if (carried && answer.data != with_word(old_line, 0, value)) begin
+        fail($sformatf("%s: answer word 1 0x%0h, expected 0x%0h", what, word_of(answer.data, 1),
+                       word_of(old_line, 1)));
+      end
+      if (carried && store_tx) fail($sformatf("%s: answer carries the speculative store 0x%0h", what, value));
+    end
+    if (cancelled && answer.msg == MsgNack) fail($sformatf("%s: Nack cancelled the fill", what));
+    if (cancelled && carried) fail($sformatf("%s: fill cancelled, answer carries its store", what));
+
+    wait_restart(80, aborted, cause);
+    if (answer.msg == MsgNack) begin
+      if (expected.kind != bft_conflict_pkg::OutNack || answer.level != lvl(expected.level)) begin
+        fail($sformatf("%s: answered %s, expected %s", what, msg_text(answer), expected.kind.name()));
+      end
+      if (aborted) fail($sformatf("%s: abort %s after a Nack", what, cause.name()));
+      fill_timed(latency, what, snoop != MsgInv);
+    end else if (aborted) begin
+      if (!store_tx) fail($sformatf("%s: abort %s without a transaction", what, cause.name()));
+      else if (expected.kind != bft_conflict_pkg::OutAbort || cause != expected.cause) begin
+        fail($sformatf("%s: abort cause %s, expected %s", what, cause.name(), expected.kind.name()));
+      end
+      fill_timed(latency, what, snoop != MsgInv);
+    end else begin
+      fill_quiet++;
+      if (store_tx && cancelled) fail($sformatf("%s: fill of a transactional store cancelled without a conflict", what));
+    end
+
+    // Requests of the line until the load is answered and a store taken by
+    // the snoop has been served again
+    pending  = !carried && answer.msg != MsgNack && !aborted;
+    optional = pending && snoop == MsgInv && !store_tx && !cancelled;
+    while (pending || !ld_done[1][id]) begin
+      int found = -1;
+      foreach (script_req_q[i]) if (found < 0 && script_req_q[i].addr == line) found = i;
+      if (found < 0) begin
+        tick();
+        waited++;
+        if (optional && pending && waited > int'(DrainInvWait)) begin
+          pending = 1'b0;
+          unseen  = 1'b1;
+        end
+        if (waited > int'(ReqTimeout)) hang($sformatf("%s: %s", what, pending ? "store never sent again" : "load never answered"));
+        continue;
+      end
+      m = script_req_q[found];
+      script_req_q.delete(found);
+      if (m.msg inside {MsgGetX, MsgUpgrade}) begin
+        requests++;
+        if (!pending) fail($sformatf("%s: %s for a store that %s", what, msg_text(m), aborted ? "was dropped" : "landed"));
+        if (m.tx != store_tx) fail($sformatf("%s: store sent again with %s", what, msg_text(m)));
+        serve_auto(m);
+        wait_compack(line);
+        pending = 1'b0;
+        if (store_tx) begin
+          command_expect(CmdCommit, CmdOk, 0, $sformatf("%s commit", what));
+          pull_line(line, pulled, what);
+          if (word_of(pulled, 0) != value) fail($sformatf("%s: committed store missing, home gets 0x%0h", what, word_of(pulled, 0)));
+        end else begin
+          // The next reader follows the CompAck at once
+          message_t reader;
+          int       reader_latency;
+          snoop_and_answer(MsgFwdGetS, line, HigherId, '0, 1'b0, reader, reader_latency);
+          if (reader.msg != MsgAckData || word_of(reader.data, 0) != value) begin
+            fail($sformatf("%s: reader after the new request answered %s word 0 0x%0h, expected 0x%0h",
+                           what, reader.msg.name(), word_of(reader.data, 0), value));
+          end
+        end
+      end else if (m.msg == MsgGetS) begin
+        serve_auto(m);
+      end else begin
+        fail($sformatf("%s: unexpected %s", what, msg_text(m)));
+      end
+    end
+    wait_load(1, id, data, status);
+    if (status != LdOk || data != word_of(old_line, 1)) begin
+      fail($sformatf("%s: load of word 1 answered %s 0x%0h", what, status.name(), data));
+    end
+
+    // Nack: the fill keeps the store for the commit
+    if (answer.msg == MsgNack) begin
+      command_expect(CmdCommit, CmdOk, 0, $sformatf("%s commit", what));
+      pull_line(line, pulled, what);
+      if (pulled != with_word(old_line, 0, value)) begin
+        fail($sformatf("%s: committed line word 0 0x%0h word 1 0x%0h", what, word_of(pulled, 0), word_of(pulled, 1)));
+      end
+    end
+
+    gets_state.delete(line);
+    scripted[line]    = 1'b0;
+    scripted[blocker] = 1'b0;
+    serve_scripted(2);
+    wait_compack(blocker);
+    drain_wait(60);
+    if (aborted) begin
+      if (permission_sent(line, accepted)) fail($sformatf("%s: dropped store asked for permission", what));
+      if (word_of(memory_of(line), 0) == value) fail($sformatf("%s: speculative store reached the home", what));
+    end else if (!unseen && word_of(memory_of(line), 0) != value) begin
+      fail($sformatf("%s: home holds word 0 0x%0h, expected the store 0x%0h", what,
+                     word_of(memory_of(line), 0), value));
+    end
+    load_expect(word_at(line, 0), 1'b0, word_of(memory_of(line), 0), $sformatf("%s plain load", what));
+
+    if (requests > drain_most) drain_most = requests;
+    if (requests > int'(DrainRequests)) begin
+      fail($sformatf("%s: store took %0d requests, at most %0d", what, requests, DrainRequests));
+    end
+    if (cancelled) drain_taken++;
+    else if (carried || unseen || answer.msg == MsgNack || aborted) drain_landed++;
+    else drain_early++;
+    cancel_text = cancelled ? $sformatf("in %0d", drain_cancel[line]) : "none";
+    if (carried) store_text = "carried";
+    else if (unseen) store_text = "landed before the Inv";
+    else store_text = "not carried";
+    note($sformatf("%s: Data of the older store in cycle %0d, its CompAck in %0d, SNP in %0d, cancel %s, %s %s after %0d cycles, abort %0b %s, store %s, %0d requests",
+                   what, dat_first_accept[blocker], compack_accept[blocker], accepted, cancel_text,
+                   answer.msg.name(), answer.state.name(), latency, aborted, cause.name(), store_text,
+                   requests));
+    check_quiet(what);
+  endtask
+
+  task automatic drain_rounds_test(logic store_tx);
+    requester_t who [$];
+    msg_e       snoops [3] = '{MsgFwdGetS, MsgFwdGetX, MsgInv};
+    int         round = 0;
+    string      fate;
+    fill_policy();
+    fill_requesters(who);
+    drain_taken   = 0;
+    drain_early   = 0;
+    drain_landed  = 0;
+    drain_most    = 0;
+`ifdef BFT_TB_NETLIST
+    fail("the snoop act is not kept in a netlist");
+`endif
+    foreach (snoops[s]) begin
+      foreach (who[i]) begin
+        for (int offset = DrainFirst; offset <= DrainLast; offset++) begin
+          drain_round(store_tx, snoops[s], who[i], offset, round++);
+        end
+      end
+    end
+    fate = store_tx ? "dropped with the abort" : "sent again";
+    fill_summary(test_name, store_tx);
+    $display("%s: %0d rounds, fill cancelled by the snoop in %0d (store %s), line taken before the drain looked it up in %0d, store landed or dropped without a cancel in %0d, at most %0d requests for one store",
+             test_name, round, drain_taken, fate, drain_early, drain_landed, drain_most);
+    if (drain_taken == 0) fail("no round cancelled the fill of the drain, the case is not checked");
+  endtask

@@ -1373,6 +1373,8 @@
       "fr3_fwdgets_victim":        fr3_fwdgets_victim();
       "fr4_l2_evict_capacity":     fr4_l2_evict_capacity();
       "fr5_forward_fill_beats":    fr5_forward_fill_beats();
+      "fill_drain_rounds_plain":   drain_rounds_test(1'b0);
+      "fill_drain_rounds_tx":      drain_rounds_test(1'b1);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
