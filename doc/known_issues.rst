@@ -33,6 +33,6 @@ no failing test yet. Each is a line and a reason.
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers a stream of an Inv beside three forwards waiting for their line reads in 64 arrangements under each policy and measured 7 cycles at worst under both simulators on the RTL with four locks. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
-- a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. This was found by reading, and no test counts the rounds of such a store
+- a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx``, with their ``_wins`` lines, count these rounds for a FwdGetS, FwdGetX and Inv (Section 3.7 of the verification plan). Under both simulators every cancelled plain store was sent again once and was carried by the next reader, every cancelled transactional store came with an abort and never reached the home, and no store took more than two requests. The ports do not show the cancel, so the tests read it from the snoop handler through the hierarchy and cannot run on a netlist. The home of these tests never Nacks the new request, and the Interface Specification does not bound the retries of a Nacked one
 - the pipeline model (``make model``) never has two probe acts due at once, so acts out of look order are not explored by it. That needs a line read of a third line, held in an L1 set of two ways beside the two probed lines, in the cycle before the second decision, and no configuration has three lines with two L1 ways. Its configuration with two probes (``pipeline_acts``) also has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

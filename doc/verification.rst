@@ -582,7 +582,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 84 tests of
+offset between the two racing events over several cycles. The 88 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -645,6 +645,9 @@ Tests                                            Case
                                                  forwards
 ``fr1_plain_store_kept`` to                      FR-1 to FR-5, each with a ``_wins`` line as the
 ``fr5_forward_fill_beats``                       tests above
+``fill_drain_rounds_plain``,                     a drain miss answered from the L2 copy and taken
+``fill_drain_rounds_tx``                         by a snoop, Section 3.7, each with a ``_wins``
+                                                 line
 ``xstart``                                       handshake outputs known from the first reset,
                                                  Section 3.8
 ================================================ ==================================================
@@ -798,7 +801,39 @@ Test                        Stimulus
 ``fill_four_locks``         three forwards of lines held M or E and an Inv, of a shared line or of a
                             line whose fill is on its way, at one per cycle in each order, after none
                             or two other forwards, then the conflicting forward, 64 rounds
+``fill_drain_rounds_plain`` a plain store to shared line X waits behind an older store whose GetX the
+                            home holds, while the ownership request of X is granted into the L2. A
+                            FwdGetS, FwdGetX or Inv of X from each requester is sent 20 to 56 cycles
+                            after the Data of the older store, around the drain miss of X that the
+                            L2 answers from its M copy, with a plain load of X. 333 rounds, 222 under
+                            requester-wins
+``fill_drain_rounds_tx``    the same with a transactional store, whose line has R clear
 =========================== ==========================================================================
+
+The ports show the same answer and the same new request whether the snoop of
+a ``fill_drain_rounds`` round cancels the queued fill or takes the line
+before the drain has looked it up. Each round therefore reads the cancel from
+the act that the snoop handler offers to the L1 (``cancel_fill``) through the
+hierarchy, and the test fails when no round has one. All other checks use the
+ports. A fill that was cancelled must not have been answered with a Nack or
+with the store. A cancelled plain store must be sent again as a plain GetX or
+Upgrade, which the test serves as the home, and a FwdGetS of the next reader
+offered at once after its CompAck must carry the store. One store may take at
+most two GetX or Upgrade requests, the ownership request and the one after
+the snoop. That bound follows from Sections 6.5, 6.6 and 9 of the Interface
+Specification while the home answers the new request with Data or Grant,
+because the CompAck waits for the install of the store. The specification
+does not bound the Nacked retries of that request, and the test sends no
+Nack. A transactional fill may be cancelled only by a decision that aborts the
+transaction. The answer must then hold the L2 copy, and the dropped store must
+send no request and must not reach the home. A Nack must leave the store for
+the COMMIT, and a snoop without a conflict must make the transactional store
+ask for permission again before its COMMIT. The plain load must be answered
+``LdOk`` with the unwritten word, and every line is loaded again at the end of
+its round. A plain store that an Inv finds installed is answered Ack without
+its data, since a home sends an Inv only to a sharer. Such a round is taken
+as landed when no request follows within 300 cycles, and its value is not
+checked.
 
 Every test ran on the RTL before the change under both simulators, with the
 same passes and failures, both before and after the units were split into
@@ -814,6 +849,33 @@ reached and its check did not run. These are listed in the known issues.
 ``fill_upgrade_inv``, ``fill_four_locks``, ``fr2_tx_load_inv`` and
 ``fr3_fwdgets_victim`` pass under both policies.
 
+The four ``fill_drain_rounds`` lines were added after the change and pass
+under both simulators on the current RTL, run by the test runner of ``make
+test`` filtered to them. Both simulators gave the same cycles in every round.
+For each snoop and requester the fill was cancelled at 7 to 11 of the
+offsets, all between 28 and 44, and earlier snoops took the line before the
+drain had looked it up, so the sweep reaches both sides of the window. A
+snoop that causes no abort cancels nothing in the transactional tests, so
+their rounds from core 9 under the chain-level policy, which are Nacked once
+the drain has looked the line up, cancel no fill. The counts are listed
+below. A round with neither the cancel nor an early snoop landed its store
+before the snoop, kept it after a Nack, or dropped it with an abort.
+
+================================= ====== ========= ================= =================
+Test                              Rounds Fill      Line taken before Worst conflicting
+                                         cancelled the drain look-up forward (cycles)
+================================= ====== ========= ================= =================
+``fill_drain_rounds_plain``       333    72        140               no conflict
+``fill_drain_rounds_plain_wins``  222    48        90                no conflict
+``fill_drain_rounds_tx``          333    42        144               8
+``fill_drain_rounds_tx_wins``     222    48        90                8
+================================= ====== ========= ================= =================
+
+Every cancelled plain store was sent again with one request and was carried
+by the FwdGetS that followed its CompAck, so no store took more than two
+requests. Every cancelled transactional fill came with the abort of its
+transaction, and its store never reached the home.
+
 3.8 Gate-level simulation
 -------------------------
 
@@ -823,7 +885,8 @@ RVT cell models of the ASAP7 kit, without delays. No initial value is given,
 so every register and RAM word starts unknown and leaves that state only
 through reset or a write. The netlist keeps no internal names of the RTL, so
 the testbenches read it at its ports alone, and the three directed tests that
-read internal registers fail on it by design. The make targets below run the
+read internal registers fail on it by design, as do the ``fill_drain_rounds``
+tests, which read the snoop act. The make targets below run the
 netlist outside CI, and each runs the same test on the RTL at layout size
 first.
 
