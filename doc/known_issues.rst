@@ -19,7 +19,7 @@ built".
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision b529ca5 (the RTL of this revision), passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on revision b529ca5 (the RTL of this revision), and every unit's rows run in CI
 - model: ``make model`` passes in all five configurations, with the states and CPU time of each given in Section 7 of the verification plan, but the cover of two acts due at once is not reached by any configuration. It needs a third line held in an L1 set of two ways beside the two probed lines, which no configuration has, and with fewer than three lines the cover is written to hold at once, so its pass there shows nothing. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` now has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
-- pnr: ``make pnr`` does not pass. The router leaves violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64), and the extraction of the final step then stops at the shorts, so the step fails and no report of the corners is written by it. The best run (RTL b4098af, a whole macro halo of 2 um) left 21 violations and no unrouted net, and timed with the estimates of the global router it missed setup at WC by 44.3 ps (1,395.0 ps in total) on the path from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, with setup met at BC and hold met at both corners. On RTL 871de20 a halo of 4 um at the pin edges left 1,083 violations and missed setup at WC by 145.2 ps from ``u_snoop/u_rsp.u_dataless_arb.mask_q[1]`` to ``fab_rsp_o[231]``, and hold by 1.8 ps at WC from the read data of a 64x64 register file in ``u_l1_pipe`` to its hold register. With the halo of 2 um again on RTL 871de20 the router left 635 violations and unrouted nets, and after global routing setup missed by 20.4 ps from ``u_snoop/u_entry.answer_q[3]`` to ``fab_rsp_o[225]``. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold, which took up to 24,000 hold buffers
+- pnr: ``make pnr`` does not pass on the final RTL. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on the final RTL. ``make eq-pnr`` proved the routed netlist of the final RTL equal to its RTL
 
 2. Weaknesses Found by Analysis
 ===============================
