@@ -233,13 +233,15 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT   := 300
-MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_acts
+MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_acts \
+                 pipeline_three
 MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants
 MODEL_SRC_pipeline_two   := model/pipeline.m
 MODEL_SRC_pipeline_evict := model/pipeline.m
 MODEL_SRC_pipeline_acts  := model/pipeline.m
+MODEL_SRC_pipeline_three := model/pipeline.m
 MODEL_SED_protocol_mixed :=
 MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
                             -e 's/Accesses   : 2;/Accesses   : 3;/' \
@@ -249,6 +251,17 @@ MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
                             -e 's/L2Ways     : 2;/L2Ways     : 1;/' \
                             -e 's/PlainOthers : true;/PlainOthers : false;/' \
                             -e 's/L1Ways     : 1;/L1Ways     : 2;/'
+MODEL_SED_pipeline_three := -e 's/NumLines   : 2;/NumLines   : 3;/' \
+                            -e 's/L1Ways     : 1;/L1Ways     : 2;/' \
+                            -e 's/L2Sets     : 1;/L2Sets     : 3;/' \
+                            -e 's/L2Ways     : 2;/L2Ways     : 1;/' \
+                            -e 's/Accesses   : 2;/Accesses   : 3;/' \
+                            -e 's/Stores     : Accesses;/Stores     : 1;/' \
+                            -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
+                            -e 's/NumTx      : 1;/NumTx      : 0;/' \
+                            -e 's/PlainOthers : true;/PlainOthers : false;/' \
+                            -e 's/OtherReads  : true;/OtherReads  : false;/' \
+                            -e 's/SharedStart : true;/SharedStart : false;/'
 MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \

@@ -22,6 +22,9 @@ const
   RspDepth   : 2;
   SnpDepth   : 2;
   PlainOthers : true;  -- other cores also make non-transactional requests
+  OtherReads  : true;  -- other cores also read
+  SharedStart : true;  -- other cores may start as sharers of every line
+  Stores     : Accesses;  -- stores of the core per round
 
 -- =============================================================================
 -- Types
@@ -356,6 +359,7 @@ type
     acc_left   : 0..Accesses;
     tx_left    : 0..NumTx;
     fab_left   : 0..FabBudget;
+    st_left    : 0..Stores;
     golden     : array [line_t] of value_t;
     rs         : array [line_t] of boolean;
     ws         : array [line_t] of boolean;
@@ -716,13 +720,14 @@ begin
   s.acc_left := Accesses;
   s.tx_left := NumTx;
   s.fab_left := FabBudget;
+  s.st_left := Stores;
 end;
 
 -- Other cores may start as sharers of every line
 ruleset shared : boolean do
 startstate "start"
   initialize();
-  if shared then
+  if shared & SharedStart then
     for l : line_t do s.home[l].others := OShare; endfor;
   endif;
 endstartstate;
@@ -752,7 +757,7 @@ ruleset l : line_t do
   endrule;
 
   rule "store"
-    s.sb.stage = SbIdle & s.acc_left > 0
+    s.sb.stage = SbIdle & s.acc_left > 0 & s.st_left > 0
   ==>
     clear_store(s.sb);
     s.sb.stage := SbReady;
@@ -760,6 +765,8 @@ ruleset l : line_t do
     s.sb.tx := s.active;
     s.sb.epoch := s.epoch;
     s.acc_left := s.acc_left - 1;
+    -- counted only where it limits, so it adds no states otherwise
+    if Stores < Accesses then s.st_left := s.st_left - 1; endif;
   endrule;
 
   -- Retry of a Nacked miss after its backoff delay
@@ -783,7 +790,8 @@ endrule;
 
 ruleset l : line_t; write : boolean; tx : boolean do
   rule "other request"
-    s.fab_left > 0 & s.home[l].busy = HIdle & s.snp_q.count < SnpDepth & (tx | PlainOthers)
+    s.fab_left > 0 & s.home[l].busy = HIdle & s.snp_q.count < SnpDepth & (tx | PlainOthers) &
+    (write | OtherReads)
   ==>
   var h : home_t; m : snp_msg_t;
   begin
@@ -1118,11 +1126,12 @@ end;
 -- nack_pick serves the CRU decision and the requester rule of a Nack, last_way
 -- and l1_last break a tie between L2 and L1 victim ways, act_choice names the
 -- act picked for the next cycle and look_choice the lookup offered in this
--- one. Each is taken only where it matters.
+-- one. Each is taken only where it matters. Free ways are alike, so with one
+-- way per set no victim choice is a tie.
 ruleset nack_pick : boolean; last_way : boolean; l1_last : boolean; act_choice : entry_t;
         look_choice : entry_t do
 rule "clock"
-  (!last_way | s.p1.valid) &
+  (!last_way | (s.p1.valid & L2Ways > 1)) &
   (!l1_last | l1_tie(s)) &
   (act_choice = 0 | (s.snp[act_choice].valid & !s.snp[act_choice].act_sent)) &
   work(s) &
@@ -2294,7 +2303,7 @@ rule "finished"
   endforall
 ==>
   initialize();
-  if shared then
+  if shared & SharedStart then
     for l : line_t do s.home[l].others := OShare; endfor;
   endif;
 endrule;
@@ -2398,14 +2407,14 @@ invariant "a held probe lock keeps its line out of the drain write"
 -- Covers: each must be reached, or the run reports an error. Two probes hold
 -- locks at once only with two requests of other cores, and without requests
 -- of other cores there are no forwards, no aborts by conflict and no miss
--- waits behind a snoop pass, so those covers hold trivially in smaller
--- configurations.
+-- waits behind a snoop pass, and without transactions no Nack, so those
+-- covers hold trivially in smaller configurations.
 -- =============================================================================
 
 -- Two acts are due at once only when a line read holds the first act in the
--- cycle the second probe decides. With the victim choice skipping locked
--- ways, that read is a push or victim read of a line that neither probe
--- holds, which takes a third line.
+-- cycle the second probe decides. The victim choice skips the ways of earlier
+-- looks, so that read is a push of a third line, or the victim read of an M
+-- line looked up in the cycle that the fill of a third line chooses it.
 cover "two acts due at once"
   FabBudget < 2 | NumLines < 3 |
   exists e : entry_t do exists f : entry_t do
@@ -2447,7 +2456,7 @@ cover "snoop of a held line decided with its granted fill queued"
   endexists;
 
 cover "Nack leaves a granted fill with a transactional store"
-  FabBudget = 0 |
+  NumTx = 0 | FabBudget = 0 |
   exists e : entry_t do
     s.snp[e].valid & s.snp[e].decided & s.snp[e].fill & s.snp[e].nack & s.snp[e].fill_w
   endexists;
