@@ -18,7 +18,7 @@ built".
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision b529ca5 with an empty HOME it passed on this 8-core machine in 57.4 minutes, while place and route, gate-level simulation, equivalence runs and the test runs of other work kept the load average between 20 and 78 for most of that time, so the figure is not that of an idle machine. Its lint and ``make test`` steps ended after 50 minutes (404 runs passed, 6 listed failures), and ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` took the last 7.5 minutes together. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes, 11,663 s of CPU), with the ``tb_top.f`` model built in 1,388 s and the directed testbench in 1,521 s of wall time. A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision b529ca5 (the RTL of this revision), passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on revision b529ca5 (the RTL of this revision), and every unit's rows run in CI
-- model: ``make model`` passes in all five configurations, with the states and CPU time of each given in Section 7 of the verification plan, but the cover of two acts due at once is not reached by any configuration. It needs a third line held in an L1 set of two ways beside the two probed lines, which no configuration has, and with fewer than three lines the cover is written to hold at once, so its pass there shows nothing. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` now has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
+- model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
 - pnr: ``make pnr`` does not pass. The router leaves violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64), and the extraction of the final step then stops at the shorts, so the step fails and no report of the corners is written by it. The best run (RTL b4098af, a whole macro halo of 2 um) left 21 violations and no unrouted net, and timed with the estimates of the global router it missed setup at WC by 44.3 ps (1,395.0 ps in total) on the path from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, with setup met at BC and hold met at both corners. On RTL 871de20 a halo of 4 um at the pin edges left 1,083 violations and missed setup at WC by 145.2 ps from ``u_snoop/u_rsp.u_dataless_arb.mask_q[1]`` to ``fab_rsp_o[231]``, and hold by 1.8 ps at WC from the read data of a 64x64 register file in ``u_l1_pipe`` to its hold register. With the halo of 2 um again on RTL 871de20 the router left 635 violations and unrouted nets, and after global routing setup missed by 20.4 ps from ``u_snoop/u_entry.answer_q[3]`` to ``fab_rsp_o[225]``. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold, which took up to 24,000 hold buffers
 
 2. Weaknesses Found by Analysis
@@ -34,5 +34,5 @@ no failing test yet. Each is a line and a reason.
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers a stream of an Inv beside three forwards waiting for their line reads in 64 arrangements under each policy and measured 7 cycles at worst under both simulators on the RTL with four locks. Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
 - a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. This was found by reading, and no test counts the rounds of such a store
-- the pipeline model (``make model``) never has two probe acts due at once, so acts out of look order are not explored by it. That needs a line read of a third line, held in an L1 set of two ways beside the two probed lines, in the cycle before the second decision, and no configuration has three lines with two L1 ways. Its configuration with two probes (``pipeline_acts``) also has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
+- the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

@@ -1221,10 +1221,10 @@ the PutAck of its Put, so a request that follows its own Put on REQ is not
 modelled.
 
 Both configurations were run by ``make model`` with no error found. In the
-last run the mixed configuration explored 3,213,693 states in 124 s of CPU,
+last run the mixed configuration explored 3,213,693 states in 125 s of CPU,
 with the forward, Inv and Put covers hit 93,674, 50,238 and 582,756 times,
 and the configuration of three transactional cores 4,008,539 states in
-135 s. The model was also run
+138 s. The model was also run
 on copies with deliberate faults. A Nack that leaves a kept Upgrade copy
 readable (second review case 2) broke the single-writer invariant. A staller
 whose level still rises while it is stalled was not caught: the freeze rule
@@ -1234,7 +1234,7 @@ harnesses of the conflict resolution unit (Section 6).
 
 A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
 cycle by cycle, with the L1 probe, drain and fill paths and one L1 set of one
-or two ways. The L2 has one or two sets, and line l is placed in set l modulo
+or two ways. The L2 has one to three sets, and line l is placed in set l modulo
 their number. The ways of all sets are held in one pool, and a set takes a free way
 only while it holds fewer lines than its number of ways. Lookup passes go
 ahead of update passes. The lookup offered in a cycle is a free choice among
@@ -1313,54 +1313,109 @@ Progress                                        Rumur's deadlock check
 =============================================== ===========================================================
 
 ``make model`` runs the pipeline model in the configurations below, each with
-one transaction per round. Each run counts states and the CPU time of the
-verifier on one core, and nine covers must be hit: acts due for two entries
-at once, a missed drain written with the install of its fill, a look waiting
-for that install, a miss of an ended transaction handed back, an operation
-waiting behind a snoop pass of another line, dirty L1 data answered by beat,
-a forward answered from the L2 before its act, a snoop of a held line decided
-and not Nacked while its granted fill is queued, and a Nack that leaves a
-granted fill with a transactional store. A cover that a configuration cannot
-reach holds trivially there.
+one transaction per round except ``pipeline_three``, which has none. Each run
+counts states and the CPU time of the verifier on one core, and nine covers
+must be hit: acts due for two entries at once, a missed drain written with the
+install of its fill, a look waiting for that install, a miss of an ended
+transaction handed back, an operation waiting behind a snoop pass of another
+line, dirty L1 data answered by beat, a forward answered from the L2 before
+its act, a snoop of a held line decided and not Nacked while its granted fill
+is queued, and a Nack that leaves a granted fill with a transactional store. A
+cover that a configuration cannot reach holds trivially there.
 
 =================== ============================================== ============ ========
 Configuration       Size                                           States       CPU
 =================== ============================================== ============ ========
-``pipeline_two``    two lines, one L1 way, one L2 set of two ways,   217,528    52 s
+``pipeline_two``    two lines, one L1 way, one L2 set of two ways,   217,528    70 s
                     two accesses, one other request
-``pipeline_evict``  three lines, one L1 way, one L2 set of two       578,219    154 s
+``pipeline_evict``  three lines, one L1 way, one L2 set of two       578,219    191 s
                     ways, three accesses, no other request
-``pipeline_acts``   two lines, two L1 ways, two L2 sets of one       630,052    205 s
+``pipeline_acts``   two lines, two L1 ways, two L2 sets of one       630,052    173 s
                     way, two accesses, two transactional other
                     requests
+``pipeline_three``  three lines, two L1 ways, three L2 sets of one   533,245    156 s
+                    way, three accesses with one store, two other
+                    writes, no transaction
 =================== ============================================== ============ ========
 
 The figures come from one ``make model`` run of every configuration on the
-final model, at most two configurations at a time, with the user CPU time of
-the verifier. Rumur's own figure is wall time, which was longer on the
-loaded machine. Every configuration found no error and hit every cover that
-it can reach. The two message model configurations passed in the same
-run.
+final model, one configuration at a time, with the user CPU time of the
+verifier. Rumur's own figure is wall time, which was longer on the loaded
+machine. Every configuration found no error and hit every cover that it can
+reach. The two message model configurations passed in the same run. A tie
+between L2 victims is taken only with more than one way per set, because free
+ways are alike. That leaves every count unchanged and fires fewer rules in
+``pipeline_acts`` and ``pipeline_three``.
 
 ``pipeline_acts`` is the configuration with two probes in flight. Its two
 lines are in different L2 sets, so the second lookup enters P0 in the cycle
 after the first and is decided one cycle after it. Its L1 set of two ways
 holds both lines, so both probes can hit in the L1, and a forward that hits
 a clean copy is answered from the L2 before its act. With two lines in two
-ways no fill needs an L1 victim, which the other two configurations cover.
+ways no fill needs an L1 victim, which the other configurations cover.
 Its L2 sets of one way never choose an L2 victim, which ``pipeline_evict``
 covers. With requests of other cores of both kinds an earlier revision ran
 past five minutes of CPU, so the other cores make only transactional
 requests there, and each conflict is decided either way.
 
-No configuration reaches two acts due at once, and that cover holds
-trivially with fewer than three lines. The first act is taken in the cycle
-the second probe is decided unless a line read started in the cycle before
-holds it. A dirty act of either probe comes too late, and the victim choice
-skips the ways of both probes, so the read must be a push or a victim of a
-third line held in the L1 beside the two probed lines. A configuration with
-three lines and two L1 ways was not run. Acts out of look order are
-therefore not explored.
+``pipeline_three`` reaches two acts due at once, which takes three lines and
+an L1 set of two ways. The first act is taken in the cycle that the second
+probe is decided unless a line read that started in the cycle before holds
+it. A dirty act of either probe comes too late, and the victim choice skips
+the ways of looks made before it, so the read is a push of a third line or
+the victim read of an M line looked up in the cycle of the choice. The
+shortest case is the second. The L1 holds line 0 in E and line 1 in M, and
+the fill of line 2 chooses line 1 as its victim in the cycle that a FwdGetX
+of line 1 is looked up, one cycle after a FwdGetX of line 0. The victim read
+then holds the act of line 0 in the cycle that line 1 is decided. The two
+probed lines are in different L2 sets, as in ``pipeline_acts``, so they are
+decided one cycle apart.
+
+To finish within five minutes, ``pipeline_three`` leaves out the following:
+
+- transactions of this core, so it has no conflict, abort, Nack or set bit,
+  and the act of a conflicting decision is never picked first while two acts
+  are due,
+- reads of other cores, so every other request is a FwdGetX or an Inv, and
+  all of them are transactional,
+- the start with other cores as sharers of every line,
+- a second store in a round (at most one of the three accesses is a store),
+- L2 victims, because each line has an L2 set of its own.
+
+The other configurations cover these parts with two lines, or with three
+lines and one L1 way. The Nack cover holds trivially without transactions.
+
+The configurations below were tried before ``pipeline_three``. Each had
+three lines, two L1 ways, three L2 sets of one way, three accesses and two
+transactional requests of other cores, and each row names what was cut from
+that size. A run stopped by the limit used 300 s of CPU, and its count is the
+last one it printed.
+
+=================================================== ==========================================
+Cut                                                 Result
+=================================================== ==========================================
+none (one transaction, reads of other cores,        stopped after more than 900,000 states
+shared start, up to three stores)
+no transaction                                      stopped after more than 900,000 states
+no transaction, no shared start                     stopped after more than 1,090,000 states
+no transaction, no shared start, a store only as    stopped after more than 910,000 states
+the first access
+no transaction, no shared start, no reads of        1,032,448 states in 295 s, too close to
+other cores                                         the limit
+one transaction, no shared start, no reads of       stopped after more than 1,130,000 states
+other cores, a store only as the first access
+no transaction, no shared start, no reads of        377,674 states in 113 s
+other cores, a store only as the first access
+no transaction, no reads of other cores, one        stopped after more than 1,030,000 states
+store
+no transaction, no shared start, no reads of        528,145 states in 177 s
+other cores, one store
+=================================================== ==========================================
+
+Every row but the first two also had two data values, an SNP queue of one
+message and a REQ queue of two. ``pipeline_three`` is the last row with three
+values and the queues of the other configurations, which add less than 1 % to
+its count. Every finished run hit two acts due at once.
 
 Four faults of the rule for snoops and fills on their way were planted, one
 at a time, in copies that are not kept of the model as it was before its L1
@@ -1473,8 +1528,8 @@ Formal proofs                   every job of ``make formal`` passes on the final
                                 RTL, the snoop job bounded at depth 18
 Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
-                                Two acts due at once are not reached, so acts
-                                out of look order are not explored
+                                Two acts due at once are reached only in a
+                                configuration without transactions (Section 7)
 Mutation runs                   table of 30 rows, all run by ``make mutants`` on
                                 the final RTL and all killed
 Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
