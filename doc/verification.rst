@@ -221,7 +221,7 @@ core ID order.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 81 unit tests.
+test, and every test runs under both simulators. There are 83 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -243,10 +243,12 @@ Testbench           Tests                            Checks
                     ``apb_regs_seed9``               saturation and clearing
 ``tb_store_buffer`` ``sb_random``,                   program order, byte forwarding across the wrap,
                     ``sb_forward_wrap``,             drain resend, abort drops, miss wake, ownership
-                                                     requests with the flag and epoch of their store
-                    ``sb_forward_bytes``,
-                    ``sb_abort_mix``,
-                    ``sb_miss_wake``
+                                                     requests with the flag and epoch of their store,
+                    ``sb_forward_bytes``,            ownership requests sent in age order while their
+                    ``sb_abort_mix``,                channel is ready in 10 % or 5 % of the cycles,
+                    ``sb_miss_wake``,                the latter with aborts
+                    ``sb_own_backlog``,
+                    ``sb_own_abort``
 ``tb_l1_pipe``      ``l1_pipe_basic``,               hits, misses, forwarding, drains, clean-copy push,
                     ``l1_pipe_random``,              probes against loads, drains and fills, capacity,
                     ``l1_pipe_random_tx``,           gang operations, a drain squashed by an abort,
@@ -319,6 +321,7 @@ The L1 pipeline hands over every load miss as GetS, so in the product a drain
 never meets an entry of its line that asks for write permission without
 holding a drain. ``l1m_drain_merge`` gives half of its load misses the GetX
 type to reach the merge rule of such an entry at the unit's ports.
+
 3.1.1 L2 system testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -354,8 +357,9 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. They are listed below. The five tests from ``contention`` to
-``snoop_latency`` measure the targets of the specification.
+fixed ``+seed``. The 38 lines of ``dv/top/tests.list`` are listed below. The
+five tests from ``contention`` to ``snoop_latency`` measure the targets of the
+specification.
 
 ==================== =========================================================================
 Test                 Checks
@@ -380,7 +384,18 @@ Test                 Checks
                      outstanding
 ``snoop_latency``    first RSP flit of a conflicting forward answered with a Nack within 8
                      cycles in mixed streams
+``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
+``layout_random``    ``random`` at the layout size
 ==================== =========================================================================
+
+The remaining 17 lines keep a test and seed of a sweep with its simulator's
+seed (``sim_seed=N``), as described below: ``random_seed12``,
+``random_seed2_sim2``, ``random_seed4_sim4``, ``random_seed6_sim6``,
+``randinit_seed12``, ``randinit_seed2_sim2``, ``randinit_seed4_sim4``,
+``randinit_seed6_sim6``, ``bank_transfer_seed2``, ``bank_transfer_seed3``,
+``bank_transfer_seed5``, ``bank_transfer_seed6``, ``bank_transfer_seed12``,
+``bank_transfer_seed13``, ``zipf_mix_seed2``, ``zipf_mix_seed3`` and
+``layout_random_seed13``.
 
 Every top-level test drives random backpressure on REQ and RSP and random
 delays on SNP and DAT. The meeting cases of Section 9 of the specification
@@ -596,7 +611,8 @@ Tests                                            Case
 ``dr6_upgrade_grant``, ``dr6_upgrade_data``      DR-6, the data variant also with stalls
 ``dr6_upgrade_nack``                             SR-2
 ``dr7_txload_vs_inv``, ``dr7_l2_fill_vs_inv``    DR-7, load in the pipeline and L2 fill in flight
-``dr8_outstanding_peak``                         DR-8
+``dr8_outstanding_peak``,                        DR-8, loads and stores started together, and
+``dr8_outstanding_loads_first``                  loads first
 ``dr10_conflict_latency``                        DR-10
 ``sr1_drain_vs_fwdgetx``                         SR-1, also with stalls
 ``sr3_snoop_waits_fill``                         SR-3, also with stalls
@@ -643,14 +659,19 @@ Tests                                            Case
                                                  without the store and without permission
 ``fill_four_locks``                              conflicting forward behind an Inv and three
                                                  forwards
-``fr1_plain_store_kept`` to                      FR-1 to FR-5, each with a ``_wins`` line as the
-``fr5_forward_fill_beats``                       tests above
+``fr1_plain_store_kept`` to                      FR-1 to FR-5
+``fr5_forward_fill_beats``
 ``fill_drain_rounds_plain``,                     a drain miss answered from the L2 copy and taken
-``fill_drain_rounds_tx``                         by a snoop, Section 3.7, each with a ``_wins``
-                                                 line
+``fill_drain_rounds_tx``                         by a snoop, Section 3.7
 ``xstart``                                       handshake outputs known from the first reset,
                                                  Section 3.8
 ================================================ ==================================================
+
+A case marked "also with stalls" has a second line with the suffix
+``_backpressure``, which holds REQ and RSP in 30 % of the cycles. Every test
+from ``fill_upgrade_fwdgetx`` to ``fill_drain_rounds_tx`` has a second line
+with the suffix ``_wins``, which runs it under the requester-wins policy
+(Section 3.7).
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
 of every Put, so ten later misses of the set fill the eight writeback
@@ -916,11 +937,15 @@ that synthesis writes, with the simulation models of the RAM macros and the
 RVT cell models of the ASAP7 kit, without delays. No initial value is given,
 so every register and RAM word starts unknown and leaves that state only
 through reset or a write. The netlist keeps no internal names of the RTL, so
-the testbenches read it at its ports alone, and the four directed tests that
-read internal registers fail on it by design, as do the ``fill_drain_rounds``
-tests, which read the snoop act. The make targets below run the
-netlist outside CI, and each runs the same test on the RTL at layout size
-first.
+the testbenches read it at its ports alone. The directed tests that read
+internal registers therefore fail on it by design. They are
+``abort_hits_behind_fills`` and ``abort_misses_behind_fills`` (the L2 request
+buffer), ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` and its
+``_backpressure`` line (the store buffer pointers), ``sr5_two_conflict_nack``
+(the RSP answer order), ``fr4_l2_evict_capacity`` and its ``_wins`` line (the
+eviction probe and the fill marks) and the four ``fill_drain_rounds`` lines
+(the snoop act). The make targets below run the netlist outside CI, and each
+runs the same test on the RTL at layout size first.
 
 ============ ==================================== ===========================================
 Target       Testbench and test                   Pass condition
