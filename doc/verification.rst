@@ -403,10 +403,10 @@ and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
 reference model and the conflict model run in every top-level test, which
 ends with the counters of every subsystem read over APB against them.
 
-Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, which
-gives each seed both as ``+seed``, the stimulus of the random tests, and as
-the simulator's seed, which sets the delays of the network and the core
-models. The runner gives every test the simulator's seed 1 unless its line of
+Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, so no
+make target measured the sweep figures below. The script gives each seed both
+as ``+seed``, the stimulus of the random tests, and as the simulator's seed,
+which sets the delays of the network and the core models. The runner gives every test the simulator's seed 1 unless its line of
 ``tests.list`` names another with ``sim_seed=N``, so a failing test and seed of
 a sweep is kept as a line with both ``+seed=N`` and ``sim_seed=N``.
 
@@ -488,8 +488,8 @@ Test                Simulator seeds       Verilator seeds  Failing (seed, simula
 Of these 93 runs, 9 failed.
 
 - ``bank_transfer`` at seed 1 failed under both simulators with the late
-  Nacks and the ``CauseNackOrder`` restart listed for its own line of
-  ``tests.list`` in the known issues, at the same cycles.
+  Nacks and the ``CauseNackOrder`` restart that the known issues then listed
+  for its own line of ``tests.list``, at the same cycles.
 - ``bank_transfer`` at seed 2 failed under the simulator because
   ``NACKS_RECEIVED`` of core 12 read 1 where the conflict model allowed 2 to
   7. The trace showed a Nack taken one cycle after an Inv that the core lost,
@@ -499,14 +499,14 @@ Of these 93 runs, 9 failed.
   It is kept as the line ``bank_transfer_seed2``.
 - ``bank_transfer`` at seed 2 failed under Verilator on a conflicting forward
   of a write-set line answered with a Nack after 15 cycles, with nothing at
-  the ports to excuse it. It is listed in the known issues.
+  the ports to excuse it. It was listed in the known issues.
 - ``bank_transfer`` at seed 3 failed under Verilator as its line
   ``bank_transfer_seed3`` does, on a conflicting forward answered after 13
   cycles.
 - ``random_seed1`` and ``randinit`` at seed 6 failed under Verilator on a
   conflicting forward answered after 15 cycles, and ``bank_transfer`` at seed
   6 on the ``NACKS_RECEIVED`` bound of the model before its fix. The three are
-  kept as lines of ``tests.list`` and listed in the known issues.
+  kept as lines of ``tests.list`` and were listed in the known issues.
 - ``zipf_mix`` at seed 2 failed under Verilator as its line
   ``zipf_mix_seed2`` does, on the ``NACKS_RECEIVED`` bound. Its trace shows
   the same Nack pattern as ``bank_transfer`` at seed 2, but the Verilator
@@ -520,27 +520,29 @@ seed 12 answered a conflicting FwdGetS with a Nack after 9 cycles,
 ``layout_random`` at seed 13 one after 12 cycles, and ``bank_transfer`` at
 seed 13 failed on the ``NACKS_RECEIVED`` bound of the model before its fix.
 They are kept as the lines ``bank_transfer_seed12``,
-``bank_transfer_seed13`` and ``layout_random_seed13``. On the final
-revision all three pass under the simulator, and under Verilator
-``bank_transfer_seed13`` fails on a conflicting forward answered after 9
-cycles, which is listed in the known issues. The other 286 runs of the 400 were not made on 669f995.
+``bank_transfer_seed13`` and ``layout_random_seed13``. On the RTL of
+revision 0ba3876 all three passed under the simulator, and under Verilator
+``bank_transfer_seed13`` failed on a conflicting forward answered after 9
+cycles, which was listed in the known issues. The other 286 runs of the 400
+were not made on 669f995.
 
-A sweep of the final revision (RTL as in 0ba3876) was then started under the
+A sweep of the RTL of revision 0ba3876 was then started under the
 simulator alone, on two cores, seed by seed from seed 1. It was stopped
 after 62 runs, all ten tests on seeds 1 to 6 and two on seed 7. Every run
 passed except ``bank_transfer`` at seeds 2 and 5, which answered a
 conflicting forward with a Nack after 9 and 10 cycles. They are the lines
-``bank_transfer_seed2`` and ``bank_transfer_seed5``, listed in the known
-issues, and both pass under Verilator. The 20 seeds under both simulators were therefore not completed on
-any one revision.
+``bank_transfer_seed2`` and ``bank_transfer_seed5``, which were listed in
+the known issues, and both passed under Verilator. The 20 seeds under both
+simulators were therefore not completed on any one revision.
 
 The conflict model was then changed to time every conflicting forward whose
 line the ports show in the L1, with no window after a fill (Section 2.3). It
 was run on the RTL of revision b4098af, under the simulator on the tests of
 the following table and under Verilator on those that use ``tb_top.f``, with
 a model built without coverage. ``layout_random`` needs a Verilator model of
-its own and was not run under Verilator. The last column gives the forward
-Nacks that the model timed and those it saw, under the simulator.
+its own and was not run under Verilator. No make target is recorded for these
+runs. The last column gives the forward Nacks that the model timed and those
+it saw, under the simulator.
 
 ========================= ========= ========= ================
 Test                      Simulator Verilator Nacks timed
@@ -566,7 +568,7 @@ Test                      Simulator Verilator Nacks timed
 
 Every failure is a Nack later than 8 cycles to a forward of a line held in
 the L1, accepted 11 to 42 cycles after the Grant of an Upgrade of that line,
-and each failing test is listed in the known issues. A Verilator run stops at
+and each failing test was listed in the known issues. A Verilator run stops at
 its first error, so only the first late Nack of each test is known there.
 The other 19 lines of ``tests.list`` that use ``tb_top.f`` were run under
 Verilator on the same model and all passed. They were not run under the
@@ -879,7 +881,8 @@ that form X had left the L1, so the drain missed with a GetX, whose fill every
 snoop waits for, and the L2 held X in M without an L1 copy and took it first.
 Once the drain had looked X up, X was one of sixteen lines that the L1 held
 and the one most recently used, and the victim choice passes over such a line.
-The present form was run on the RTL after the change only.
+The present form was run on the RTL after the change only, that of revision
+c98ef42.
 
 On that RTL ``fr4_l2_evict_capacity`` and its ``_wins`` line pass under both
 simulators (test runner of ``make test``, ``--filter '^fr4_'``, Verilator
@@ -903,8 +906,9 @@ other three rounds the install came first. Both copies were run under the
 simulator only, under each policy.
 
 The four ``fill_drain_rounds`` lines were added after the change and pass
-under both simulators on the current RTL, run by the test runner of ``make
-test`` filtered to them. Both simulators gave the same cycles in every round.
+under both simulators on the RTL of revision c98ef42, before the L1 drain
+change of revision 5648d7d, run by the test runner of ``make test`` filtered
+to them. Both simulators gave the same cycles in every round.
 For each snoop and requester the fill was cancelled at 7 to 11 of the
 offsets, all between 28 and 44, and earlier snoops took the line before the
 drain had looked it up, so the sweep reaches both sides of the window. A
@@ -1058,10 +1062,17 @@ other exclusion is a line of ``dv/cover/waivers.txt`` with its reason. The
 target fails below 90 % of the lines or below 90 % of the branches, and
 reports both per unit.
 
-``make coverage`` was run over the data of the last ``make test`` on the
-final RTL, in which every test left data except the known failures
-``hot_counter_rw`` and ``bank_transfer_seed3`` under Verilator. It passed with
-the figures below and with all 171 cover bins of Section 4.2 hit.
+The last ``make coverage`` ran over the data of the ``make test`` of revision
+b529ca5, whose RTL is that of revision c98ef42, before the L1 drain change of
+revision 5648d7d. It passed with 2,909 of 2,910 lines (99.97 %), 1,219 of
+1,223 branches (99.7 %) and every cover bin of Section 4.2 that is not waived
+hit. This plan does not give the figures of each unit or the points missed in
+that run.
+
+The figures of each unit below come from an earlier ``make coverage``, on the
+RTL of revision 57f6f1c, in which every test left data except
+``hot_counter_rw`` and ``bank_transfer_seed3`` under Verilator, which then
+failed.
 
 ============== =============== ========== =============== ==========
 Unit           Lines           Line %     Branches        Branch %
@@ -1082,10 +1093,10 @@ top            12 of 12        100.0      0 of 0          none
 Total          2,718 of 2,721  99.9       1,154 of 1,160  99.5
 ============== =============== ========== =============== ==========
 
-The points still missed are an L1 fill that finds its line locked by a probe
-and a fill of a leaving line, the choice of a tracked L2 victim and its
-capacity abort, the reset value of the backoff bound when its maximum is below
-its minimum, and counter saturation in the register block.
+In that run the points missed were an L1 fill that finds its line locked by
+a probe and a fill of a leaving line, the choice of a tracked L2 victim and
+its capacity abort, the reset value of the backoff bound when its maximum is
+below its minimum, and counter saturation in the register block.
 
 4.2 Cover groups
 ----------------
@@ -1098,7 +1109,7 @@ collected under Verilator's user coverage, and ``make coverage`` reads the
 hit count of every bin from the merged coverage file. Every bin must be hit
 by the regression or be waived with its reason. The groups are listed below.
 
-``make coverage`` over the last ``make test`` on the final RTL found every one
+``make coverage`` over the ``make test`` of revision b529ca5 found every one
 of the 171 bins that are not waived hit, with 17 bins waived. Before that run
 the coverage script with ``--filter`` had found them all hit by the Verilator
 runs of the unit and directed tests alone.
@@ -1665,7 +1676,8 @@ The state of each part of the plan is listed below.
 Part                            State
 =============================== ====================================================
 Unit tests                      83 tests, every one passing under both
-                                simulators in the last ``make test``
+                                simulators in the ``make test`` of revision
+                                b529ca5
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
@@ -1673,27 +1685,36 @@ Directed tests                  88 tests. ``fr1_plain_store_kept`` and its
                                 ``_wins`` line passed under Verilator after
                                 their check was corrected (run on their own,
                                 on the RTL before the clear of
-                                ``push_clean_q`` was changed)
+                                ``push_clean_q`` was changed). The four
+                                ``fill_drain_rounds`` lines and the present
+                                form of ``fr4_l2_evict_capacity`` have results
+                                recorded on the RTL of revision c98ef42 only
+                                (Section 3.7)
 Top-level tests                 ``tb_top`` with 38 tests, the fixed seeds of the
                                 sweeps included. Those that failed on a late
                                 Nack before the change to snoops of held lines
                                 pass under both simulators after it (Section
                                 3.2)
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
-Formal proofs                   every job of ``make formal`` passes on the final
-                                RTL, the snoop job bounded at depth 18
+Formal proofs                   every job of ``make formal`` passed in the
+                                ``.ci/run`` of revision b529ca5, the snoop job
+                                bounded at depth 18. The jobs read no file
+                                that revision 5648d7d changed
 Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
                                 Two acts due at once are reached only in a
                                 configuration without transactions (Section 7)
 Mutation runs                   table of 30 rows, all run by ``make mutants`` on
-                                the final RTL and all killed
+                                revision b529ca5 and all killed. Revision
+                                5648d7d moved row M05 to its new line in the L1
+                                drain, and no later run is recorded
 Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
                                 on sixteen netlists pass on the layout netlist of
                                 5648d7d (Section 3.8)
-Coverage                        ``make coverage`` passes on the final RTL with
-                                99.9 % of lines, 99.5 % of branches and every
-                                cover bin hit (Section 4)
+Coverage                        ``make coverage`` passes on revision b529ca5
+                                with 99.97 % of lines, 99.7 % of branches and
+                                every cover bin hit that is not waived
+                                (Section 4)
 =============================== ====================================================
 
 9. Run Time
@@ -1778,7 +1799,7 @@ Longest formal task                not measured      819 s wall, 295 s    ``make
 With the jobs side by side, ``make formal`` takes about as long as its longest
 task. In the runner, beside the build of another model, ``hot_counter_rw`` was
 stopped by the 900 s limit after 355 s of CPU. Run alone on the same model it
-reached the failure listed in the known issues at the same cycle as before
+reached the failure then listed in the known issues at the same cycle as before
 (176142), so keeping loops rolled did not change its simulation. On a unit
 testbench (``tb_l2_sys``, not built so by the runner) the same option took the
 C++ build from 166 s to 115 s of CPU and made three runs 6 to 25 % slower.
