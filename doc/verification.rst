@@ -5,10 +5,10 @@ Beaufort-HTM Verification Plan
 1. Approach
 ===========
 
-The block is verified against the Interface Specification alone. The
+The block is tested against the Interface Specification alone. The
 reference model, the home node, the network and the core models are written
-from it by engineers who do not read the RTL, and where the specification and
-the RTL disagree the specification decides which one is fixed. Expected values
+from it without reference to the RTL, and where the specification and the RTL
+disagree the specification decides which one is fixed. Expected values
 come from the model or from an independent implementation, never from the
 design.
 
@@ -467,8 +467,8 @@ stayed between 28 and 45. A run took 75 to 690 s under the simulator and 7 to
 110 s under Verilator, and the ``tb_top.f`` model took 90 minutes to build.
 The runner's build limit of one hour was too short at that load, so that
 model was built outside the runner and run with ``--reuse``, and the limit is
-now the ``--build-timeout`` option of ``sweep_seeds.py``. The runs finished
-by the time of writing are given in the next table.
+now the ``--build-timeout`` option of ``sweep_seeds.py``. The runs that
+finished are given in the next table.
 
 =================== ===================== ================ ==================================
 Test                Simulator seeds       Verilator seeds  Failing (seed, simulator)
@@ -967,7 +967,7 @@ DR-1 carries ``make gls`` because in some 300 cycles it has a transactional
 load that misses and is filled by DAT, a store and a COMMIT, a FwdGetX answered
 with the committed data, the conflict abort and its restart, and a second
 fill and commit. The sixteen-subsystem testbench is several times slower
-with sixteen netlists: its ``smoke`` test (917 cycles, no transaction) took
+with sixteen netlists in ``make gls-top``: its ``smoke`` test (917 cycles, no transaction) took
 135 s against 27 s on the RTL, and ``hot_counter``, whose 16 cores increment
 one counter in transactions, took 103 to 123 s against 41 to 52 s on the RTL
 on revision 5648d7d. It therefore runs in ``make gls-top`` alone. The netlist
@@ -1125,7 +1125,7 @@ Group                Bins                                                     Pl
                      policy and with the receiver stalled or running, and
                      crossed with the outcome (Nack or abort)
 ``requester_cg``     each requester rule row, the two underflow rows apart    CP-6
-``abort_cg``         abort causes 1 to 8                                      CP-3
+``abort_cg``         abort causes 1 to 8                                      CP-3, CP-15
 ``order_cg``         each pair of CRU events ready in one cycle               CP-7
 ``snoop_cg``         FwdGetS, FwdGetX and Inv crossed with the L1 state, and  CP-9
                      crossed with the R and W bits of the line
@@ -1200,7 +1200,9 @@ Bin                     Taken when
 ``apb_misaligned``      an APB access with address bits [1:0] not zero
 ======================= ===================================================================
 
-The plan's cover points are listed below. Every point has a group.
+The plan's cover points are listed below. Every point has a group. CP-15 is
+taken only by the capacity causes of ``abort_cg``, which do not tell a tracked
+L2 victim from one that the L1 holds with a set bit.
 
 ====== =====================================================================================
 ID     Event
@@ -1261,7 +1263,8 @@ abort one another without end (``hot_counter_rw``).
 
 The properties below are proved by SymbiYosys on reduced controllers and
 each is also written as concurrent SVA in the bound checker module of its
-unit, so simulation checks it too. A bounded proof states its depth.
+unit, so simulation checks it too. A bounded proof states its depth. The
+status is that of ``make formal``.
 
 ============================================ ============================== ==============================
 Property                                     Harness                        Status
@@ -1391,7 +1394,7 @@ with the forward, Inv and Put covers hit 93,674, 50,238 and 582,756 times,
 and the configuration of three transactional cores 4,008,539 states in
 138 s. The model was also run
 on copies with deliberate faults. A Nack that leaves a kept Upgrade copy
-readable (second review case 2) broke the single-writer invariant. A staller
+readable (SR-2 of the design review) broke the single-writer invariant. A staller
 whose level still rises while it is stalled was not caught: the freeze rule
 matters only for a chain of four transactions, which three cores with one
 transaction each cannot form. That rule is proved instead by the formal
