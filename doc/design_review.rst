@@ -5,16 +5,17 @@ Beaufort-HTM Design Review
 1. Method
 =========
 
-The architecture was reviewed before any design work, by reviewers who had
-only the requirements and the architecture. They worked concrete cases
-through it step by step, with operations meeting on the same state, full
-queues, errors and resets in mid-operation, and they recomputed its budgets.
-Only faults that could be shown with a failing case were kept. The
+The architecture was reviewed before any design work against the
+requirements and the architecture alone. Concrete cases were worked through
+it step by step, with operations meeting on the same state, full queues,
+errors and resets in mid-operation, and its budgets were recomputed. Only
+faults that could be shown with a failing case were kept. The
 architecture was fixed for every finding (DR rows). A second review, of the unit
 contracts derived from the fixed architecture, found the cases of the SR rows,
 which were fixed in the contracts and in the Interface Specification.
 Faults and missing behaviour found later, by reading the RTL or by the tests,
-are kept as WR rows once a test had failed on them before the fix. A review
+are kept as WR rows once a test had failed on them before the fix, except
+WR-7, which no test reaches. A review
 of the rule that decides a snoop of a held line without waiting for its
 granted fill found the cases of the FR rows, which were fixed in that rule
 before it was built.
@@ -26,7 +27,9 @@ serializability or hangs, and medium for a missed performance target.
 ===========
 
 Every finding is listed in the following table with the tests that cover
-it. A failing test is marked as such.
+it. A failing test is marked as such. The measured figures in the table were
+printed by the named tests, which ``make test`` runs, and the formal
+properties named are checked by ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -162,7 +165,8 @@ it. A failing test is marked as such.
        (1.984 loads per cycle on random words, with the store buffer) and
        ``l1sb_banks`` (a bank conflict delays one of two loads, a shared row
        delays neither), and the top-level
-       ``throughput`` test (1.984 loads per cycle)
+       ``throughput`` test (1.982 loads per cycle, the worse of the two
+       simulators)
    * - SR-1
      - A probe takes a line between a store drain's permission check and its
        bank write, so the write goes into a line the core no longer owns and
@@ -293,7 +297,8 @@ it. A failing test is marked as such.
      - medium
      - The commit pulse counts as the end of the transaction at stage L1, as
        the abort pulse does.
-     - no test on this branch yet (the L1 pipeline tests pass with the fix)
+     - no test reaches the case. The L1 pipeline unit tests pass with the
+       fix.
    * - WR-8
      - A probe look locks a line in the cycle in which a fill chooses that
        line as its victim. The L2 takes the victim, the fill installs another
@@ -574,8 +579,8 @@ with both policies, run through the test runner on the directed testbench.
        of its line, so it sees W and takes the L2 capacity abort. No Put
        carries the speculative store.
      - ``fr4_l2_evict_capacity`` (passes on the RTL after the change under
-       both simulators, and fails on a copy whose eviction probe neither
-       waits for the fill nor counts its set bits)
+       both simulators, and fails under the simulator on a copy whose
+       eviction probe neither waits for the fill nor counts its set bits)
    * - FR-5
      - A permission fill of held line X takes its first DAT flit in cycle c,
        and a conflicting FwdGetX is accepted a few cycles before or after c.
