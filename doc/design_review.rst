@@ -325,10 +325,10 @@ properties named are checked by ``make formal``.
        limit of 24.
      - medium
      - An L1 miss entry counts as ended in the cycle of its install answer,
-       so the restart is raised a cycle earlier. The same case now takes 24
-       cycles under the simulator. Raising the restart in the cycle of the
-       last install as well gives 23, but makes ``zipf_mix`` fail (see the
-       known issues), so it was taken back.
+       so the restart is raised a cycle earlier. After this fix the same
+       case took 24 cycles under the simulator. Raising the restart in the
+       cycle of the last install as well gave 23, but made ``zipf_mix``
+       fail, so it was taken back.
      - ``abort_conflict_tx``, ``abort_fallback_lock``
    * - WR-11
      - A line held S is kept without permission after an Inv meets its
@@ -363,8 +363,7 @@ properties named are checked by ``make formal``.
        ``abort_l1_capacity_fill_in_flight``, ``abort_many_fills`` (restart 1
        cycle after the last DAT flit with eight fills, 31 before),
        ``abort_many_fills_victims``, formal ``abort_commit``
-       (``restart_after_fills``), top-level ``randinit`` (failing, on
-       another fault)
+       (``restart_after_fills``), top-level ``randinit``
    * - WR-13
      - The L1 MSHRs decide the status of a load answer when they load their
        answer register. A transactional load decided ``LdOk`` and taken by
