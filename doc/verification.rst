@@ -413,7 +413,8 @@ a sweep is kept as a line with both ``+seed=N`` and ``sim_seed=N``.
 One sweep was run, under the simulator only, on seeds 2 and 3 of
 ``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
 time). ``zipf_mix`` passed on both. ``random_seed1`` failed on both with the
-read-set fault of the known issues, and seed 3 is kept as ``random_seed3``.
+read-set fault then listed in the known issues, and seed 3 is kept as
+``random_seed3``.
 ``bank_transfer`` failed on both with ``RETRIES`` below the model's low bound.
 The model counted the GetS of a new transaction after a Nack in the one
 before as a certain retry, although the abort cancels the retry. After that
@@ -734,8 +735,9 @@ The abort point is bounded from the ports. Back-to-back APB reads of
 rule of the Interface Specification. Each test first checks the method on a
 commit, whose commit point is given exactly by its COMMIT response. For the
 capacity causes the Data is sent once the counter shows the abort, and the
-``_fill_in_flight`` variants send it a few cycles after the trigger instead. The test fails when the restart is raised
-more than 24 cycles after the later of that bound and the last DAT flit, when
+``_fill_in_flight`` variants send it a few cycles after the trigger instead.
+The test fails when the restart is raised more than 24 cycles after the later
+of that bound and the last DAT flit, when
 it is raised before the last fill has drained, and, for the causes with a port
 event, when the abort point lies more than 6 cycles after that event. It also
 checks the restart cause and code, ``LAST_ABORT``, ``ABORTS_c`` and
