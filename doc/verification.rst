@@ -748,8 +748,9 @@ forwards after the abort return the committed values of every written line.
 3.6 Random snoop streams
 ------------------------
 
-``snoop_random`` runs 12 rounds on 16 fresh lines each, held S, E or M. A
-round is plain, a Nack round or an abort round. In the last two a transaction
+``snoop_random_seed1`` to ``snoop_random_seed8`` run the scenario
+``snoop_random`` with seeds 1 to 8. Each runs 12 rounds on 16 fresh lines
+each, held S, E or M. A round is plain, a Nack round or an abort round. In the last two a transaction
 sets R and W on random lines and may first gain a level of 32 to 35 by case 1
 and case 4 Nacks. SNP is then offered at one per cycle in random order: Inv to
 the S lines, FwdGetS or FwdGetX to the others, with ``fab_rsp_ready_i`` high.
@@ -784,14 +785,16 @@ In ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``, ``fill_drain_fwdgets``,
 ``fill_abort_no_leak`` and ``fr1_plain_store_kept`` a round takes a fresh line
 in S and starts a transaction. The transaction reads the line first, except in
 the two FwdGetS tests, and then stores to it, transactionally except in
-``fr1``, so the block sends an Upgrade, which the test answers with Grant. The
+``fr1_plain_store_kept``, so the block sends an Upgrade, which the test
+answers with Grant. The
 snoop follows the CompAck, as a blocking home sends it, 2 to 22 cycles later,
 so the rounds cover a snoop before the drain has looked the line up, while its
 fill is queued, and after its install. Every conflicting forward is timed from
 its SNP acceptance to its first RSP flit against the 8-cycle limit, and every
 answer must be one that Sections 6.6 and 9 of the Interface Specification
 allow for one of those three times. A Nack leaves the fill, so the COMMIT must
-be answered OK and the line must then hold the store. In ``fr1`` the FwdGetX
+be answered OK and the line must then hold the store. In
+``fr1_plain_store_kept`` the FwdGetX
 that pulls the line may still find the fill of the plain drain queued and
 cancel it. Its answer then holds the L2 copy without the store, and the block
 must send a plain GetX or Upgrade for the line, which the test serves as the
