@@ -528,7 +528,8 @@ or lets a transaction commit a value another core has replaced, and high a
 hang or a missed 8-cycle target. Each test has a second line with the suffix
 ``_wins`` that runs it under the requester-wins policy. The results in the
 last column are those of the RTL after the change, under both simulators,
-with both policies, run through the test runner on the directed testbench.
+with both policies, run through the test runner of ``make test`` on the
+directed testbench.
 
 .. list-table::
    :header-rows: 1
