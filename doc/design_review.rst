@@ -15,7 +15,7 @@ contracts derived from the fixed architecture, found the cases of the SR rows,
 which were fixed in the contracts and in the Interface Specification.
 Faults and missing behaviour found later, by reading the RTL or by the tests,
 are kept as WR rows once a test had failed on them before the fix, except
-WR-7, which no test reaches. A review
+WR-7, which has no test of its own. A review
 of the rule that decides a snoop of a held line without waiting for its
 granted fill found the cases of the FR rows, which were fixed in that rule
 before it was built.
@@ -297,8 +297,7 @@ properties named are checked by ``make formal``.
      - medium
      - The commit pulse counts as the end of the transaction at stage L1, as
        the abort pulse does.
-     - no test reaches the case. The L1 pipeline unit tests pass with the
-       fix.
+     - no test of its own. The L1 pipeline unit tests pass with the fix.
    * - WR-8
      - A probe look locks a line in the cycle in which a fill chooses that
        line as its victim. The L2 takes the victim, the fill installs another
