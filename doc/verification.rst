@@ -406,9 +406,10 @@ ends with the counters of every subsystem read over APB against them.
 Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, so no
 make target measured the sweep figures below. The script gives each seed both
 as ``+seed``, the stimulus of the random tests, and as the simulator's seed,
-which sets the delays of the network and the core models. The runner gives every test the simulator's seed 1 unless its line of
-``tests.list`` names another with ``sim_seed=N``, so a failing test and seed of
-a sweep is kept as a line with both ``+seed=N`` and ``sim_seed=N``.
+which sets the delays of the network and the core models. The runner gives
+every test the simulator's seed 1 unless its line of ``tests.list`` names
+another with ``sim_seed=N``, so a failing test and seed of a sweep is kept as
+a line with both ``+seed=N`` and ``sim_seed=N``.
 
 One sweep was run, under the simulator only, on seeds 2 and 3 of
 ``random_seed1``, ``bank_transfer`` and ``zipf_mix`` (6 runs, two at a
@@ -750,19 +751,19 @@ forwards after the abort return the committed values of every written line.
 
 ``snoop_random_seed1`` to ``snoop_random_seed8`` run the scenario
 ``snoop_random`` with seeds 1 to 8. Each runs 12 rounds on 16 fresh lines
-each, held S, E or M. A round is plain, a Nack round or an abort round. In the last two a transaction
-sets R and W on random lines and may first gain a level of 32 to 35 by case 1
-and case 4 Nacks. SNP is then offered at one per cycle in random order: Inv to
-the S lines, FwdGetS or FwdGetX to the others, with ``fab_rsp_ready_i`` high.
-In a Nack round every conflict loses to this core without changing its level,
-and in an abort round exactly one conflict wins and no other snoop conflicts,
-so the expected answers do not depend on the order of the decisions. Every
-answer's message, data, state, level and core ID is checked against Section
-6.6 of the Interface Specification, the level against ``STATUS`` and every line
-by loads at the end of the round. Each conflicting forward is timed from SNP
-acceptance to its first RSP flit against the 8-cycle limit. The stream comes
-from the test's own generator, so a seed gives the same stream under both
-simulators.
+each, held S, E or M. A round is plain, a Nack round or an abort round. In the
+last two a transaction sets R and W on random lines and may first gain a level
+of 32 to 35 by case 1 and case 4 Nacks. SNP is then offered at one per cycle
+in random order: Inv to the S lines, FwdGetS or FwdGetX to the others, with
+``fab_rsp_ready_i`` high. In a Nack round every conflict loses to this core
+without changing its level, and in an abort round exactly one conflict wins
+and no other snoop conflicts, so the expected answers do not depend on the
+order of the decisions. Every answer's message, data, state, level and core ID
+is checked against Section 6.6 of the Interface Specification, the level
+against ``STATUS`` and every line by loads at the end of the round. Each
+conflicting forward is timed from SNP acceptance to its first RSP flit against
+the 8-cycle limit. The stream comes from the test's own generator, so a seed
+gives the same stream under both simulators.
 
 3.7 Snoops of lines with a granted fill
 ---------------------------------------
@@ -786,27 +787,26 @@ In ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``, ``fill_drain_fwdgets``,
 in S and starts a transaction. The transaction reads the line first, except in
 the two FwdGetS tests, and then stores to it, transactionally except in
 ``fr1_plain_store_kept``, so the block sends an Upgrade, which the test
-answers with Grant. The
-snoop follows the CompAck, as a blocking home sends it, 2 to 22 cycles later,
-so the rounds cover a snoop before the drain has looked the line up, while its
-fill is queued, and after its install. Every conflicting forward is timed from
-its SNP acceptance to its first RSP flit against the 8-cycle limit, and every
-answer must be one that Sections 6.6 and 9 of the Interface Specification
-allow for one of those three times. A Nack leaves the fill, so the COMMIT must
-be answered OK and the line must then hold the store. In
-``fr1_plain_store_kept`` the FwdGetX
-that pulls the line may still find the fill of the plain drain queued and
-cancel it. Its answer then holds the L2 copy without the store, and the block
-must send a plain GetX or Upgrade for the line, which the test serves as the
-home. A second pull after its CompAck must find the store. Any other answer to a
-forward must be AckData M with the L2 copy, which never holds a transactional
-store, and an Inv is answered Ack. A plain store must then be in the answer or
-be sent again, and reach the home. After an abort, plain loads must return the
-value the home holds, and in ``fill_abort_no_leak`` a plain store to the line
-must send a new request and a forward in the next transaction must find no
-conflict and no speculative data. A FwdGetS that finds no W yet is answered
-without a conflict, and the store must then ask for permission again before
-its COMMIT is answered OK.
+answers with Grant. The snoop follows the CompAck, as a blocking home sends
+it, 2 to 22 cycles later, so the rounds cover a snoop before the drain has
+looked the line up, while its fill is queued, and after its install. Every
+conflicting forward is timed from its SNP acceptance to its first RSP flit
+against the 8-cycle limit, and every answer must be one that Sections 6.6 and
+9 of the Interface Specification allow for one of those three times. A Nack
+leaves the fill, so the COMMIT must be answered OK and the line must then hold
+the store. In ``fr1_plain_store_kept`` the FwdGetX that pulls the line may
+still find the fill of the plain drain queued and cancel it. Its answer then
+holds the L2 copy without the store, and the block must send a plain GetX or
+Upgrade for the line, which the test serves as the home. A second pull after
+its CompAck must find the store. Any other answer to a forward must be AckData
+M with the L2 copy, which never holds a transactional store, and an Inv is
+answered Ack. A plain store must then be in the answer or be sent again, and
+reach the home. After an abort, plain loads must return the value the home
+holds, and in ``fill_abort_no_leak`` a plain store to the line must send a new
+request and a forward in the next transaction must find no conflict and no
+speculative data. A FwdGetS that finds no W yet is answered without a
+conflict, and the store must then ask for permission again before its COMMIT
+is answered OK.
 
 The other tests are listed below.
 
@@ -969,14 +969,15 @@ Target       Testbench and test                   Pass condition
 ============ ==================================== ===========================================
 
 DR-1 carries ``make gls`` because in some 300 cycles it has a transactional
-load that misses and is filled by DAT, a store and a COMMIT, a FwdGetX answered
-with the committed data, the conflict abort and its restart, and a second
-fill and commit. The sixteen-subsystem testbench is several times slower
-with sixteen netlists in ``make gls-top``: its ``smoke`` test (917 cycles, no transaction) took
-135 s against 27 s on the RTL, and ``hot_counter``, whose 16 cores increment
-one counter in transactions, took 103 to 123 s against 41 to 52 s on the RTL
-on revision 5648d7d. It therefore runs in ``make gls-top`` alone. The netlist
-run of ``hot_counter`` peaks at about 4.2 GB of memory.
+load that misses and is filled by DAT, a store and a COMMIT, a FwdGetX
+answered with the committed data, the conflict abort and its restart, and a
+second fill and commit. The sixteen-subsystem testbench is several times
+slower with sixteen netlists in ``make gls-top``: its ``smoke`` test (917
+cycles, no transaction) took 135 s against 27 s on the RTL, and
+``hot_counter``, whose 16 cores increment one counter in transactions, took
+103 to 123 s against 41 to 52 s on the RTL on revision 5648d7d. It therefore
+runs in ``make gls-top`` alone. The netlist run of ``hot_counter`` peaks at
+about 4.2 GB of memory.
 
 The ``xstart`` test asserts reset at time 0 and releases it after four
 cycles. At every falling clock edge from the first one, the testbench checks
@@ -1395,15 +1396,14 @@ modelled.
 
 Both configurations were run by ``make model`` with no error found. In the
 last run the mixed configuration explored 3,213,693 states in 125 s of CPU,
-with the forward, Inv and Put covers hit 93,674, 50,238 and 582,756 times,
-and the configuration of three transactional cores 4,008,539 states in
-138 s. The model was also run
-on copies with deliberate faults. A Nack that leaves a kept Upgrade copy
-readable (SR-2 of the design review) broke the single-writer invariant. A staller
-whose level still rises while it is stalled was not caught: the freeze rule
-matters only for a chain of four transactions, which three cores with one
-transaction each cannot form. That rule is proved instead by the formal
-harnesses of the conflict resolution unit (Section 6).
+with the forward, Inv and Put covers hit 93,674, 50,238 and 582,756 times, and
+the configuration of three transactional cores 4,008,539 states in 138 s. The
+model was also run on copies with deliberate faults. A Nack that leaves a kept
+Upgrade copy readable (SR-2 of the design review) broke the single-writer
+invariant. A staller whose level still rises while it is stalled was not
+caught: the freeze rule matters only for a chain of four transactions, which
+three cores with one transaction each cannot form. That rule is proved instead
+by the formal harnesses of the conflict resolution unit (Section 6).
 
 A second model (``model/pipeline.m``) follows the L2 and snoop pipelines
 cycle by cycle, with the L1 probe, drain and fill paths and one L1 set of one
@@ -1807,10 +1807,11 @@ Longest formal task                not measured      819 s wall, 295 s    ``make
 With the jobs side by side, ``make formal`` takes about as long as its longest
 task. In the runner, beside the build of another model, ``hot_counter_rw`` was
 stopped by the 900 s limit after 355 s of CPU. Run alone on the same model it
-reached the failure then listed in the known issues at the same cycle as before
-(176142), so keeping loops rolled did not change its simulation. On a unit
-testbench (``tb_l2_sys``, not built so by the runner) the same option took the
-C++ build from 166 s to 115 s of CPU and made three runs 6 to 25 % slower.
+reached the failure then listed in the known issues at the same cycle as
+before (176142), so keeping loops rolled did not change its simulation. On a
+unit testbench (``tb_l2_sys``, not built so by the runner) the same option
+took the C++ build from 166 s to 115 s of CPU and made three runs 6 to 25 %
+slower.
 
 A run of ``.ci/run`` on a fresh clone of the revision before the present work
 order and unit build settings, held to two cores of this machine, shows where
