@@ -1071,8 +1071,8 @@ reports both per unit.
 The last ``make coverage`` ran over the data of the ``make test`` of revision
 b529ca5, whose RTL is that of revision c98ef42, before the L1 drain change of
 revision 5648d7d. It passed with 2,909 of 2,910 lines (99.97 %), 1,219 of
-1,223 branches (99.7 %) and every cover bin of Section 4.2 that is not waived
-hit. This plan does not give the figures of each unit or the points missed in
+1,223 branches (99.7 %), and every cover bin of Section 4.2 that is not
+waived was hit. This plan does not give the figures of each unit or the points missed in
 that run.
 
 The figures of each unit below come from an earlier ``make coverage``, on the
