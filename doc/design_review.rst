@@ -18,7 +18,8 @@ are kept as WR rows once a test had failed on them before the fix, except
 WR-7, which has no test of its own. A review
 of the rule that decides a snoop of a held line without waiting for its
 granted fill found the cases of the FR rows, which were fixed in that rule
-before it was built.
+before it was built. The FR rows are listed in Section 4 with their own
+severity scale.
 
 Severity is high for a case that loses or corrupts data, breaks
 serializability or hangs, and medium for a missed performance target.
@@ -411,7 +412,7 @@ properties named are checked by ``make formal``.
        ``abort_misses_behind_fills``, ``l1m_abort_retry``,
        ``l1m_backpressure``, formal ``l1_mshr_retry``
    * - WR-16
-     - Under the rule of the FR rows, a plain store misses on a line that
+     - Under the rule of the FR rows (Section 4), a plain store misses on a line that
        other cores keep reading, and the home sends the FwdGetS of the next
        reader right after each CompAck. The FwdGetS finds the Grant's fill not
        yet installed, takes the line and cancels the fill with the store,
@@ -422,62 +423,6 @@ properties named are checked by ``make formal``.
        after the install has written the store.
      - ``l1_drain_after_grant`` (the store never landed at offset 0 before
        the fix)
-   * - FR-1
-     - A plain store drains and misses on S line X, which the transaction
-       has read, and the L2 answers from its M copy. A FwdGetX that wins
-       aborts the transaction and is answered from the L2 copy, which lacks
-       the store. The fill then installs and writes the store, the act
-       invalidates X, and the store is lost.
-     - high
-     - Every outcome other than a Nack cancels the queued fill with its
-       store, whatever its transactional flag, and the drain is sent again,
-       so the L2 copy is final for every answer.
-     - ``l1sb_probe_fill`` (permission rounds), formal ``snoop``
-       (``no_install_after_answer``), the L1 checker
-       (``no_install_after_cancel``)
-   * - FR-2
-     - A transactional load misses on absent line X and its fill is queued.
-       An Inv decided at once sees no L1 line and no tracked bit and is
-       answered Ack. The fill then installs, sets R and returns the old
-       value.
-     - high
-     - Only a line that the L1 holds is decided at once. A snoop that finds
-       the line absent while a fill of it is reported frees its locks and
-       looks up again after the install.
-     - ``l1_pipe_probe_fill``, ``l1sb_probe_fill``, ``dr7_l2_fill_vs_inv``,
-       the snoop checker (``redo_never_answers``)
-   * - FR-3
-     - X is S in the L1 and M in the L2, with its drain fill queued behind a
-       fill of Z in the same set. A FwdGetS of X holds the L2 and L1 locks
-       while its answer waits for the install of X. The fill of Z picks X as
-       its victim and waits at the locked line, so both wait forever.
-     - high
-     - No snoop holds a line lock across an L1 install. A snoop that takes
-       the line cancels the fill and is answered from the L2 copy at once,
-       and the L1 victim choice skips a way that holds a probe lock.
-     - the L1 checker (``no_install_under_lock``, ``victim_not_locked``),
-       ``sr3_snoop_waits_fill``
-   * - FR-4
-     - A transactional store misses on S line X with R clear, and the L2
-       answers from its M copy. An L2 fill of Y evicts X, and the eviction
-       probe sees R and W clear, so there is no capacity abort. The install
-       then sets W and M, and the dirty speculative line is written back.
-     - high
-     - L2 eviction probes still wait for every L1 fill of their line, so
-       they see W and take the capacity abort.
-     - ``corner_l2_evict_rset``, the snoop checker (``no_probe_over_fill``)
-   * - FR-5
-     - A permission fill of held line X takes its first beat at cycle c and
-       installs about five cycles later. A FwdGetX accepted between c-1 and
-       c+1 finds the fill gone from the L2 queue while the L1 refuses the
-       look until the install, and the L2 holds snoops of a line installed in
-       the last 2 cycles, so its Nack leaves after 9 to 11 cycles.
-     - medium
-     - The fill's set bits stay visible to the snoop compare until the L2
-       sees the install, and a look of a held line is not refused during the
-       beats of its fill.
-     - top-level ``bank_transfer_seed2``, ``bank_transfer_seed3``,
-       ``bank_transfer_seed5``, ``bank_transfer_seed13``, ``zipf_mix``
 
 3. L2 Races
 ===========
@@ -548,7 +493,10 @@ directed testbench.
      - critical
      - A decision other than Nack cancels the fill with its store, whatever
        the store's flag, and the store drains again with a new request.
-     - ``fr1_plain_store_kept`` (passes under both simulators)
+     - ``fr1_plain_store_kept`` (passes under both simulators),
+       ``l1sb_probe_fill`` (permission rounds), formal ``snoop``
+       (``no_install_after_answer``), the L1 checker
+       (``no_install_after_cancel``)
    * - FR-2
      - A transactional load misses on line X, absent from the L1, and its
        fill is queued. An Inv decided at once is answered Ack, and the fill
@@ -557,7 +505,9 @@ directed testbench.
      - critical
      - Only a line that the L1 holds is decided at once. A snoop of a line
        not held waits for the install of its fill, so it finds R set.
-     - ``fr2_tx_load_inv`` (passes)
+     - ``fr2_tx_load_inv`` (passes), ``l1_pipe_probe_fill``,
+       ``l1sb_probe_fill``, ``dr7_l2_fill_vs_inv``, the snoop checker
+       (``redo_never_answers``)
    * - FR-3
      - Line X is S in the L1 and M in the L2, and the fill of its plain drain
        miss waits behind the fill of line Z of the same set, which must take
@@ -567,7 +517,9 @@ directed testbench.
      - high (hang)
      - The FwdGetS is decided at once. It is not a Nack, so it cancels X's
        fill, and Z's fill takes X. The plain store drains again.
-     - ``fr3_fwdgets_victim`` (passes)
+     - ``fr3_fwdgets_victim`` (passes), the L1 checker
+       (``no_install_under_lock``, ``victim_not_locked``),
+       ``sr3_snoop_waits_fill``
    * - FR-4
      - A transactional store misses on line X, held S with R clear, and the
        L2 answers from its M copy. An L2 fill of line Y evicts X before the
@@ -579,7 +531,8 @@ directed testbench.
        carries the speculative store.
      - ``fr4_l2_evict_capacity`` (passes on the RTL after the change under
        both simulators, and fails under the simulator on a copy whose
-       eviction probe neither waits for the fill nor counts its set bits)
+       eviction probe neither waits for the fill nor counts its set bits),
+       the snoop checker (``no_probe_over_fill``)
    * - FR-5
      - A permission fill of held line X takes its first DAT flit in cycle c,
        and a conflicting FwdGetX is accepted a few cycles before or after c.
@@ -590,4 +543,7 @@ directed testbench.
        permission fill, and every snoop entry can hold a probe lock, so no
        look waits for a free lock.
      - ``fr5_forward_fill_beats`` (passes under both simulators),
-       ``fill_four_locks`` (passes)
+       ``fill_four_locks`` (passes), and the top-level
+       ``bank_transfer_seed2``, ``bank_transfer_seed3``,
+       ``bank_transfer_seed5``, ``bank_transfer_seed13`` and ``zipf_mix``,
+       which missed the target before the change

@@ -735,7 +735,11 @@ transaction state and the set bits of the cycle in which it is applied.
 For a line that the L1 holds while a permission fill of it is granted but
 not yet installed (Section 6.6), the set bits that the fill would install
 count as set. A transactional drain store of the active transaction counts
-as W, and transactional loads waiting for the fill count as R.
+as W, and transactional loads waiting for the fill count as R. These bits
+count until the install is complete, so a snoop accepted in any cycle
+between the grant and the install, including the cycles of the fill's DAT
+beats, finds them either in the fill or in the installed line, and it is
+answered within the limits of Section 12.
 
 8.2 Levels and rank
 -------------------
