@@ -1310,7 +1310,9 @@ cycles, with the registers not paired one to one. On ``bft_l1_pipe`` and
 30-minute budget ran out. It found no relation between the registers, because
 the moved registers have new hierarchical names (662 and 4,042 registers
 without a partner). eqy stands in for it on these two units
-(``make eq-split``, jobs in ``formal/eq``).
+(``make eq-split``, jobs in ``formal/eq``). The split revision 9969934 is
+not in the history of this repository (Section 8), so these runs can't be
+repeated here.
 
 The eqy jobs read the old and the present tree with the slang front end of
 Yosys at the layout size (``L1Sets=32``, and ``L2Sets=128`` for the L2), with
@@ -1724,6 +1726,17 @@ Coverage                        ``make coverage`` passes on revision b529ca5
                                 every cover bin hit that is not waived
                                 (Section 4)
 =============================== ====================================================
+
+Revisions b529ca5, 4003d2f, b4098af, 9969934, 871de20, 0329ed9 and e93035a,
+named in this plan, are not in the history of this repository. Their work
+reached it in the commits c98ef42 (RTL, with the unit splits and the change to
+snoops of held lines together), 68d623c (tests), 024a4e7 (layout settings)
+and fc9c2ae (documents). The RTL of b529ca5 was recorded as that of its
+last state, which is the RTL of c98ef42. The other six are states of
+the same work, so their figures are kept as history and cannot be repeated
+from a revision here. This holds for the split proofs of Section 6.1, which
+compared the units of 9969934, split but not yet changed, with those of
+092c0c7.
 
 9. Run Time
 ===========
