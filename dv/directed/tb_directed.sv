@@ -273,6 +273,7 @@ module tb_directed;
   int         rsp_stall_percent;
   int         req_stall_percent;
   bit         req_hold;
+  bit         rsp_hold;
   bit         agent_clear;
 
   function automatic line_data_t memory_of(line_addr_t line);
@@ -521,7 +522,7 @@ module tb_directed;
       rsp_ready <= 1'b1;
     end else begin
       req_ready <= !req_hold && ($urandom_range(99) >= req_stall_percent);
-      rsp_ready <= ($urandom_range(99) >= rsp_stall_percent);
+      rsp_ready <= !rsp_hold && ($urandom_range(99) >= rsp_stall_percent);
     end
   end
 
@@ -1161,6 +1162,7 @@ module tb_directed;
     if (!$value$plusargs("rsp_stall=%d", rsp_stall_percent)) rsp_stall_percent = 0;
     if (!$value$plusargs("req_stall=%d", req_stall_percent)) req_stall_percent = 0;
     req_hold          = 1'b0;
+    rsp_hold          = 1'b0;
     restart_auto      = 1'b1;
     agent_clear       = 1'b0;
     snp_sent          = 0;

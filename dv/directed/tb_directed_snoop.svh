@@ -338,3 +338,122 @@
                      SnoopLimit, snoop_worst));
     end
   endtask
+
+  // ===========================================================================
+  // SNP hold while an L2 eviction takes an answer slot
+  // ===========================================================================
+
+  int evict_slot_entry;
+  int evict_slot_done;
+  int evict_slot_held;
+  int evict_slot_entries;
+  int evict_slot_slots;
+  bit evict_slot_watch;
+  bit evict_slot_count;
+
+`ifndef BFT_TB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && evict_slot_watch) begin
+      if (u_dut.l2p_snp_evict_valid && u_dut.snp_l2p_evict_ready && evict_slot_entry < 0) begin
+        evict_slot_entry = cycle;
+      end
+      if (u_dut.snp_l2p_evict_done && evict_slot_entry >= 0 && evict_slot_done < 0) begin
+        evict_slot_done = cycle;
+      end
+      if (evict_slot_count && snp_valid && !snp_ready) begin
+        evict_slot_held++;
+        evict_slot_entries = $countones(u_dut.u_snoop.valid_q);
+        evict_slot_slots   = $countones(u_dut.u_snoop.slot_busy_q);
+      end
+    end
+  end
+`endif
+
+  // Three FwdGetS answers wait on a held RSP, so three answer slots are taken
+  // by forwards. A seventeenth line of a full L2 set then sends an eviction
+  // probe through the snoop path, and an Inv is offered once it has entered.
+  // SNP may be held only in the cycle the eviction enters.
+  task automatic snp_hold_eviction_slot();
+    line_addr_t forwards [3];
+    line_addr_t full_set [16];
+    line_addr_t extra    = line_at(440, 10);
+    line_addr_t inv_line = line_at(410, 3);
+    int         numbers  [3];
+    int         inv_number;
+    int         accepted;
+    int         waited   = 0;
+    int         id;
+    message_t   answer;
+    word_t      data;
+    ld_status_e status;
+
+`ifdef BFT_TB_NETLIST
+    fail("the eviction probe is not kept in a netlist");
+    return;
+`endif
+    foreach (forwards[k]) begin
+      forwards[k] = line_at(400 + k, 1);
+      fetch_line(forwards[k], "owned line");
+    end
+
+    // Read set of sixteen lines, so the L2 set has no clean way
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    foreach (full_set[k]) begin
+      full_set[k] = line_at(420 + k, 10);
+      load_expect(word_at(full_set[k], 0), 1'b1, word_of(memory_of(full_set[k]), 0), "read set");
+    end
+    if (restart_q.size() != 0) fail("abort before the L2 set was full");
+
+    // Forward answers held
+    rsp_hold = 1'b1;
+    foreach (forwards[k]) numbers[k] = send_snp(MsgFwdGetS, forwards[k], HigherId, '0, 1'b0);
+    wait_snp_accepted(numbers[2], accepted);
+    tick(12);
+
+    // Eviction probe, then the Inv
+    evict_slot_entry   = -1;
+    evict_slot_done    = -1;
+    evict_slot_held    = 0;
+    evict_slot_entries = 0;
+    evict_slot_slots   = 0;
+    evict_slot_count   = 1'b0;
+    evict_slot_watch   = 1'b1;
+    issue_load(0, word_at(extra, 0), 1'b0, id);
+    while (evict_slot_entry < 0) begin
+      tick();
+      if (++waited > ReqTimeout) begin
+        hang("no eviction probe entered the snoop handler");
+        return;
+      end
+    end
+    inv_number = send_snp(MsgInv, inv_line, HigherId, '0, 1'b0);
+    tick();
+    evict_slot_count = 1'b1;
+    wait_snp_accepted(inv_number, accepted);
+    tick();
+    evict_slot_count = 1'b0;
+    evict_slot_watch = 1'b0;
+    note($sformatf("eviction entered in cycle %0d and ended in %0d, Inv accepted in %0d, SNP held %0d cycles with %0d entries and %0d slots in use",
+                   evict_slot_entry, evict_slot_done, accepted, evict_slot_held, evict_slot_entries,
+                   evict_slot_slots));
+    if (rsp_valid && rsp_flit.hdr.msg != MsgAckData) fail("an answer other than the forwards' waits on RSP");
+    if (evict_slot_held > 1) begin
+      fail($sformatf("SNP held %0d cycles while three answer slots were taken by forwards and %0d of 8 entries were in use",
+                     evict_slot_held, evict_slot_entries));
+    end
+
+    // Answers and the capacity abort
+    rsp_hold = 1'b0;
+    foreach (forwards[k]) begin
+      expect_rsp(forwards[k], answer);
+      if (answer.msg != MsgAckData) fail($sformatf("FwdGetS answered %s", answer.msg.name()));
+      home_after_snoop(answer, MsgFwdGetS);
+    end
+    expect_rsp(inv_line, answer);
+    if (answer.msg != MsgAck) fail($sformatf("Inv answered %s", answer.msg.name()));
+    home_after_snoop(answer, MsgInv);
+    expect_restart(CauseL2Capacity, "L2 capacity");
+    wait_load(0, id, data, status);
+    if (status != LdOk || data != word_of(memory_of(extra), 0)) fail("load of the seventeenth line");
+    check_quiet("eviction slot");
+  endtask
