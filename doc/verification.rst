@@ -582,7 +582,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 88 tests of
+offset between the two racing events over several cycles. The 89 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -635,6 +635,9 @@ Tests                                            Case
 ``abort_misses_behind_fills``                    the same with L2 misses, which must not reach
                                                  REQ after the abort
 ``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
+``snp_hold_eviction_slot``                       SNP offered while an L2 eviction probe takes the
+                                                 fourth answer slot and three forward answers wait
+                                                 for RSP
 ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``   FwdGetX and Inv of a read-set line after the Grant
                                                  of its Upgrade, Section 3.7
 ``fill_drain_fwdgets``                           FwdGetS of a line after the Grant of its
