@@ -21,6 +21,11 @@
   int fill_worst;
   int fill_late;
 
+  // Rounds whose snoop met the queued fill of a held line
+  int fill_rounds;
+  int fill_reached;
+  int fill_cancelled;
+
   task automatic fill_policy();
     string policy;
     if (!$value$plusargs("policy=%s", policy)) policy = "chain";
@@ -30,6 +35,9 @@
     fill_quiet     = 0;
     fill_worst     = 0;
     fill_late      = 0;
+    fill_rounds    = 0;
+    fill_reached   = 0;
+    fill_cancelled = 0;
     note($sformatf("policy %s", fill_chain ? "chain-level" : "requester-wins"));
   endtask
 
@@ -64,6 +72,61 @@
       compack_accept[rsp_flit.hdr.addr] = cycle;
     end
   end
+
+  // ===========================================================================
+  // Snoop handler monitors
+  // ===========================================================================
+
+  // The ports show the same answers whether a snoop met a queued fill or the
+  // line before or after it, so the decision and the act are read through the
+  // hierarchy. Each map keeps the last cycle per line, so a round reads it
+  // right after the answer, before another snoop of the line is sent.
+  int fill_met    [line_addr_t];
+  int fill_cancel [line_addr_t];
+
+`ifndef BFT_TB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < bft_l2_pkg::SnpEntries; entry++) begin
+        if ((u_dut.u_snoop.u_decide.cru_decide[entry] || u_dut.u_snoop.u_decide.plain_decide[entry])
+            && u_dut.u_snoop.u_decide.fill_pending[entry] && u_dut.u_snoop.u_decide.l1_hit_q[entry]
+            && !u_dut.u_snoop.u_decide.is_evict[entry]) begin
+          fill_met[u_dut.u_snoop.u_decide.req_q[entry].line] = cycle;
+        end
+      end
+      if (u_dut.u_snoop.snp_l1_act_valid_o && u_dut.u_snoop.l1_snp_act_ready_i
+          && u_dut.u_snoop.snp_l1_act_o.cancel_fill) begin
+        fill_cancel[u_dut.u_snoop.snp_l1_act_o.line] = cycle;
+      end
+    end
+  end
+`endif
+
+  function automatic bit met_since(line_addr_t line, int since);
+    return fill_met.exists(line) && fill_met[line] >= since;
+  endfunction
+
+  function automatic bit cancelled_since(line_addr_t line, int since);
+    return fill_cancel.exists(line) && fill_cancel[line] >= since;
+  endfunction
+
+  function automatic void fill_reach(line_addr_t line, int accepted);
+    fill_rounds++;
+    if (met_since(line, accepted)) fill_reached++;
+    if (cancelled_since(line, accepted)) fill_cancelled++;
+  endfunction
+
+  // A sweep in which no round met the queued fill has not run the checks of
+  // that case and fails
+  task automatic reach_summary(string test, bit need_cancel = 1'b0);
+`ifdef BFT_TB_NETLIST
+    fail("the snoop decision and act are not kept in a netlist");
+`endif
+    $display("%s: %0d of %0d rounds decided the snoop with the fill of the held line queued, %0d cancelled it",
+             test, fill_reached, fill_rounds, fill_cancelled);
+    if (fill_reached == 0) fail("no snoop met the queued fill of its line, the case is not checked");
+    if (need_cancel && fill_cancelled == 0) fail("no snoop cancelled the queued fill of its line, the case is not checked");
+  endtask
 
   // Conflicting forward timed, an Inv only counted
   function automatic void fill_timed(int latency, string what, bit forward = 1'b1);
@@ -163,6 +226,7 @@
     number = send_snp(snoop, line, who.id, '0, who.tx);
     wait_snp_accepted(number, accepted);
     expect_rsp(line, answer);
+    fill_reach(line, accepted);
     latency = answer.cycle - accepted;
 
     // Nack: the fill is left alone and the store commits
@@ -322,6 +386,7 @@
       end
     end
     fill_summary(test_name);
+    reach_summary(test_name, deep);
   endtask
 
   // ===========================================================================
@@ -504,6 +569,7 @@
     number = send_snp(MsgFwdGetS, line, HigherId, '0, 1'b0);
     wait_snp_accepted(number, accepted);
     expect_rsp(line, answer);
+    fill_reach(line, accepted);
     latency = answer.cycle - accepted;
     if (answer.msg != MsgAckData) fail($sformatf("%s: FwdGetS answered %s", what, msg_text(answer)));
     home_after_snoop(answer, MsgFwdGetS);
@@ -538,6 +604,7 @@
       for (int offset = 0; offset <= 6; offset++) fr3_round(gap, offset, round++);
     end
     fill_summary(test_name, 1'b0);
+    reach_summary(test_name);
   endtask
 
   // ===========================================================================
@@ -779,6 +846,7 @@
     join
     wait_snp_accepted(number, accepted);
     expect_rsp(line, answer);
+    fill_reach(line, accepted);
     latency = answer.cycle - accepted;
     wait_compack(line);
     note($sformatf("%s: first DAT flit in cycle %0d, SNP in %0d (%0d after it), %s after %0d cycles",
@@ -828,6 +896,7 @@
       end
     end
     fill_summary(test_name);
+    reach_summary(test_name);
   endtask
 
   // ===========================================================================
@@ -962,20 +1031,6 @@
   // Drain miss answered from the L2 copy and taken by a snoop
   // ===========================================================================
 
-  // The ports show the same answer and the same new request for a snoop that
-  // cancels the queued fill and for one that comes before the drain has looked
-  // the line up, so the cancel is read from the snoop act through the hierarchy.
-  int drain_cancel [line_addr_t];
-
-`ifndef BFT_TB_NETLIST
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_snoop.snp_l1_act_valid_o && u_dut.u_snoop.l1_snp_act_ready_i
-        && u_dut.u_snoop.snp_l1_act_o.cancel_fill) begin
-      drain_cancel[u_dut.u_snoop.snp_l1_act_o.line] = cycle;
-    end
-  end
-`endif
-
   localparam int unsigned DrainRequests  = 2;
   localparam int unsigned DrainInvWait   = 300;
   localparam int          DrainFirst     = 20;
@@ -1056,7 +1111,7 @@
     wait_snp_accepted(number, accepted);
     expect_rsp(line, answer);
     latency   = answer.cycle - accepted;
-    cancelled = drain_cancel.exists(line) && drain_cancel[line] >= accepted;
+    cancelled = cancelled_since(line, accepted);
     carried   = answer.msg == MsgAckData && word_of(answer.data, 0) == value;
     home_after_snoop(answer, snoop);
 
@@ -1176,7 +1231,7 @@
     if (cancelled) drain_taken++;
     else if (carried || unseen || answer.msg == MsgNack || aborted) drain_landed++;
     else drain_early++;
-    cancel_text = cancelled ? $sformatf("in %0d", drain_cancel[line]) : "none";
+    cancel_text = cancelled ? $sformatf("in %0d", fill_cancel[line]) : "none";
     if (carried) store_text = "carried";
     else if (unseen) store_text = "landed before the Inv";
     else store_text = "not carried";
