@@ -900,20 +900,51 @@
   endtask
 
   // ===========================================================================
-  // Conflicting forward behind an Inv and three forwards
+  // Conflicting forward behind three forwards and four Invs
   // ===========================================================================
+
+  localparam int unsigned LocksNeeded = 4;
+  localparam int unsigned LateInvs    = 3;
+
+  // Probe locks of other snoops, and of forwards among them, held when the
+  // conflicting forward is looked up
+  line_addr_t locks_target;
+  bit         locks_forward [line_addr_t];
+  int         locks_held;
+  int         locks_forwards;
+  int         locks_rounds;
+  int         locks_most;
+
+`ifndef BFT_TB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && locks_held < 0 && u_dut.u_l1_pipe.u_probe.look_fire
+        && u_dut.u_l1_pipe.u_probe.snp_l1_look_i.line == locks_target) begin
+      locks_held     = 0;
+      locks_forwards = 0;
+      for (int lock = 0; lock < ProbeLocks; lock++) begin
+        if (u_dut.u_l1_pipe.u_probe.valid_q[lock]) begin
+          locks_held++;
+          if (locks_forward.exists(u_dut.u_l1_pipe.u_probe.lock_q[lock].line)) locks_forwards++;
+        end
+      end
+    end
+  end
+`endif
 
   // Three forwards of lines held M or E, whose answers need line reads, and
   // an Inv of a shared line, or of a line whose fill is still on its way,
-  // are offered at one per cycle after none or two other forwards, and a
-  // conflicting forward of a read-set line follows. It must be answered
+  // are offered at one per cycle after none or two other forwards. Three more
+  // Invs of shared lines follow. They take no answer slot, so the snoops ahead
+  // of the conflicting forward of a read-set line can hold more probe locks
+  // than the four answer slots allow forwards. The forward must be answered
   // within the 8-cycle limit.
   task automatic four_locks_round(requester_t who, int inv_position, bit modified, bit inv_waits,
                                   int lead, int round);
     line_addr_t                 owned [5];
     line_data_t                 value [5];
-    line_addr_t                 shared   = line_at(5000 + 8 * round + 3, 3);
-    line_addr_t                 target   = line_at(5000 + 8 * round + 4, 8 + (round % 4));
+    line_addr_t                 late  [LateInvs];
+    line_addr_t                 shared   = line_at(5000 + 16 * round + 3, 3);
+    line_addr_t                 target   = line_at(5000 + 16 * round + 4, 8 + (round % 4));
     line_data_t                 target_value;
     string                      what     = $sformatf("%s lead %0d Inv %0d %s%s", who_text(who), lead,
                                                      inv_position, modified ? "M" : "E",
@@ -930,7 +961,7 @@
     abort_cause_e               cause;
 
     for (int k = 0; k < 3 + lead; k++) begin
-      owned[k] = line_at(5000 + 8 * round + (k < 3 ? k : k + 2), 4 + k);
+      owned[k] = line_at(5000 + 16 * round + (k < 3 ? k : k + 2), 4 + k);
       fetch_line(owned[k], "owned line");
       value[k] = memory_of(owned[k]);
       if (modified) begin
@@ -945,6 +976,12 @@
     command_expect(CmdBegin, CmdOk, 1, "begin");
     load_expect(word_at(target, 1), 1'b1, word_of(target_value, 1), "read set");
 
+    foreach (late[j]) begin
+      late[j] = line_at(5000 + 16 * round + 7 + j, 12 + j);
+      gets_state[late[j]] = MesiS;
+      fetch_line(late[j], "shared line");
+      gets_state.delete(late[j]);
+    end
     gets_state[shared] = MesiS;
     if (inv_waits) begin
       scripted[shared] = 1'b1;
@@ -960,15 +997,23 @@
     end
     gets_state.delete(shared);
 
+    // Snoop stream at one per cycle
     for (int slot = 0; slot < 4 + lead; slot++) begin
       if (slot == inv_position + lead) void'(send_snp(MsgInv, shared, HigherId, '0, 1'b0));
       else void'(send_snp(MsgFwdGetX, owned[next++], HigherId, '0, 1'b0));
     end
+    foreach (late[j]) void'(send_snp(MsgInv, late[j], HigherId, '0, 1'b0));
+    locks_forward.delete();
+    for (int k = 0; k < 3 + lead; k++) locks_forward[owned[k]] = 1'b1;
+    locks_target  = target;
+    locks_held    = -1;
     target_number = send_snp(MsgFwdGetX, target, who.id, '0, who.tx);
     wait_snp_accepted(target_number, accepted);
     expect_rsp(target, answer);
     latency = answer.cycle - accepted;
     fill_timed(latency, what);
+    if (locks_held >= int'(LocksNeeded) && locks_forwards > 0) locks_rounds++;
+    if (locks_held > locks_most) locks_most = locks_held;
 
     if (answer.msg == MsgNack) begin
       if (expected.kind != bft_conflict_pkg::OutNack || answer.level != lvl(expected.level)) begin
@@ -983,6 +1028,10 @@
     end
     expect_answer(shared, MsgAck, answer, $sformatf("%s Inv", what));
     home_after_snoop(answer, MsgInv);
+    foreach (late[j]) begin
+      expect_answer(late[j], MsgAck, answer, $sformatf("%s late Inv %0d", what, j));
+      home_after_snoop(answer, MsgInv);
+    end
     for (int k = 0; k < 3 + lead; k++) begin
       expect_answer(owned[k], MsgAckData, answer, $sformatf("%s forward %0d", what, k));
       if (answer.data != value[k] || answer.state != (modified ? MesiM : MesiE)) begin
@@ -998,8 +1047,8 @@
     end
 
     wait_restart(60, aborted, cause);
-    note($sformatf("%s: conflicting forward answered after %0d cycles, abort %0b %s", what, latency, aborted,
-                   cause.name()));
+    note($sformatf("%s: SNP in cycle %0d, %0d other probe locks held at its look (%0d of forwards), conflicting forward answered after %0d cycles, abort %0b %s",
+                   what, accepted, locks_held, locks_forwards, latency, aborted, cause.name()));
     if (expected.kind == bft_conflict_pkg::OutNack) begin
       if (aborted) fail($sformatf("%s: abort %s after a Nack", what, cause.name()));
       else command_expect(CmdCommit, CmdOk, 0, "commit");
@@ -1014,6 +1063,11 @@
     int         round = 0;
     fill_policy();
     fill_requesters(who);
+    locks_rounds = 0;
+    locks_most   = -1;
+`ifdef BFT_TB_NETLIST
+    fail("the probe locks are not kept in a netlist");
+`endif
     foreach (who[i]) begin
       if (!who[i].tx && fill_chain) continue;
       for (int lead = 0; lead <= 2; lead += 2) begin
@@ -1025,6 +1079,10 @@
       end
     end
     fill_summary(test_name);
+    $display("%s: %0d of %0d rounds held %0d or more other probe locks at the look of the conflicting forward, at most %0d",
+             test_name, locks_rounds, round, LocksNeeded, locks_most);
+    if (locks_rounds == 0) fail($sformatf("no round held %0d other probe locks at the conflicting look, the case is not checked",
+                                          LocksNeeded));
   endtask
 
   // ===========================================================================
