@@ -661,8 +661,8 @@ Tests                                            Case
                                                  transactional drain miss
 ``fill_abort_no_leak``                           the aborting FwdGetS of the same, then the line
                                                  without the store and without permission
-``fill_four_locks``                              conflicting forward behind an Inv and three
-                                                 forwards
+``fill_four_locks``                              conflicting forward behind three forwards and
+                                                 four Invs
 ``fr1_plain_store_kept`` to                      FR-1 to FR-5
 ``fr5_forward_fill_beats``
 ``fill_drain_rounds_plain``,                     a drain miss answered from the L2 copy and taken
@@ -834,7 +834,8 @@ Test                        Stimulus
                             flit of the Grant or Data that answers the Upgrade of a held read-set line
 ``fill_four_locks``         three forwards of lines held M or E and an Inv, of a shared line or of a
                             line whose fill is on its way, at one per cycle in each order, after none
-                            or two other forwards, then the conflicting forward, 64 rounds
+                            or two other forwards, then three Invs of shared lines and the conflicting
+                            forward, 64 rounds
 ``fill_drain_rounds_plain`` a plain store to shared line X waits behind an older store whose GetX the
                             home holds, while the ownership request of X is granted into the L2. A
                             FwdGetS, FwdGetX or Inv of X from each requester is sent 20 to 56 cycles
@@ -877,8 +878,9 @@ check, so its figures are those of the first late answer.
 ``fr1_plain_store_kept`` and ``fr5_forward_fill_beats``, with their ``_wins``
 lines, fail there on the 8-cycle limit alone, with answers after up to 16
 cycles for forwards accepted while the fill waited for its L1 install.
-``fill_upgrade_inv``, ``fill_four_locks``, ``fr2_tx_load_inv`` and
-``fr3_fwdgets_victim`` pass under both policies.
+``fill_upgrade_inv``, ``fill_four_locks`` in its earlier form without the
+three Invs, ``fr2_tx_load_inv`` and ``fr3_fwdgets_victim`` pass under both
+policies.
 
 The earlier form of ``fr4_l2_evict_capacity`` failed there and after the
 change, because the L2 evicted X only before its drain had looked it up. In
@@ -937,6 +939,65 @@ Every cancelled plain store was sent again with one request and was carried
 by the FwdGetS that followed its CompAck, so no store took more than two
 requests. Every cancelled transactional fill came with the abort of its
 transaction, and its store never reached the home.
+
+In the other tests of this section, too, the ports show the same answers
+whether a snoop met the queued fill of its line, came before the drain had
+looked the line up or came after the install. ``fill_upgrade_fwdgetx``,
+``fill_upgrade_inv``, ``fill_drain_fwdgets``, ``fill_abort_no_leak``,
+``fr1_plain_store_kept``, ``fr3_fwdgets_victim`` and
+``fr5_forward_fill_beats``, with their ``_wins`` lines, therefore read the
+snoop handler through the hierarchy as well. A round meets the fill when the
+handler decides its snoop while the L1 holds the line and the L2 lookup has
+reported a granted fill of it not yet installed. The round cancels the fill
+when the act that follows carries ``cancel_fill``. Each test prints both
+counts and fails when no round met the fill, and ``fill_abort_no_leak`` also
+fails when no round cancelled it.
+
+``fill_four_locks`` counts the rounds in which four or more probe locks of
+other snoops, one or more of them a forward's, are held in the cycle the
+conflicting forward is looked up, and fails when there is none. A block with
+four probe locks would hold back that look. A lock is held from the look to
+the act, and the act of a forward of an M line starts a line read whose second
+cycle takes no act, so locks build up only behind M lines. The four answer
+slots admit three forwards besides the conflicting one. The test therefore
+adds three Invs of shared lines, which take no slot, and the stream then fills
+all eight snoop entries. Core loads cannot delay the acts, because a line read
+takes the bank read ports ahead of every load, and RSP stays ready, as the
+8-cycle target requires. The rounds that reach the case are those of M lines
+without lead forwards. With two lead forwards the answer slots are full, SNP
+is held, and the earlier locks are released before the conflicting forward
+arrives.
+
+The counts of one run of every line are listed in the table below. They were
+printed by the test runner of ``make test``, run as ``python3
+dv/run_tests.py --sim both --filter '^(fill_.*|fr[1-5].*)$' --jobs 2 --build
+build/reach --no-coverage`` on the RTL of revision 5648d7d. Every line passed
+under both simulators, and both printed the same counts.
+
+=================================== ====== ========= =========
+Test                                Rounds Fill met  Fill
+                                                     cancelled
+=================================== ====== ========= =========
+``fill_upgrade_fwdgetx``            63     21        14
+``fill_upgrade_fwdgetx_wins``       42     14        14
+``fill_upgrade_inv``                63     21        14
+``fill_upgrade_inv_wins``           42     14        14
+``fill_drain_fwdgets``              63     21        14
+``fill_drain_fwdgets_wins``         42     14        14
+``fill_abort_no_leak``              42     14        14
+``fill_abort_no_leak_wins``         42     14        14
+``fr1_plain_store_kept``            63     21        14
+``fr1_plain_store_kept_wins``       42     14        14
+``fr3_fwdgets_victim``              63     12        12
+``fr3_fwdgets_victim_wins``         63     12        12
+``fr5_forward_fill_beats``          112    28        14
+``fr5_forward_fill_beats_wins``     56     14        14
+=================================== ====== ========= =========
+
+``fill_four_locks`` and its ``_wins`` line held four or five other probe
+locks, one of them a forward's, in 16 of their 64 rounds, all of M lines
+without lead forwards, and three in each of the other rounds. The conflicting
+forward took 7 cycles at worst.
 
 3.8 Gate-level simulation
 -------------------------
