@@ -139,6 +139,29 @@ package bft_ref_pkg;
     end
   endfunction
 
+  // Earliest position of an own store, in the first period of its core that
+  // began after the core's previous period and was not released before the
+  // store. None exists while the core has not owned the line since the store,
+  // so the store cannot have left the store buffer.
+  function automatic bit own_store_position(word_addr_t addr, int core, int index,
+                                            output longint unsigned position);
+    line_addr_t      line     = word_to_line(addr);
+    write_t          entry    = write_log[addr][index];
+    longint unsigned earlier  = 0;
+    position = 0;
+    if (!periods.exists(line)) return 0;
+    foreach (periods[line][j]) begin
+      automatic period_t period = periods[line][j];
+      if (period.owner != core) continue;
+      if (entry.accepted >= earlier && !(period.ended && entry.accepted >= period.released)) begin
+        position = 2 * (j + 1) * Span + index + 1;
+        return 1;
+      end
+      earlier = period.granted;
+    end
+    return 0;
+  endfunction
+
   // A plain load against the coherence order of its word. The value must not
   // have been overwritten by a release before the load was accepted, and must
   // not lie before a value the same core read by the acceptance.
@@ -167,6 +190,8 @@ package bft_ref_pkg;
       automatic longint unsigned lowest    = '1;
       automatic longint unsigned highest   = 0;
       automatic longint unsigned seen      = 0;
+      automatic int              own_index = 0;
+      automatic longint unsigned own_floor = 0;
 
       // The youngest older own store may still be forwarded by the store buffer
       if (own_stores.exists(addr) && own_stores[addr].exists(core)) begin
@@ -176,10 +201,22 @@ package bft_ref_pkg;
           if (entry.mask[b]) begin
             own_found = 1;
             own_value = entry.data[b*8+:8];
+            own_index = own_stores[addr][core][n];
           end
         end
       end
       if (own_found && own_value == value) continue;
+
+      // Otherwise the own store must have left the store buffer, and the value
+      // must not lie before it. A committed store is logged at its response,
+      // which can follow a release of the line, so only plain stores count.
+      if (own_found && !write_log[addr][own_index].tx) begin
+        if (!own_store_position(addr, core, own_index, own_floor)) begin
+          why = $sformatf("byte %0d is %02h, but the own store of %02h accepted at %0d is still in the store buffer",
+                          b, value, own_value, write_log[addr][own_index].accepted);
+          return 0;
+        end
+      end
 
       positions_of(addr, b, value, found);
       if (found.size() == 0) begin
@@ -193,6 +230,11 @@ package bft_ref_pkg;
       if (highest < floor) begin
         why = $sformatf("byte %0d is %02h, overwritten by the release at position %0h before cycle %0d",
                         b, value, floor, accepted);
+        return 0;
+      end
+      if (highest < own_floor) begin
+        why = $sformatf("byte %0d is %02h at position %0h or before, older than the own store of %02h at position %0h",
+                        b, value, highest, own_value, own_floor);
         return 0;
       end
       foreach (read_marks[core][addr][b][i]) begin
