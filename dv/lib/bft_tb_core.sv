@@ -629,12 +629,13 @@ module bft_tb_core
           load_result_t result;
           automatic int unsigned tries = 0;
           do begin
-            load_wait(op.addr, 1'b0, result, lost);
+            load_wait(op.addr, op.tx, result, lost);
             tries++;
-          end while (!lost && result.data != op.data && tries < 64);
-          if (!lost && result.data != op.data) begin
-            fail($sformatf("core %0d: load %h = %h, expected %h", Core, op.addr, result.data,
-                           op.data));
+          end while (!lost && result.data != op.data && tries < op.count);
+          if (!lost && (result.data != op.data || result.status != LdOk)) begin
+            fail($sformatf("core %0d: %s load %h = %h %s, expected %h", Core,
+                           op.tx ? "transactional" : "plain", op.addr, result.data,
+                           result.status.name(), op.data));
           end
         end
         OpApbWrite: begin

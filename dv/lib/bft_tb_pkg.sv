@@ -148,10 +148,14 @@ package bft_tb_pkg;
     program_queue[core].push_back(op);
   endfunction
 
-  function automatic void push_expect_load(int core, word_addr_t addr, word_t data);
+  // A load repeated until it returns data, at most tries times
+  function automatic void push_expect_load(int core, word_addr_t addr, word_t data,
+                                           logic tx = 1'b0, int unsigned tries = 64);
     op_t op = make_op(OpExpectLoad);
-    op.addr = addr;
-    op.data = data;
+    op.addr  = addr;
+    op.data  = data;
+    op.tx    = tx;
+    op.count = tries;
     program_queue[core].push_back(op);
   endfunction
 

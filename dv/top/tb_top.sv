@@ -783,6 +783,108 @@ module tb_top;
     wait_idle();
   endtask
 
+  // Own stores seen by the next load of the same core, each load taken once,
+  // on lines of each core that no other core writes
+  function automatic word_addr_t own_word(int core, int unsigned line, int unsigned word);
+    return private_word(core, 256 + 8 * line + word);
+  endfunction
+
+  function automatic word_t own_data(int core, int unsigned step);
+    return {8'(core), 8'hF0, 16'(step), 32'hC0DE_0000 + 32'(step)};
+  endfunction
+
+  task automatic test_store_forwarding();
+    // Stores on a line that misses, one of them merged under two byte masks
+    for (int core = 0; core < NumCores; core++) begin
+      word_addr_t a = own_word(core, 0, 0);
+      word_addr_t b = own_word(core, 0, 1);
+      push_store(core, a, own_data(core, 1));
+      push_store(core, b, own_data(core, 2), 8'h0F);
+      push_store(core, b, own_data(core, 3), 8'h3C);
+      push_wait(core);
+      push_expect_load(core, a, own_data(core, 1), 1'b0, 1);
+      push_expect_load(core, b, apply_mask(apply_mask(init_word(b), own_data(core, 2), 8'h0F),
+                                           own_data(core, 3), 8'h3C), 1'b0, 1);
+    end
+    wait_idle();
+
+    // A store to a line shared with the next core waits for its Upgrade
+    for (int core = 0; core < NumCores; core++) begin
+      push_load(core, own_word(core, 1, 0), 1'b0, 0);
+      push_wait(core);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) begin
+      push_load((core + 1) % NumCores, own_word(core, 1, 0), 1'b0, 1);
+      push_wait((core + 1) % NumCores);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) begin
+      push_store(core, own_word(core, 1, 0), own_data(core, 4));
+      push_wait(core);
+      push_expect_load(core, own_word(core, 1, 0), own_data(core, 4), 1'b0, 1);
+      push_expect_load(core, own_word(core, 1, 2), init_word(own_word(core, 1, 2)), 1'b0, 1);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) begin
+      push_expect_load((core + 1) % NumCores, own_word(core, 1, 0), own_data(core, 4), 1'b0, 1);
+    end
+    wait_idle();
+
+    // A dirty line written by a transaction that aborts keeps its plain data
+    for (int core = 0; core < NumCores; core++) begin
+      word_addr_t a = own_word(core, 2, 0);
+      word_addr_t b = own_word(core, 2, 1);
+      push_store(core, a, own_data(core, 5));
+      push_store(core, b, own_data(core, 6));
+      push_wait(core);
+      push_expect_load(core, a, own_data(core, 5), 1'b0, 1);
+      push_idle(core, 200);
+      push_cmd(core, CmdBegin);
+      push_store(core, b, own_data(core, 7), '1, 1'b1);
+      push_wait(core);
+      push_expect_load(core, b, own_data(core, 7), 1'b1, 1);
+      push_expect_load(core, a, own_data(core, 5), 1'b1, 1);
+      push_cmd(core, CmdAbort, 8'h46);
+      push_idle(core, 100);
+      push_expect_load(core, b, own_data(core, 6), 1'b0, 1);
+      push_expect_load(core, a, own_data(core, 5), 1'b0, 1);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) begin
+      push_expect_load((core + 1) % NumCores, own_word(core, 2, 1), own_data(core, 6), 1'b0, 1);
+      push_expect_load((core + 1) % NumCores, own_word(core, 2, 0), own_data(core, 5), 1'b0, 1);
+    end
+    wait_idle();
+
+    // The same with a commit, which makes the transactional words visible
+    for (int core = 0; core < NumCores; core++) begin
+      word_addr_t a = own_word(core, 3, 0);
+      word_addr_t b = own_word(core, 3, 1);
+      push_store(core, a, own_data(core, 8));
+      push_wait(core);
+      push_expect_load(core, a, own_data(core, 8), 1'b0, 1);
+      push_idle(core, 200);
+      push_cmd(core, CmdBegin);
+      push_store(core, b, own_data(core, 9), '1, 1'b1);
+      push_store(core, a, own_data(core, 10), 8'hF0, 1'b1);
+      push_wait(core);
+      push_expect_load(core, b, own_data(core, 9), 1'b1, 1);
+      push_expect_load(core, a, apply_mask(own_data(core, 8), own_data(core, 10), 8'hF0), 1'b1, 1);
+      push_cmd(core, CmdCommit);
+      push_expect_load(core, b, own_data(core, 9), 1'b0, 1);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) begin
+      push_expect_load((core + 1) % NumCores, own_word(core, 3, 1), own_data(core, 9), 1'b0, 1);
+      push_expect_load((core + 1) % NumCores, own_word(core, 3, 0),
+                       apply_mask(own_data(core, 8), own_data(core, 10), 8'hF0), 1'b0, 1);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) check_counters(core);
+    wait_idle();
+  endtask
+
   // Generated workloads: one transaction per T ... E group
   task automatic load_workload(string path, output word_addr_t conserved[$]);
     int          fd = $fopen(path, "r");
@@ -1070,22 +1172,23 @@ module tb_top;
     release_reset();
 
     case (test)
-      "smoke":          test_smoke();
-      "random":         test_random();
-      "randinit":       test_random();
-      "reset":          test_reset();
-      "registers":      test_registers();
-      "restart_window": test_restart_window();
-      "unused_op":      test_unused_op();
-      "bank_transfer":  test_workload("bank");
-      "hot_counter":    test_workload("counter");
-      "zipf_mix":       test_workload("zipf");
-      "contention":     test_contention();
-      "throughput":     test_throughput();
-      "commit_latency": test_commit_latency();
-      "abort_latency":  test_abort_latency();
-      "snoop_latency":  test_snoop_latency();
-      default:          fail($sformatf("unknown test %s", test));
+      "smoke":            test_smoke();
+      "random":           test_random();
+      "randinit":         test_random();
+      "reset":            test_reset();
+      "registers":        test_registers();
+      "restart_window":   test_restart_window();
+      "unused_op":        test_unused_op();
+      "store_forwarding": test_store_forwarding();
+      "bank_transfer":    test_workload("bank");
+      "hot_counter":      test_workload("counter");
+      "zipf_mix":         test_workload("zipf");
+      "contention":       test_contention();
+      "throughput":       test_throughput();
+      "commit_latency":   test_commit_latency();
+      "abort_latency":    test_abort_latency();
+      "snoop_latency":    test_snoop_latency();
+      default:            fail($sformatf("unknown test %s", test));
     endcase
 
     // Every test ends with the counters of every subsystem against the models
