@@ -80,13 +80,20 @@ that holds its value, and the load fails in these cases:
 - every position lies before the release of a period that closed before the
   load was accepted,
 - every position lies before a position that the same core read with a load
-  answered before this one was accepted.
+  answered before this one was accepted,
+- every position lies before the earliest position of the youngest older
+  non-transactional store of the loading core to that byte,
+- that store cannot be placed in any period yet.
 
 A byte equal to the youngest older store of the loading core passes, because
 the store buffer may still forward it. A store is placed in a period of its
 core only when it was accepted before that period's release and after the
 core's previous period began, so a store held in the store buffer across two
-periods of its core would not be placed. The earlier check, which accepts the
+periods of its core would not be placed. A store that cannot be placed has
+not been written into the L1, because its core has not owned the line since,
+so the load must take its value from the store buffer. Committed stores are
+logged at the COMMIT response, which can follow a release of the line, and
+they are left out of the last two cases. The earlier check, which accepts the
 value of any store of another core made at any time, is kept for a line whose
 order is lost. That happens only in a testbench that resets one subsystem
 alone (Interface Specification, Section 11), which ``tb_top`` does not do.
@@ -364,11 +371,15 @@ Test                 Checks
 ``random_seed1`` to  random plain traffic on 16 cores, with short transactions on word 7 of the
 ``random_seed3``     shared lines, which plain traffic leaves alone, and their serializability
 ``randinit``         the random test from a random initial state of every flop
-``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
-``reset_seed2``      allowed after reset
-``registers``        register map, reset values, errors, counter saturation and clearing
+``reset_seed1``,     reset in mid-traffic of plain loads and stores, and a transfer waiting on
+``reset_seed2``      both load ports, the store port and APB from the first cycle after reset
+``registers``        register map, reset values, errors and a clearing write
 ``restart_window``   commands and transactional accesses between abort and restart
 ``unused_op``        command op value 3 inside and outside a transaction
+``store_forwarding`` own stores seen by the next load on every core, each value taken from a
+                     single load: a store behind a miss, two masked stores merged, a store
+                     waiting for its Upgrade, a transaction's own stores, and the plain data
+                     of a dirty line kept across the abort of a transaction that wrote it
 ``bank_transfer``    bank transfer workload, conserved total, serializability
 ``hot_counter``      hot counter workload, final count
 ``hot_counter_rw``   hot counter workload under the requester-wins policy (``+policy=0``)
@@ -376,8 +387,8 @@ Test                 Checks
 ``contention``       hot counter on 16 cores, a commit in every 4,000-cycle window
 ``throughput``       load throughput target on a resident hit stream, half transactional
 ``commit_latency``   commit response latency for write sets from 0 lines to the whole L1
-``abort_latency``    restart latency after explicit, conflict and capacity aborts with fills
-                     outstanding
+``abort_latency``    restart latency after explicit aborts with a read and write set and no
+                     fill outstanding
 ``snoop_latency``    first RSP flit of a conflicting forward answered with a Nack within 8
                      cycles in mixed streams
 ==================== =========================================================================
