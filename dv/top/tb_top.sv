@@ -358,9 +358,10 @@ module tb_top;
   } cmd_seen_t;
 
   typedef struct {
-    word_addr_t addr;
-    logic       tx;
-    bit         buffered;
+    word_addr_t      addr;
+    logic            tx;
+    bit              buffered;
+    longint unsigned accepted;
   } load_seen_t;
 
   cmd_seen_t           cmd_seen[NumCores][$];
@@ -439,10 +440,136 @@ module tb_top;
             automatic bit buffered = model.load_accepted(ld_req[core][port].addr,
                                                          ld_req[core][port].tx);
             load_seen[core][port][ld_req[core][port].id] = '{ld_req[core][port].addr,
-                                                             ld_req[core][port].tx, buffered};
+                                                             ld_req[core][port].tx, buffered,
+                                                             cycle};
           end
         end
         if (st_valid[core] && st_ready[core]) model.store_accepted(st_req[core].addr, st_req[core].tx);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Plain loads against own stores, and the final memory
+  // ===========================================================================
+
+  bit          final_phase;
+  word_t       final_exact[word_addr_t];
+  bit          final_pending[word_addr_t];
+  word_t       final_seen[word_addr_t];
+  int unsigned final_exact_checked;
+  int unsigned final_store_checked;
+  int unsigned own_store_checked;
+
+  // Lowest position of the coherence order that can hold a store of a core
+  function automatic longint unsigned store_position(word_addr_t addr, int core, int index);
+    line_addr_t line  = word_to_line(addr);
+    write_t     entry = write_log[addr][index];
+    if (!periods.exists(line)) return 0;
+    foreach (periods[line][j]) begin
+      automatic longint unsigned earlier = 0;
+      if (periods[line][j].owner != core) continue;
+      for (int k = j - 1; k >= 0; k--) begin
+        if (periods[line][k].owner == core) begin
+          earlier = periods[line][k].granted;
+          break;
+        end
+      end
+      if (entry.accepted < earlier) continue;
+      if (periods[line][j].ended && entry.accepted >= periods[line][j].released) continue;
+      return 2 * (j + 1) * Span + index + 1;
+    end
+    return 0;
+  endfunction
+
+  // A byte that differs from the youngest older plain store of the loading
+  // core must come from a later position of the order than that store. A
+  // store that no period of its core can hold is left to the equality test,
+  // because it may still wait in the store buffer.
+  function automatic bit own_store_order(int core, word_addr_t addr, longint unsigned accepted,
+                                         word_t data, output string why);
+    if (order_lost.exists(word_to_line(addr))) return 1;
+    if (!own_stores.exists(addr) || !own_stores[addr].exists(core)) return 1;
+    for (int b = 0; b < ByteMaskWidth; b++) begin
+      automatic int              youngest = -1;
+      automatic longint unsigned position;
+      automatic longint unsigned highest  = 0;
+      automatic longint unsigned found[$];
+      foreach (own_stores[addr][core][n]) begin
+        automatic int index = own_stores[addr][core][n];
+        if (write_log[addr][index].accepted >= accepted) break;
+        if (write_log[addr][index].mask[b]) youngest = index;
+      end
+      if (youngest < 0 || write_log[addr][youngest].tx) continue;
+      if (write_log[addr][youngest].data[b*8+:8] == data[b*8+:8]) continue;
+      position = store_position(addr, core, youngest);
+      if (position == 0) continue;
+      own_store_checked++;
+      positions_of(addr, b, data[b*8+:8], found);
+      foreach (found[i]) if (found[i] > highest) highest = found[i];
+      if (highest < position) begin
+        why = $sformatf("byte %0d is %02h, older than this core's store of %02h accepted at %0d",
+                        b, data[b*8+:8], write_log[addr][youngest].data[b*8+:8],
+                        write_log[addr][youngest].accepted);
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Each byte of a word at the end is the youngest store of one core to it,
+  // or the memory at the reset if no core wrote it
+  function automatic bit final_value(word_addr_t addr, word_t data, output string why);
+    if (final_exact.exists(addr)) begin
+      final_exact_checked++;
+      if (data == final_exact[addr]) return 1;
+      why = $sformatf("the replay of the committed transactions holds %h", final_exact[addr]);
+      return 0;
+    end
+    final_store_checked++;
+    for (int b = 0; b < ByteMaskWidth; b++) begin
+      automatic byte youngest[int];
+      automatic bit  hit = 0;
+      if (write_log.exists(addr)) begin
+        foreach (write_log[addr][i]) begin
+          if (write_log[addr][i].mask[b]) begin
+            youngest[write_log[addr][i].core] = write_log[addr][i].data[b*8+:8];
+          end
+        end
+      end
+      if (youngest.size() == 0) youngest[-1] = base_word(addr)[b*8+:8];
+      foreach (youngest[core]) if (youngest[core] == data[b*8+:8]) hit = 1;
+      if (!hit) begin
+        why = $sformatf("byte %0d is %02h, the youngest stores of the cores are %p", b,
+                        data[b*8+:8], youngest);
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        for (int port = 0; port < NumLoadPorts; port++) begin
+          if (ld_rsp_valid[core][port] && ld_rsp[core][port].status == LdOk) begin
+            automatic load_seen_t seen = load_seen[core][port][ld_rsp[core][port].id];
+            automatic string      why;
+            if (seen.tx) continue;
+            if (!own_store_order(core, seen.addr, seen.accepted, ld_rsp[core][port].data, why)) begin
+              fail($sformatf("core %0d: load %h accepted at %0d = %h: %s", core, seen.addr,
+                             seen.accepted, ld_rsp[core][port].data, why));
+            end
+            if (final_phase && final_pending.exists(seen.addr)) begin
+              final_pending.delete(seen.addr);
+              final_seen[seen.addr] = ld_rsp[core][port].data;
+              if (!final_value(seen.addr, ld_rsp[core][port].data, why)) begin
+                fail($sformatf("core %0d: final load %h = %h: %s", core, seen.addr,
+                               ld_rsp[core][port].data, why));
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -501,6 +628,57 @@ module tb_top;
       end
     end while (!all_done);
     wait_cycles(4);
+  endtask
+
+  // A store may wait in the store buffer for any time, so every core first
+  // commits a transaction of one store. Its commit point follows the write of
+  // that store into the L1, and stores become visible in program order, so an
+  // OK answer shows every older plain store of the core visible.
+  task automatic fence_stores();
+    int unsigned commits[NumCores];
+    for (int core = 0; core < NumCores; core++) begin
+      commits[core] = core_of(core).commits;
+      push_cmd(core, CmdBegin);
+      push_store(core, private_word(core, 127), unique_data(core, 'hFFFF), '1, 1'b1);
+      push_cmd(core, CmdCommit);
+    end
+    wait_idle();
+    for (int core = 0; core < NumCores; core++) begin
+      if (core_of(core).commits != commits[core] + 1) begin
+        fail($sformatf("final memory: the store fence of core %0d did not commit", core));
+      end
+    end
+  endtask
+
+  // One plain load of every word that a store wrote, spread over the cores
+  task automatic check_final_memory(word_t exact[word_addr_t]);
+    int unsigned reader = 0;
+    int unsigned words;
+
+    wait_idle();
+    fence_stores();
+    final_exact = exact;
+    final_pending.delete();
+    final_seen.delete();
+    final_exact_checked = 0;
+    final_store_checked = 0;
+    foreach (write_log[addr]) final_pending[addr] = 1;
+    foreach (exact[addr]) final_pending[addr] = 1;
+    words = final_pending.size();
+    final_phase = 1;
+    foreach (final_pending[addr]) begin
+      push_load(reader, addr, 1'b0, -1);
+      reader = (reader + 1) % NumCores;
+    end
+    wait_idle();
+    final_phase = 0;
+
+    if (final_pending.size() != 0) begin
+      fail($sformatf("final memory: %0d of %0d words were not answered LdOk", final_pending.size(),
+                     words));
+    end
+    $display("RESULT final memory: %0d words loaded, %0d against the replay, %0d against the youngest store of each core",
+             words, final_exact_checked, final_store_checked);
   endtask
 
   task automatic apply_reset();
@@ -638,6 +816,7 @@ module tb_top;
     random_traffic(300, 56);
     wait_idle();
     void'(check_serializable(final_memory));
+    check_final_memory(final_memory);
     for (int core = 0; core < NumCores; core++) check_counters(core);
     wait_idle();
   endtask
@@ -849,8 +1028,6 @@ module tb_top;
     word_t       final_memory[word_addr_t];
     word_t       total_before = '0;
     word_t       total_after  = '0;
-    int unsigned reader = 0;
-
     int unsigned policy = 1;
 
     // Requester-wins runs write CTRL first, taking effect at the next BEGIN
@@ -870,18 +1047,15 @@ module tb_top;
     wait_idle();
     void'(check_serializable(final_memory));
 
-    // Committed values must be what every core now loads
-    foreach (final_memory[addr]) begin
-      push_expect_load(reader, addr, final_memory[addr]);
-      reader = (reader + 1) % NumCores;
-    end
+    // Committed values must be what the first load of every word returns
+    check_final_memory(final_memory);
     foreach (conserved[i]) begin
       total_before += base_word(conserved[i]);
-      total_after  += final_memory.exists(conserved[i]) ? final_memory[conserved[i]]
-                                                        : base_word(conserved[i]);
+      total_after  += final_seen.exists(conserved[i]) ? final_seen[conserved[i]]
+                                                      : base_word(conserved[i]);
     end
     if (total_before != total_after) begin
-      fail($sformatf("balance total %h, expected %h", total_after, total_before));
+      fail($sformatf("balance total %h loaded, expected %h", total_after, total_before));
     end
     wait_idle();
     for (int core = 0; core < NumCores; core++) check_counters(core);
@@ -1037,6 +1211,8 @@ module tb_top;
              nacks, held, nacks - held);
     $display("RESULT coherence order: %0d plain loads checked, %0d of them after a release of their line",
              ordered_loads, ordered_after_release);
+    $display("RESULT own stores: %0d load bytes differed from an older store of their core and were ordered after it",
+             own_store_checked);
   endfunction
 
   // ===========================================================================
