@@ -98,7 +98,22 @@ value of any store of another core made at any time, is kept for a line whose
 order is lost. That happens only in a testbench that resets one subsystem
 alone (Interface Specification, Section 11), which ``tb_top`` does not do.
 A load accepted after its core gave up its copy and answered before a new
-copy arrived also fails.
+copy arrived also fails. ``tb_top`` checks the own-store case a second time
+at the load port of each core, from its own record of the stores that each
+core had accepted, and prints how many load bytes it ordered that way.
+
+The random tests and the workloads end with a check of the memory. Every
+core first commits a transaction of one store to a private word. Its commit
+point follows the write of that store into the L1, and stores become visible
+in program order, so the commit shows every older store of the core visible.
+Every word that a store wrote is then loaded once, without retries, by a
+plain load spread over the cores. A word written by a committed transaction
+must hold the value of the replay, and each byte of any other word must be
+the youngest store of some core to it. The conserved total of a workload is
+summed from these loads. The check was seen to fire on copies of the
+testbench, not committed, in which the final loads were given a flipped bit
+(888 of 889 words refused) or every load returned the value from before its
+own core's stores.
 
 2.3 Conflict model
 ------------------
