@@ -275,6 +275,7 @@ module tb_directed;
   bit         req_hold;
   bit         rsp_hold;
   bit         agent_clear;
+  bit         hold_inputs;
 
   function automatic line_data_t memory_of(line_addr_t line);
     if (!memory.exists(line)) begin
@@ -481,9 +482,9 @@ module tb_directed;
   // ===========================================================================
 
   always @(posedge clk) begin
-    if (!rst_n || agent_clear) begin
+    if ((!rst_n || agent_clear) && !hold_inputs) begin
       snp_valid <= 1'b0;
-    end else begin
+    end else if (rst_n) begin
       if (snp_valid && snp_ready) begin
         snp_accept_q.push_back(cycle);
         void'(snp_q.pop_front());
@@ -498,9 +499,9 @@ module tb_directed;
   end
 
   always @(posedge clk) begin
-    if (!rst_n || agent_clear) begin
+    if ((!rst_n || agent_clear) && !hold_inputs) begin
       dat_valid <= 1'b0;
-    end else begin
+    end else if (rst_n) begin
       if (dat_valid && dat_ready) begin
         dat_last_cycle = cycle;
         if (dat_q[0].hdr.msg == MsgNack) close_req(dat_q[0].hdr.addr);
@@ -765,7 +766,7 @@ module tb_directed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      restart_ready <= 1'b0;
+      restart_ready <= hold_inputs;
     end else begin
       restart_ready <= restart_auto && restart_valid && !restart_ready;
     end
@@ -784,11 +785,11 @@ module tb_directed;
   cmd_req_t  cmd_q        [$];
 
   always @(posedge clk) begin
-    if (!rst_n || agent_clear) begin
+    if ((!rst_n || agent_clear) && !hold_inputs) begin
       ld_valid  <= '0;
       st_valid  <= 1'b0;
       cmd_valid <= 1'b0;
-    end else begin
+    end else if (rst_n) begin
       for (int p = 0; p < NumLoadPorts; p++) begin
         if (ld_valid[p] && ld_ready[p]) begin
           void'(ld_q[p].pop_front());
@@ -942,7 +943,7 @@ module tb_directed;
   // ===========================================================================
 
   task automatic apb_access(logic write, logic [11:0] addr, logic [31:0] wdata,
-                            output logic [31:0] rdata);
+                            output logic [31:0] rdata, input bit error_expected = 1'b0);
     apb_psel    <= 1'b1;
     apb_penable <= 1'b0;
     apb_pwrite  <= write;
@@ -952,7 +953,12 @@ module tb_directed;
     apb_penable <= 1'b1;
     do tick(); while (!apb_pready);
     rdata = apb_prdata;
-    if (apb_pslverr) fail($sformatf("APB error at 0x%0h", addr));
+    if (error_expected ? apb_pslverr !== 1'b1 : apb_pslverr === 1'b1) begin
+      fail($sformatf("APB %s at 0x%0h", error_expected ? "error missing" : "error", addr));
+    end
+    if (error_expected && !write && rdata !== '0) begin
+      fail($sformatf("APB error read of 0x%0h returns 0x%0h", addr, rdata));
+    end
     apb_psel    <= 1'b0;
     apb_penable <= 1'b0;
     tick();
@@ -1072,6 +1078,14 @@ module tb_directed;
     resets++;
     agent_clear = 1'b1;
     idle_inputs();
+    forget_ports();
+    repeat (low_cycles) @(negedge clk);
+    agent_clear = 1'b0;
+    if (release_reset) rst_n = 1'b1;
+  endtask
+
+  // Port queues and records of the core and the home
+  function automatic void forget_ports();
     cmd_lock = 1'b0;
     for (int p = 0; p < NumLoadPorts; p++) begin
       ld_q[p].delete();
@@ -1101,10 +1115,7 @@ module tb_directed;
     rsp_first_valid.delete();
     snp_accept_q.delete();
     snp_sent = 0;
-    repeat (low_cycles) @(negedge clk);
-    agent_clear = 1'b0;
-    if (release_reset) rst_n = 1'b1;
-  endtask
+  endfunction
 
   task automatic wait_ready();
     while (cycle < int'(LatestCycle)) tick();
@@ -1139,6 +1150,7 @@ module tb_directed;
   `include "tb_directed_abort.svh"
   `include "tb_directed_snoop.svh"
   `include "tb_directed_fill.svh"
+  `include "tb_directed_reset.svh"
 
   // ===========================================================================
   // Main
@@ -1165,6 +1177,7 @@ module tb_directed;
     rsp_hold          = 1'b0;
     restart_auto      = 1'b1;
     agent_clear       = 1'b0;
+    hold_inputs       = 1'b0;
     snp_sent          = 0;
     req_peak          = 0;
     dat_last_cycle    = 0;

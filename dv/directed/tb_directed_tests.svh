@@ -1358,6 +1358,7 @@
       "reset_mid_traffic":         reset_mid_traffic();
       "reset_first_access":        reset_first_access();
       "reset_every_channel":       reset_every_channel();
+      "reset_inputs_held":         reset_inputs_held();
       "l2_snoop_meets_putm":       l2_snoop_meets_writeback(1'b1);
       "l2_snoop_meets_pute":       l2_snoop_meets_writeback(1'b0);
       "l2_stale_request_epoch_wrap": l2_stale_request_epoch_wrap();
