@@ -601,7 +601,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 89 tests of
+offset between the two racing events over several cycles. The 91 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -634,6 +634,10 @@ Tests                                            Case
 ``reset_mid_traffic``, ``reset_first_access``    reset in traffic, first access after the sweep
 ``reset_every_channel``                          reset with every core and fabric channel valid in
                                                  the cycle before
+``reset_inputs_held``                            reset with a transfer offered on every input from
+                                                 the assertion on, below
+``reset_inputs_held_randinit``                   the same from a random initial state, with REQ
+                                                 and RSP stalls of 30 %
 ``l2_snoop_meets_pute``, ``l2_snoop_meets_putm`` WR-1, the PutM variant also with stalls
 ``l2_stale_request_epoch_wrap``                  WR-2
 ``l1_own_after_abort``                           WR-4, an ownership request that reaches the L2
@@ -690,6 +694,27 @@ transactional store, runs 256 aborted transactions and then requires the
 commit of a new transaction. All three failed on the design before the fixes
 of WR-1 and WR-2, the first two with no answer for the line in the writeback
 register and the third with the COMMIT never answered.
+
+The core, the APB master and the home are not reset by ``rst_ni``, so
+``reset_inputs_held`` keeps a transfer offered on every input while the block
+alone is in reset. Its first round resets a transaction at depth 2 that holds
+a read-set and a write-set line, and its second an abort whose restart the
+core has not taken. Before each reset the configuration registers are
+written, ``COMMITS``, ``ABORTS_8``, ``DROPPED_STORES`` and ``LAST_ABORT`` are
+raised, and a GetS and an Ack are held valid by backpressure on REQ and RSP.
+From the assertion on, the core offers two plain loads, a plain store and a
+COMMIT and holds the restart ready, the APB master holds a read of ``CTRL`` in
+its setup phase, and the home offers a transactional Inv of the write-set line
+and a Data flit, which is dropped at the release as a flit in flight to a core
+reset alone. Every ready output, every valid output, ``apb_prdata_o`` and
+``apb_pslverr_o`` must be low one time unit after the assertion and at both
+clock edges up to the end of cycle ``L2Sets``. Each held transfer must be
+taken between cycles ``L2Sets + 1`` and ``L2Sets + 16``. The COMMIT must then
+be answered ERROR with depth 0, the Inv with Ack, the loads with the home's
+data and the ``CTRL`` read with 0x1. Every other register must read its reset
+value, and an unmapped read, a misaligned read and an unmapped write must end
+with ``apb_pslverr_o`` high. A transaction after the reset must commit, and
+the write-set line must be read without the speculative store.
 
 3.4 Corner cases
 ----------------
@@ -1755,7 +1780,7 @@ Unit tests                      83 tests, every one passing under both
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  88 tests. ``fr1_plain_store_kept`` and its
+Directed tests                  91 tests. ``fr1_plain_store_kept`` and its
                                 ``_wins`` line passed under Verilator after
                                 their check was corrected (run on their own,
                                 on the RTL before the clear of
