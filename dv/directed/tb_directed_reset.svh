@@ -7,6 +7,7 @@
   // ===========================================================================
 
   bit held_window;
+  bit dat_held;
   int held_samples;
   int held_faults;
 
@@ -24,13 +25,18 @@
     end
   endfunction
 
+  function automatic logic [9:0] held_inputs();
+    return {ld_valid, st_valid, cmd_valid, snp_valid, dat_valid || !dat_held, apb_psel,
+            restart_ready, req_ready, rsp_ready};
+  endfunction
+
   // Sampled at both edges, because the assertion acts at once
   always @(posedge clk or negedge clk) begin
     if (held_window && (!rst_n || cycle < int'(FirstCycle))) begin
       check_reset_outputs(rst_n ? "sweep" : "reset");
-      if (!rst_n && {ld_valid, st_valid, cmd_valid, snp_valid, dat_valid, apb_psel, restart_ready,
-                     req_ready, rsp_ready} !== '1) begin
-        fail("an input of the block is not held high in reset");
+      if (!rst_n && held_inputs() !== '1) begin
+        fail($sformatf("inputs %b (load, store, command, SNP, DAT, APB select, restart ready, REQ ready, RSP ready) not all held high in reset",
+                       held_inputs()));
       end
     end
   end
@@ -98,7 +104,8 @@
   // ===========================================================================
 
   // Round 0 resets a transaction at depth 2 and round 1 a restart that the
-  // core has not taken. In both the core, the APB master and the home offer a
+  // core has not taken, and asserts the reset once more during the sweep that
+  // follows. In both the core, the APB master and the home offer a
   // transfer on every input channel from the assertion on, and REQ and RSP
   // are held valid by backpressure up to it. The DAT flit is dropped at the
   // release, as the flits in flight to a core reset alone must be.
@@ -120,6 +127,7 @@
     int          accepted_apb = -1;
     int          accepted_snp;
     int          dat_up = -1;
+    bit          again  = 1'b0;
     ld_req_t     held_load [NumLoadPorts];
     word_t       data;
     ld_status_e  status;
@@ -204,16 +212,35 @@
     held_samples = 0;
     held_faults  = 0;
     held_window  = 1'b1;
+    dat_held     = 1'b1;
 
     // Release, with the DAT flit discarded
     repeat (6) @(negedge clk);
     agent_clear = 1'b0;
     rst_n       = 1'b1;
     dat_valid  <= 1'b0;
+    dat_held    = 1'b0;
 
     while (cycle < int'(LatestCycle) + 4) begin
       @(posedge clk);
       if (cycle == 0) apb_penable <= 1'b1;
+
+      // Round 1 asserts the reset again in the middle of the sweep
+      if (round == 1 && !again && cycle == 8) begin
+        @(negedge clk);
+        held_window    = 1'b0;
+        rst_n          = 1'b0;
+        req_ready     <= 1'b1;
+        rsp_ready     <= 1'b1;
+        restart_ready <= 1'b1;
+        again          = 1'b1;
+        #1;
+        check_reset_outputs("one time unit after the second assertion");
+        held_window = 1'b1;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        continue;
+      end
       if (apb_psel && apb_penable && apb_pready && accepted_apb < 0) begin
         accepted_apb = cycle;
         apb_psel    <= 1'b0;
