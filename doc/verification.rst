@@ -699,22 +699,24 @@ The core, the APB master and the home are not reset by ``rst_ni``, so
 ``reset_inputs_held`` keeps a transfer offered on every input while the block
 alone is in reset. Its first round resets a transaction at depth 2 that holds
 a read-set and a write-set line, and its second an abort whose restart the
-core has not taken. Before each reset the configuration registers are
-written, ``COMMITS``, ``ABORTS_8``, ``DROPPED_STORES`` and ``LAST_ABORT`` are
-raised, and a GetS and an Ack are held valid by backpressure on REQ and RSP.
-From the assertion on, the core offers two plain loads, a plain store and a
-COMMIT and holds the restart ready, the APB master holds a read of ``CTRL`` in
-its setup phase, and the home offers a transactional Inv of the write-set line
-and a Data flit, which is dropped at the release as a flit in flight to a core
-reset alone. Every ready output, every valid output, ``apb_prdata_o`` and
-``apb_pslverr_o`` must be low one time unit after the assertion and at both
-clock edges up to the end of cycle ``L2Sets``. Each held transfer must be
-taken between cycles ``L2Sets + 1`` and ``L2Sets + 16``. The COMMIT must then
-be answered ERROR with depth 0, the Inv with Ack, the loads with the home's
-data and the ``CTRL`` read with 0x1. Every other register must read its reset
-value, and an unmapped read, a misaligned read and an unmapped write must end
-with ``apb_pslverr_o`` high. A transaction after the reset must commit, and
-the write-set line must be read without the speculative store.
+core has not taken. The second round asserts the reset again for three cycles
+in cycle 8 of the sweep, with the APB read then in its access phase. Before
+each reset the configuration registers are written, ``COMMITS``, ``ABORTS_8``,
+``DROPPED_STORES`` and ``LAST_ABORT`` are raised, and a GetS and an Ack are
+held valid by backpressure on REQ and RSP. From the assertion on, the core
+offers two plain loads, a plain store and a COMMIT and holds the restart
+ready, the APB master holds a read of ``CTRL`` in its setup phase, and the
+home offers a transactional Inv of the write-set line and a Data flit, which
+is dropped at the release as a flit in flight to a core reset alone. Every
+ready output, every valid output, ``apb_prdata_o`` and ``apb_pslverr_o`` must
+be low one time unit after the assertion and at both clock edges up to the end
+of cycle ``L2Sets``. Each held transfer must be taken between cycles
+``L2Sets + 1`` and ``L2Sets + 16`` after the last release. The COMMIT must
+then be answered ERROR with depth 0, the Inv with Ack, the loads with the
+home's data and the ``CTRL`` read with 0x1. Every other register must read its
+reset value, and an unmapped read, a misaligned read and an unmapped write
+must end with ``apb_pslverr_o`` high. A transaction after the reset must
+commit, and the write-set line must be read without the speculative store.
 
 3.4 Corner cases
 ----------------
