@@ -643,6 +643,16 @@ module tb_top;
   endtask
 
   task automatic test_reset();
+    word_t final_memory[word_addr_t];
+
+    // Configuration away from its reset values, which the reset must restore
+    for (int core = 0; core < NumCores; core++) begin
+      push_apb_write(core, RegCtrl, '0);
+      push_apb_write(core, RegInitLevel, word_t'(5));
+      push_apb_write(core, RegBackoffMin, word_t'(7));
+      push_apb_write(core, RegBackoffMax, word_t'(9));
+      push_apb_read(core, RegInitLevel);
+    end
     random_traffic(400, 56, 0);
     wait_cycles($urandom_range(1200, 600));
     apply_reset();
@@ -659,9 +669,15 @@ module tb_top;
     release_reset();
     wait_cycles(TbL2Sets + 20);
     check_first_access = 0;
+    for (int core = 0; core < NumCores; core++) begin
+      push_apb_read(core, RegInitLevel);
+      push_apb_read(core, RegBackoffMin);
+      push_apb_read(core, RegBackoffMax);
+    end
     void'($value$plusargs("stall_core=%d", stall_pct_core));
     random_traffic(150, 56);
     wait_idle();
+    void'(check_serializable(final_memory));
     for (int core = 0; core < NumCores; core++) check_counters(core);
     wait_idle();
   endtask
