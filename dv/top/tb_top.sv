@@ -677,6 +677,8 @@ module tb_top;
     void'($value$plusargs("stall_core=%d", stall_pct_core));
     random_traffic(150, 56);
     wait_idle();
+    if (committed.size() == 0) fail("reset: no transaction committed after the reset");
+    $display("RESULT reset: %0d transactions committed after the reset", committed.size());
     void'(check_serializable(final_memory));
     for (int core = 0; core < NumCores; core++) check_counters(core);
     wait_idle();
