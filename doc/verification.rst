@@ -368,8 +368,10 @@ Test                 Checks
 ``random_seed1`` to  random plain traffic on 16 cores, with short transactions on word 7 of the
 ``random_seed3``     shared lines, which plain traffic leaves alone, and their serializability
 ``randinit``         the random test from a random initial state of every flop
-``reset_seed1``,     reset in mid-traffic, and a transfer on every port in the first cycle
-``reset_seed2``      allowed after reset
+``reset_seed1``,     reset in mid-traffic after the configuration registers are written,
+``reset_seed2``      with both load ports, the store port and an APB read waiting from the
+                     first cycle after it, then the registers and the serializability of
+                     the transactions that follow
 ``registers``        register map, reset values, errors, counter saturation and clearing
 ``restart_window``   commands and transactional accesses between abort and restart
 ``unused_op``        command op value 3 inside and outside a transaction
