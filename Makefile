@@ -156,6 +156,8 @@ gls-x: $(GLS_NETLIST) gls-models
 	@grep "control outputs checked" $(BUILD)/gls/netlist_xstart.log \
 	  || { echo "gls netlist_xstart: the check of the outputs did not run"; exit 1; }
 	$(call GLS_COMPARE,rtl_xstart,netlist_xstart)
+
+# -----------------------------------------------------------------------------
 # Place and route of the layout build (outside CI): synthesis with stages, then
 # the OpenROAD flow from floorplan to GDS at the WC and BC corners
 # -----------------------------------------------------------------------------
