@@ -34,4 +34,7 @@ no failing test yet. Each is a line and a reason.
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
 - some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, the retry delay of a Nacked request between ``BACKOFF_MIN`` and ``BACKOFF_MAX`` plus 32 cycles (``backoff`` unit test only), a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, the L1 and L2 capacity aborts (allowed but never predicted by the conflict model), ``STATUS`` read while a transaction is active, ``LAST_ABORT`` read after an abort, non-reset values of ``INIT_LEVEL`` and the backoff bounds in traffic, and misaligned APB addresses. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units
 - in a ``random_seed1`` run of a testbench copy that loaded the memory after 100 quiet cycles instead of a commit fence, the store buffer of core 15 waited about 310 cycles with a store to a line it had just lost before it sent its own Upgrade, with nothing at its ports in between. The Interface Specification sets no limit on how long a store may wait, so no test fails, and the cause of the wait was not traced
+- a probe act that changes nothing in the L1 (a Nack or a capacity act) still clears the clean mark of a push in progress in the L1 drain, so the store pushes the line a second time. This costs time only and was found by reading the RTL, with no test
+- the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN, and was found by reading the RTL, with no test
+- the unit splits were proved equal to the units before them on a split revision that is not in the history of this repository (Section 6.1 of the verification plan). The commit that holds them also holds the change to snoops of held lines, so ``make eq-unit`` and ``make eq-split`` cannot repeat those proofs from a revision here: ``make eq-unit`` of ``bft_l1_mshr`` against 092c0c7 on the present RTL stopped with a port of another width (``l2_l1_fill_i``) and gave no proof
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
