@@ -10,7 +10,7 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- sweep: the 20-seed sweep of the top-level random and workload tests under both simulators has not been completed on any one revision. On the RTL of revision 4003d2f a sweep of both simulators was stopped after two runs under the simulator, and a second sweep under the simulator alone after 34 runs (seeds 1 to 3 and four tests of seed 4), all passed. No seed was swept under Verilator (Section 3.2 of the verification plan)
+- sweep: the 20-seed sweep of the top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) has not been completed on one revision. With the RTL of this revision and the testbench of revision 21ae4da it was cut short after 238 runs: seeds 1 to 15, 16 or 17 of each of the ten tests under the simulator, and 1 to 4, 5 or 6 and 11 or 12 under Verilator (Section 3.2 of the verification plan). None failed a check. ``hot_counter_rw`` at seed 11 under Verilator ran into the wall-clock limit of 1,800 s at a load average near 40 and passed in 1,502 s when run again alone. The checks added to ``tb_top`` after revision 21ae4da were not swept
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision b529ca5 with an empty HOME it passed on this 8-core machine in 57.4 minutes, while place and route, gate-level simulation, equivalence runs and the test runs of other work kept the load average between 20 and 78 for most of that time, so the figure is not that of an idle machine. Its lint and ``make test`` steps ended after 50 minutes (404 runs passed, 6 listed failures), and ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` took the last 7.5 minutes together. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes, 11,663 s of CPU), with the ``tb_top.f`` model built in 1,388 s and the directed testbench in 1,521 s of wall time. A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision b529ca5 (the RTL of this revision), passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows on revision b529ca5 (the RTL of this revision), and every unit's rows run in CI

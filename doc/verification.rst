@@ -622,6 +622,51 @@ runs at a time, was stopped after 34 runs: all ten tests on seeds 1 to 3, and
 4. Every run passed. The 20 seeds under both simulators are therefore still
 not completed on any one revision, and no seed was swept under Verilator.
 
+The next sweep was run with the RTL of revision 5648d7d, which is also the RTL
+of this revision, and the testbench of revision 21ae4da, from a copy of that
+revision. That testbench is older than the own-store check at the load ports,
+the memory check at the end of the random tests and workloads and the
+register writes of the reset test (Section 2.2), so none of those ran in the
+sweep, and ``store_forwarding`` did not exist yet. No make target runs a
+sweep, and the command was ``dv/top/sweep_seeds.py`` with the ten default
+tests. A first attempt under both simulators, eight runs at a time with the
+simulator on its default thread count, was stopped after 18 runs under the
+simulator (seeds 1 and 2), all passed, because the runs of many threads each
+left the machine with a load average near 75. The simulator half was then run
+with one thread for each run (``--threads 1`` added to the run command), six
+runs at a time. The Verilator models were built without coverage, in 76 and
+61 minutes at that load, and the Verilator runs went three and two at a
+time, from seed 1 and from seed 11. Runs took 41 to 971 s under the
+simulator and 25 to 1,277 s under Verilator. The sweep was stopped after 2.5
+hours, to leave the machine to the last check of this revision before it
+landed, so it is cut short. The seeds run are given in the next table.
+
+=================== ===================== ======================
+Test                Simulator seeds       Verilator seeds
+=================== ===================== ======================
+``random_seed1``    1 to 17               1 to 6, 11, 12
+``reset_seed1``     1 to 17               1 to 6, 11, 12
+``randinit``        1 to 17               1 to 6, 11, 12
+``bank_transfer``   1 to 17               1 to 6, 11, 12
+``hot_counter``     1 to 17               1 to 5, 11, 12
+``zipf_mix``        1 to 17               1 to 5, 11, 12
+``contention``      1 to 17               1 to 5, 11, 12
+``throughput``      1 to 17               1 to 5, 11, 12
+``hot_counter_rw``  1 to 15               1 to 4, 11
+``layout_random``   1 to 16               1 to 6
+=================== ===================== ======================
+
+Of these 238 runs, 237 passed, 167 under the simulator and 70 under
+Verilator, and none failed a check. ``hot_counter_rw`` at seed 11 under Verilator ran into the
+runner's wall-clock limit of 1,800 s with no error printed, at a load average
+near 40, where that test had taken 382 to 1,277 s at seeds 1 to 4.
+It was run again alone from the same model, while the check of this
+revision ran beside it at a load average near 35, and passed in 1,502 s. The
+first run is counted as a time-out, not as a pass or a failure of the design,
+and no fixed-seed line was added for it, because ``make test`` gives a run 900
+s. The 20 seeds under both simulators are therefore
+still not completed on one revision.
+
 3.3 Directed tests
 ------------------
 
