@@ -11,9 +11,9 @@ runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
 - sweep: the 20-seed sweep of the top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) has not been completed on one revision. With the RTL of this revision and the testbench of revision 21ae4da it was cut short after 238 runs: seeds 1 to 15, 16 or 17 of each of the ten tests under the simulator, and 1 to 4, 5 or 6 and 11 or 12 under Verilator (Section 3.2 of the verification plan). None failed a check. ``hot_counter_rw`` at seed 11 under Verilator ran into the wall-clock limit of 1,800 s at a load average near 40 and passed in 1,502 s when run again alone. The checks added to ``tb_top`` after revision 21ae4da were not swept
-- run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision b529ca5 with an empty HOME it passed on this 8-core machine in 57.4 minutes, while place and route, gate-level simulation, equivalence runs and the test runs of other work kept the load average between 20 and 78 for most of that time, so the figure is not that of an idle machine. Its lint and ``make test`` steps ended after 50 minutes (404 runs passed, 6 listed failures), and ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` took the last 7.5 minutes together. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes, 11,663 s of CPU), with the ``tb_top.f`` model built in 1,388 s and the directed testbench in 1,521 s of wall time. A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since
-- coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision b529ca5 (the RTL of this revision), passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
-- mutants: none open. ``make mutants`` killed all 30 rows on revision b529ca5 (the RTL of this revision), and every unit's rows run in CI
+- run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision 35565fc with an empty HOME it passed on this 8-core machine in 39.8 minutes (2,388 s, 15,496 s of CPU), while a Verilator run of the seed sweep ran beside it for its first 25 minutes, and the load average, which the many threads of each simulator run raise, lay between 29 and 40. Its ``make test`` passed 426 runs and failed the 2 listed runs. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although tests have been added
+- coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision 35565fc (the code of this revision) in its ``.ci/run``, passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
+- mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision 35565fc (the code of this revision), and every unit's rows run in CI
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
 - pnr: ``make pnr`` does not pass on the final RTL. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on the final RTL. ``make eq-pnr`` proved the routed netlist of the final RTL equal to its RTL
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done

@@ -1850,45 +1850,37 @@ The state of each part of the plan is listed below.
 Part                            State
 =============================== ====================================================
 Unit tests                      83 tests, every one passing under both
-                                simulators in the ``make test`` of revision
-                                b529ca5
+                                simulators in the ``make test`` of the
+                                ``.ci/run`` of revision 35565fc
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  91 tests. ``fr1_plain_store_kept`` and its
-                                ``_wins`` line passed under Verilator after
-                                their check was corrected (run on their own,
-                                on the RTL before the clear of
-                                ``push_clean_q`` was changed). The four
-                                ``fill_drain_rounds`` lines and the present
-                                form of ``fr4_l2_evict_capacity`` have results
-                                recorded on the RTL of revision c98ef42 only
-                                (Section 3.7)
-Top-level tests                 ``tb_top`` with 38 tests, the fixed seeds of the
-                                sweeps included. Those that failed on a late
-                                Nack before the change to snoops of held lines
-                                pass under both simulators after it (Section
-                                3.2)
+Directed tests                  91 tests, every one passing under both
+                                simulators in the same ``make test`` except
+                                ``snp_hold_eviction_slot``, which the known
+                                issues list
+Top-level tests                 ``tb_top`` with 40 tests, the fixed seeds of the
+                                sweeps included, every one passing under both
+                                simulators in the same ``make test``. The
+                                20-seed sweep was cut short (Section 3.2)
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passed in the
-                                ``.ci/run`` of revision b529ca5, the snoop job
-                                bounded at depth 18. The jobs read no file
-                                that revision 5648d7d changed
+                                ``.ci/run`` of revision 35565fc, the snoop job
+                                bounded at depth 18
 Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
                                 Two acts due at once are reached only in a
                                 configuration without transactions (Section 7)
-Mutation runs                   table of 30 rows, all run by ``make mutants`` on
-                                revision b529ca5 and all killed. Revision
-                                5648d7d moved row M05 to its new line in the L1
-                                drain, and no later run is recorded
+Mutation runs                   table of 30 rows, all run by ``make mutants`` in
+                                the ``.ci/run`` of revision 35565fc and all
+                                killed
 Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
                                 on sixteen netlists pass on the layout netlist of
                                 5648d7d (Section 3.8)
-Coverage                        ``make coverage`` passes on revision b529ca5
-                                with 99.97 % of lines, 99.7 % of branches and
-                                every cover bin hit that is not waived
-                                (Section 4)
+Coverage                        ``make coverage`` passes in the ``.ci/run`` of
+                                revision 35565fc with 99.97 % of lines, 99.7 %
+                                of branches and every cover bin hit that is
+                                not waived (Section 4)
 =============================== ====================================================
 
 Revisions b529ca5, 4003d2f, b4098af, 9969934, 871de20, 0329ed9 and e93035a,
