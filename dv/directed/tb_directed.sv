@@ -1151,6 +1151,7 @@ module tb_directed;
   `include "tb_directed_snoop.svh"
   `include "tb_directed_fill.svh"
   `include "tb_directed_reset.svh"
+  `include "tb_directed_liveness.svh"
 
   // ===========================================================================
   // Main

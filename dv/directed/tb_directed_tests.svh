@@ -1377,6 +1377,8 @@
       "fr5_forward_fill_beats":    fr5_forward_fill_beats();
       "fill_drain_rounds_plain":   drain_rounds_test(1'b0);
       "fill_drain_rounds_tx":      drain_rounds_test(1'b1);
+      "live_push_nack_stream":     live_push_nack_stream();
+      "live_compack_waits_putack": live_compack_waits_putack();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
