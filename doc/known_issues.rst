@@ -17,6 +17,8 @@ built".
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
 - pnr: ``make pnr`` does not pass on the final RTL. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on the final RTL. ``make eq-pnr`` proved the routed netlist of the final RTL equal to its RTL
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
+- ``live_push_nack_stream``: a transactional store to a line held M with W clear never drains while Nacked forwards of the line keep arriving, so its transaction never commits and goes on Nacking the requesters, which is a livelock. Every probe act on the line clears the clean mark of the push in progress, an act that changes nothing (a Nack or a capacity act) included, so the store pushes the line again after each one. With the next FwdGetX offered 2 cycles after each Nack, as from lower-ranked transactional requesters queued at the home, the store pushed the line 200 times in 4,000 cycles, the L2 took 199 of the pushes, none was marked clean and the COMMIT was not answered. A gap of 3 or 4 cycles also hung, and with a gap of 5, 6, 8, 12, 20 or 40 cycles the COMMIT was answered after at most 3 pushes (``dv/run_tests.py`` under the simulator, ``+snoop_gap`` for the other gaps, Verilator not run). The RTL is unchanged
+- ``live_compack_waits_putack``: the CompAck of a fill waits for a PutAck. A fill from the fabric whose L2 victim is owned needs a free writeback entry, and the one fill register between the L2 MSHRs and the pipeline holds it, so every later Data, Grant and Nack waits behind it with its CompAck. A blocking home holds the PutAck of a Put whose line is busy with a transaction of another core, and that transaction ends only with that core's CompAck. Two blocks with all eight writeback entries waiting for such PutAcks, each holding a CompAck that the other's PutAck waits for, therefore never progress again. The test holds the PutAcks of eight Puts whose lines other cores have taken (each FwdGetX answered from the writeback entry) and then misses a line of another L2 set with free ways. Its Data was accepted, but within 2,000 cycles the load was not answered and no CompAck was sent, with the fill register holding a fill of the full set (``dv/run_tests.py`` under the simulator, Verilator not run). The RTL is unchanged
 
 2. Weaknesses Found by Analysis
 ===============================
@@ -34,7 +36,6 @@ no failing test yet. Each is a line and a reason.
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
 - some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, the retry delay of a Nacked request between ``BACKOFF_MIN`` and ``BACKOFF_MAX`` plus 32 cycles (``backoff`` unit test only), a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, the L1 and L2 capacity aborts (allowed but never predicted by the conflict model), ``STATUS`` read while a transaction is active, ``LAST_ABORT`` read after an abort, non-reset values of ``INIT_LEVEL`` and the backoff bounds in traffic, and misaligned APB addresses. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units
 - in a ``random_seed1`` run of a testbench copy that loaded the memory after 100 quiet cycles instead of a commit fence, the store buffer of core 15 waited about 310 cycles with a store to a line it had just lost before it sent its own Upgrade, with nothing at its ports in between. The Interface Specification sets no limit on how long a store may wait, so no test fails, and the cause of the wait was not traced
-- a probe act that changes nothing in the L1 (a Nack or a capacity act) still clears the clean mark of a push in progress in the L1 drain, so the store pushes the line a second time. This costs time only and was found by reading the RTL, with no test
-- the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN, and was found by reading the RTL, with no test
+- the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN. Such a load is answered ``LdAborted`` at its first pass, because its epoch is no longer current, and counts as R only in the one or two cycles of that pass, so each one can cost at most one Nack or abort and cannot hold up progress. It was found by reading the RTL, with no test
 - the unit splits were proved equal to the units before them on a split revision that is not in the history of this repository (Section 6.1 of the verification plan). The commit that holds them also holds the change to snoops of held lines, so ``make eq-unit`` and ``make eq-split`` cannot repeat those proofs from a revision here: ``make eq-unit`` of ``bft_l1_mshr`` against 092c0c7 on the present RTL stopped with a port of another width (``l2_l1_fill_i``) and gave no proof
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

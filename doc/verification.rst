@@ -674,7 +674,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 91 tests of
+offset between the two racing events over several cycles. The 93 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -749,6 +749,10 @@ Tests                                            Case
 ``fill_drain_rounds_tx``                         by a snoop, Section 3.7
 ``xstart``                                       handshake outputs known from the first reset,
                                                  Section 3.8
+``live_push_nack_stream``                        a transactional store that must push its line
+                                                 while Nacked FwdGetX of the line keep arriving
+``live_compack_waits_putack``                    a fill of a line with free L2 ways behind a fill
+                                                 that waits for a PutAck
 ================================================ ==================================================
 
 A case marked "also with stalls" has a second line with the suffix
@@ -767,6 +771,18 @@ transactional store, runs 256 aborted transactions and then requires the
 commit of a new transaction. All three failed on the design before the fixes
 of WR-1 and WR-2, the first two with no answer for the line in the writeback
 register and the third with the COMMIT never answered.
+
+The two ``live_`` tests check forward progress under home traffic that the
+Interface Specification allows. In ``live_push_nack_stream`` the transaction
+reads a line held M with W clear and then stores to it, while the home sends
+a transactional FwdGetX of the line from a lower-ranked requester 2 cycles
+after each Nack (``+snoop_gap`` sets the gap). The COMMIT must be answered OK
+within 4,000 cycles. ``live_compack_waits_putack`` starts as the WR-1 tests,
+answers a FwdGetX of every Put line from the writeback entries and keeps the
+PutAcks held, as a blocking home does while other cores hold those lines.
+A load of a line in another L2 set must then be answered and its CompAck
+sent within 2,000 cycles. Both fail on the present RTL and are listed in the
+known issues.
 
 The core, the APB master and the home are not reset by ``rst_ni``, so
 ``reset_inputs_held`` keeps a transfer offered on every input while the block
@@ -1855,10 +1871,12 @@ Unit tests                      83 tests, every one passing under both
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  91 tests, every one passing under both
-                                simulators in the same ``make test`` except
-                                ``snp_hold_eviction_slot``, which the known
-                                issues list
+Directed tests                  93 tests. The 91 of revision 35565fc passed
+                                under both simulators in the same ``make test``
+                                except ``snp_hold_eviction_slot``. The two
+                                ``live_`` tests added after it fail under the
+                                simulator and have not been run under Verilator.
+                                The known issues list all three
 Top-level tests                 ``tb_top`` with 40 tests, the fixed seeds of the
                                 sweeps included, every one passing under both
                                 simulators in the same ``make test``. The
