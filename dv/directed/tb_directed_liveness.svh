@@ -134,4 +134,8 @@
       hang($sformatf("no CompAck for line 0x%0h within %0d cycles while %0d PutAcks are held",
                      other, limit, wb_puts.size()));
     end
+    release_writebacks(1'b0);
+    wait_new_lines();
+    serve_scripted(100);
+    check_quiet("CompAck behind a held fill");
   endtask
