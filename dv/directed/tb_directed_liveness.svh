@@ -28,12 +28,14 @@
   // Requesters of lower rank than this core retry a line that this core has
   // read. The home has several of them queued, so it sends the next FwdGetX a
   // few cycles after each Nack. Every Nack act reaches the line while the
-  // transactional store to it pushes its clean copy.
+  // transactional store to it pushes its clean copy. With +random_gap the gap
+  // is drawn from 0 to +snoop_gap cycles.
   task automatic live_push_nack_stream();
     line_addr_t line      = line_at(30, 3);
     word_t      committed = 64'h5151_0000_0000_0001;
     word_t      written   = 64'h5252_0000_0000_0002;
     int         gap       = 2;
+    bit         jitter    = $test$plusargs("random_gap");
     int         limit     = 4000;
     int         waited    = 0;
     int         nacks     = 0;
@@ -66,7 +68,7 @@
             stream_on = 1'b0;
           end
           round++;
-          tick(gap);
+          tick(jitter ? $urandom_range(gap) : gap);
         end
       end
       begin : core
