@@ -776,8 +776,8 @@ The two ``live_`` tests check forward progress under home traffic that the
 Interface Specification allows. In ``live_push_nack_stream`` the transaction
 reads a line held M with W clear and then stores to it, while the home sends
 a transactional FwdGetX of the line from a lower-ranked requester 2 cycles
-after each Nack (``+snoop_gap`` sets the gap). The COMMIT must be answered OK
-within 4,000 cycles. ``live_compack_waits_putack`` starts as the WR-1 tests,
+after each Nack (``+snoop_gap`` sets the gap, and ``+random_gap`` draws it
+from 0 to that value). The COMMIT must be answered OK within 4,000 cycles. ``live_compack_waits_putack`` starts as the WR-1 tests,
 answers a FwdGetX of every Put line from the writeback entries and keeps the
 PutAcks held, as a blocking home does while other cores hold those lines.
 A load of a line in another L2 set must then be answered and its CompAck
