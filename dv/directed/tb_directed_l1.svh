@@ -157,3 +157,147 @@
     end
     check_quiet("drain after grant");
   endtask
+
+  // ===========================================================================
+  // Store drain behind a stream of load misses
+  // ===========================================================================
+
+  // Plain loads to fresh lines keep all 16 L1 miss entries taken, with more
+  // loads queued on both ports, while a plain store waits for an entry for its
+  // drain miss. Its ownership request takes the store line to the L2 in M, and
+  // a reader's FwdGetS then takes it away, so the drain needs an Upgrade. The
+  // home answers the oldest load miss every StreamGap cycles. The Upgrade must
+  // leave while the loads go on, because a drain that only wins an entry once
+  // the loads stop can wait for as long as the core keeps missing.
+  localparam int unsigned StreamCycles = 3000;
+  localparam int unsigned StreamGap    = 6;
+  localparam int unsigned StreamBusy   = 12;
+
+  bit stream_on;
+  int stream_answered;
+  int stream_last_answer;
+
+  task automatic stream_loads(int port, int first_tag);
+    int tag = first_tag;
+    int busy;
+    int id;
+    while (stream_on) begin
+      busy = 0;
+      for (int i = 0; i < 16; i++) busy += ld_busy[port][i];
+      if (busy < int'(StreamBusy)) begin
+        line_addr_t line = line_at(tag, tag % 15);
+        scripted[line] = 1'b1;
+        issue_load(port, word_at(line, 0), 1'b0, id);
+        tag += 2;
+      end else begin
+        tick();
+      end
+    end
+  endtask
+
+  function automatic bit loads_busy();
+    for (int p = 0; p < NumLoadPorts; p++) begin
+      for (int i = 0; i < 16; i++) begin
+        if (ld_busy[p][i]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic stream_home();
+    message_t m;
+    while (stream_on || loads_busy() || script_req_q.size() > 0) begin
+      tick(StreamGap);
+      if (script_req_q.size() > 0) begin
+        m = script_req_q.pop_front();
+        serve_auto(m);
+        if (m.msg == MsgGetS) begin
+          stream_answered++;
+          stream_last_answer = cycle;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit store_request(line_addr_t line, int since, output message_t m);
+    foreach (req_log[i]) begin
+      if (req_log[i].addr == line && req_log[i].cycle >= since
+          && req_log[i].msg inside {MsgGetX, MsgUpgrade}) begin
+        m = req_log[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic l1_drain_behind_loads();
+    line_addr_t line  = line_at(900, 15);
+    word_t      value = 64'h5757_0000_0000_0001;
+    message_t   answer;
+    message_t   m;
+    int         lost;
+    int         latency;
+    int         waited;
+    bit         sent;
+
+    stream_on          = 1'b1;
+    stream_answered    = 0;
+    stream_last_answer = 0;
+    fork
+      stream_loads(0, 2000);
+      stream_loads(1, 2001);
+    join_none
+    tick(100);
+    if (req_outstanding < 16) fail($sformatf("%0d load misses outstanding, expected 16", req_outstanding));
+
+    // Ownership request, then the line is lost to a reader
+    store(word_at(line, 3), value, 1'b0);
+    waited = 0;
+    while (!request_sent(line, MsgGetX, 0)) begin
+      tick();
+      if (++waited > int'(ReqTimeout)) hang("no ownership request for the store line");
+    end
+    tick(20);
+    wait_compack(line);
+    snoop_and_answer(MsgFwdGetS, line, HigherId, '0, 1'b0, answer, latency);
+    if (answer.msg != MsgAckData) fail($sformatf("FwdGetS answered %s", answer.msg.name()));
+    lost = answer.cycle;
+
+    fork
+      stream_home();
+    join_none
+    waited = 0;
+    while (!store_request(line, lost, m) && waited < int'(StreamCycles)) begin
+      tick();
+      waited++;
+    end
+    sent = store_request(line, lost, m);
+    if (sent) begin
+      note($sformatf("%s of the store line %0d cycles after the line was lost, with %0d load answers between",
+                     m.msg.name(), m.cycle - lost, stream_answered));
+    end else begin
+      fail($sformatf("no request of the store line in %0d cycles of load misses (%0d answered)",
+                     StreamCycles, stream_answered));
+    end
+
+    // Stream ends, and the queued loads are answered
+    stream_on = 1'b0;
+    waited = 0;
+    while (!store_request(line, lost, m)) begin
+      tick();
+      if (++waited > 4 * int'(ReqTimeout)) hang("no request of the store line after the stream");
+    end
+    if (!sent) begin
+      note($sformatf("%s of the store line %0d cycles after the line was lost, %0d after the last of %0d load answers",
+                     m.msg.name(), m.cycle - lost, m.cycle - stream_last_answer, stream_answered));
+    end
+    tick(20);
+    wait_compack(line);
+    waited = 0;
+    while (loads_busy()) begin
+      tick();
+      if (++waited > 4 * int'(ReqTimeout)) hang("stream loads never answered");
+    end
+    load_expect(word_at(line, 3), 1'b0, value, "load of the store word");
+    check_quiet("drain behind loads");
+  endtask

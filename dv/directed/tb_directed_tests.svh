@@ -1365,6 +1365,7 @@
       "l2_grant_after_abort":        l2_grant_after_abort();
       "l1_own_after_abort":        l1_own_after_abort();
       "l1_drain_after_grant":      l1_drain_after_grant();
+      "l1_drain_behind_loads":     l1_drain_behind_loads();
       "fill_upgrade_fwdgetx":      granted_fill_test(MsgFwdGetX, 1'b1, 1'b1, 1'b0, 2000);
       "fill_upgrade_inv":          granted_fill_test(MsgInv, 1'b1, 1'b1, 1'b0, 2100);
       "fill_drain_fwdgets":        granted_fill_test(MsgFwdGetS, 1'b0, 1'b1, 1'b0, 2200);
