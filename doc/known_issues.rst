@@ -33,7 +33,7 @@ no failing test yet. Each is a line and a reason.
 - the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
 - some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, the retry delay of a Nacked request between ``BACKOFF_MIN`` and ``BACKOFF_MAX`` plus 32 cycles (``backoff`` unit test only), a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, the L1 and L2 capacity aborts (allowed but never predicted by the conflict model), ``STATUS`` read while a transaction is active, ``LAST_ABORT`` read after an abort, non-reset values of ``INIT_LEVEL`` and the backoff bounds in traffic, and misaligned APB addresses. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units
-- in a ``random_seed1`` run of a testbench copy that loaded the memory after 100 quiet cycles instead of a commit fence, the store buffer of core 15 waited about 310 cycles with a store to a line it had just lost before it sent its own Upgrade, with nothing at its ports in between. The Interface Specification sets no limit on how long a store may wait, so no test fails, and the cause of the wait was not traced
+- a drain miss waits for a free L1 miss entry, and load misses take a freed entry first, because the drain is the last of the three hand-offs to the L1 miss entries and comes back only once in the seven cycles of its retry loop, while a refused load is offered again within a few cycles. In a ``random_seed1`` run under the simulator of a testbench copy that loaded the memory after 100 quiet cycles in place of the commit fence, a plain store of core 15 to a line held only in its L2 waited 405 cycles from the head of its store buffer to its Upgrade. For 175 of them its drain was refused with all 16 entries taken by load misses, a reader's FwdGetS took the line meanwhile, and its request then took 97 cycles from the entry to the L2 miss entry, a part that was not traced further. ``l1_drain_behind_loads``, run alone under the simulator, keeps all 16 entries taken by load misses answered one in 6 cycles and saw the Upgrade 746 cycles after the line was lost, with 96 load answers between, so the wait ended while the loads went on. Nothing bounds it other than a freed entry meeting the drain, and the Interface Specification sets no limit on how long a store may wait, so no test fails
 - a probe act that changes nothing in the L1 (a Nack or a capacity act) still clears the clean mark of a push in progress in the L1 drain, so the store pushes the line a second time. This costs time only and was found by reading the RTL, with no test
 - the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN, and was found by reading the RTL, with no test
 - the unit splits were proved equal to the units before them on a split revision that is not in the history of this repository (Section 6.1 of the verification plan). The commit that holds them also holds the change to snoops of held lines, so ``make eq-unit`` and ``make eq-split`` cannot repeat those proofs from a revision here: ``make eq-unit`` of ``bft_l1_mshr`` against 092c0c7 on the present RTL stopped with a port of another width (``l2_l1_fill_i``) and gave no proof

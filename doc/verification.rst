@@ -719,6 +719,9 @@ Tests                                            Case
 ``l2_grant_after_abort``                         WR-8
 ``l1_drain_after_grant``                         WR-14, a reader's FwdGetS 0 to 6 cycles after the
                                                  CompAck of each request of a missed drain
+``l1_drain_behind_loads``                        a plain store whose line a reader's FwdGetS took,
+                                                 with every L1 miss entry taken by load misses,
+                                                 whose Upgrade must leave while the loads go on
 ``abort_conflict_tx`` and seven more             restart latency of each abort cause, Section 3.5
 ``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
 ``abort_l1_capacity_fill_in_flight``             the capacity tests with the fills a few cycles
