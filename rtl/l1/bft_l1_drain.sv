@@ -73,10 +73,11 @@ module bft_l1_drain
   output logic                            l1_sb_merge_valid_o,
   output sb_ptr_t                         l1_sb_merge_ptr_o,
 
-  // Probe action on a way, cancels the clean mark of a push
+  // Probe action on a way, cancels the clean mark of a push it takes or downgrades
   input  logic                            act_valid_i,
   input  logic [SetWidth-1:0]             act_set_i,
   input  l1_way_t                         act_way_i,
+  input  probe_action_e                   act_action_i,
 
   // Push line read
   output logic                            line_rd_req_o,
@@ -409,16 +410,22 @@ module bft_l1_drain
   logic       push_read_pending_q;
   line_data_t push_data_q;
   logic       push_answer;
+  logic       act_changes;
   logic       act_on_new_push;
   logic       act_on_push;
+
+  // Only an act that takes or downgrades the line changes what the pushed
+  // copy stands for. A Nack, capacity or redo act leaves the line as it is,
+  // so the mark stays, or a stream of Nacked forwards would cancel every push.
+  assign act_changes = act_valid_i && (act_action_i != ProbeNone);
 
   // A probe action in the cycle that starts a push names the new push's line
   // (set and way of the D1 look); after that cycle it names the held one. No
   // push is held while idle, so the held set and way, which have no reset,
   // are not compared then.
-  assign act_on_new_push = act_valid_i && (act_set_i == d1_line[SetWidth-1:0])
+  assign act_on_new_push = act_changes && (act_set_i == d1_line[SetWidth-1:0])
                            && (act_way_i == hit_way);
-  assign act_on_push     = act_valid_i && (push_state_q != PushIdle)
+  assign act_on_push     = act_changes && (push_state_q != PushIdle)
                            && (act_set_i == push_set_q) && (act_way_i == push_way_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -455,7 +462,7 @@ module bft_l1_drain
         end
       endcase
 
-      // A probe action on the line keeps the answer from marking it clean
+      // An act that takes or downgrades the line keeps the answer from marking it clean
       if (act_on_push) begin
         push_clean_q <= 1'b0;
       end

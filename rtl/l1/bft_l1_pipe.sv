@@ -596,6 +596,7 @@ module bft_l1_pipe
     .act_valid_i             (act_apply),
     .act_set_i               (act_set),
     .act_way_i               (act_way),
+    .act_action_i            (act_action),
     .line_rd_req_o           (line_rd_req[LineRdPush]),
     .line_rd_gnt_i           (line_rd_gnt[LineRdPush]),
     .line_rd_done_i          (line_rd_done[LineRdPush]),

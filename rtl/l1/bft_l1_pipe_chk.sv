@@ -77,6 +77,16 @@ module bft_l1_pipe_chk
   input logic                           act_cancel,
   input line_addr_t                     act_line,
 
+  // Probe act and the clean-copy push
+  input logic                           act_apply,
+  input logic [SetWidth-1:0]            act_set,
+  input l1_way_t                        act_way,
+  input probe_action_e                  act_action,
+  input logic                           push_busy,
+  input logic [SetWidth-1:0]            push_set,
+  input l1_way_t                        push_way,
+  input logic                           push_clean,
+
   // Missed drain written by its fill
   input logic                           merge_install,
   input logic                           merge_kill,
@@ -414,6 +424,22 @@ module bft_l1_pipe_chk
   no_install_after_cancel : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cancelled_q && (cancelled_line_q == fill_line) |-> !install_valid && !merge_install);
 
+  // ===========================================================================
+  // Clean mark of a push
+  // ===========================================================================
+
+  logic act_on_push;
+
+  assign act_on_push = act_apply && push_busy && (act_set == push_set) && (act_way == push_way);
+
+  // An act that leaves the line unchanged keeps the mark, one that takes or
+  // downgrades it clears the mark
+  push_mark_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_busy && push_clean && !(act_on_push && (act_action != ProbeNone)) |=> push_clean);
+
+  push_mark_cleared : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    act_on_push && (act_action != ProbeNone) |=> !push_clean);
+
   logic unused_inputs;
   assign unused_inputs = ^{tx_state_i, l1_sb_drain_rsp_o.status, l1_snp_look_o.tag, l1_snp_look_o.hit, l1_snp_look_o.way,
                            l1_snp_look_o.read_set, l1_snp_act_o.tag, l2_l1_fill_i.data};
@@ -478,6 +504,14 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .lock_way                (lock_way),
   .act_cancel              (act_cancel),
   .act_line                (act_line),
+  .act_apply               (act_apply),
+  .act_set                 (act_set),
+  .act_way                 (act_way),
+  .act_action              (act_action),
+  .push_busy               (push_busy),
+  .push_set                (push_set),
+  .push_way                (push_way),
+  .push_clean              (u_drain.push_clean_q),
   .merge_install           (merge_install),
   .merge_kill              (merge_kill),
   .drop_valid              (drop_valid),
