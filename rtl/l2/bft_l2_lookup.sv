@@ -20,6 +20,7 @@ module bft_l2_lookup
   input  line_addr_t                     p0_line_i,
   input  logic                           p1_valid_i,
   input  line_addr_t                     p1_line_i,
+  input  logic                           p1_claim_i,
 
   // Operation in P2 and its writes
   input  logic                           p2_valid_i,
@@ -221,6 +222,7 @@ module bft_l2_lookup
     .counted_i (p1_counted),
     .pinned_i  (p1_pinned),
     .recent_i  (recent_rdata),
+    .claim_i   (p1_claim_i),
     .kind_o    (p1_victim_kind),
     .way_o     (p1_victim_way)
   );

@@ -76,6 +76,7 @@ module bft_l2_mshr
   nacker_t    req_nacker_q     [L2MshrEntries];
   logic       req_block_q      [L2MshrEntries];
   wb_idx_t    req_block_idx_q  [L2MshrEntries];
+  req_vec_t   req_reserve_q;
 
   // ===========================================================================
   // Entry decode
@@ -411,9 +412,13 @@ module bft_l2_mshr
         req_handoff_q[i] <= 1'b0;
         req_current_q[i] <= 1'b0;
         req_block_q[i]   <= 1'b0;
+        req_reserve_q[i] <= 1'b0;
       end else begin
         if (phase_en) begin
           req_phase_q[i] <= phase_d;
+        end
+        if (alloc_here || done_here) begin
+          req_reserve_q[i] <= alloc_here && l2p_l2m_alloc_i.reserve;
         end
         if (nack_here || (load_cru && cru_onehot[i])) begin
           req_cru_q[i] <= dat_here;
@@ -439,6 +444,7 @@ module bft_l2_mshr
         req_entry_q[i].epoch  <= l2p_l2m_alloc_i.epoch;
         req_entry_q[i].origin <= l2p_l2m_alloc_i.origin;
         req_entry_q[i].l1_idx <= l2p_l2m_alloc_i.l1_idx;
+        req_entry_q[i].claim  <= l2p_l2m_alloc_i.claim;
         req_block_idx_q[i]    <= alloc_block_idx;
       end
       if (send_here) begin
@@ -467,9 +473,30 @@ module bft_l2_mshr
 
   logic [1:0] look_req;
 
+  // ---------------------------------------------------------------------------
+  // Writeback entries free and not reserved
+  // ---------------------------------------------------------------------------
+
+  // A request whose fill may need a writeback entry holds one from its
+  // allocation until its fill is done, so no fill waits for a PutAck
+  logic [$clog2(WbEntries+1)-1:0]     wb_free_count;
+  logic [$clog2(L2MshrEntries+1)-1:0] reserve_count;
+
+  always_comb begin
+    wb_free_count = '0;
+    reserve_count = '0;
+    for (int k = 0; k < WbEntries; k++) begin
+      wb_free_count += $bits(wb_free_count)'(wb_free[k]);
+    end
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      reserve_count += $bits(reserve_count)'(req_reserve_q[i]);
+    end
+  end
+
   always_comb begin
     l2m_l2p_match_o.mshr_hit = (req_match != '0);
     l2m_l2p_match_o.wb_hit   = (wb_match != '0);
+    l2m_l2p_match_o.wb_spare = $bits(reserve_count)'(wb_free_count) > reserve_count;
 
     look_req = '0;
     for (int i = 0; i < L2MshrEntries; i++) begin

@@ -66,8 +66,7 @@ module bft_l2_mshr_dat
   l2_mshr_idx_t hand_idx;
 
   // Every fill has a line of its own in the buffer, so DAT never waits for
-  // the pipeline. The pipeline may hold a fill until a writeback entry frees,
-  // and that needs a PutAck from DAT.
+  // the pipeline
   assign l2m_fab_dat_ready_o = init_done_i;
 
   assign dat_take      = fab_l2m_dat_valid_i && l2m_fab_dat_ready_o;
@@ -187,6 +186,7 @@ module bft_l2_mshr_dat
       fill_out_q.epoch  <= req_entry_i[hand_idx].epoch;
       fill_out_q.origin <= req_entry_i[hand_idx].origin;
       fill_out_q.l1_idx <= req_entry_i[hand_idx].l1_idx;
+      fill_out_q.claim  <= req_entry_i[hand_idx].claim;
     end
   end
 
@@ -199,6 +199,7 @@ module bft_l2_mshr_dat
     l2m_l2p_fill_o.epoch  = fill_out_q.epoch;
     l2m_l2p_fill_o.origin = fill_out_q.origin;
     l2m_l2p_fill_o.l1_idx = fill_out_q.l1_idx;
+    l2m_l2p_fill_o.claim  = fill_out_q.claim;
     l2m_l2p_fill_o.data   = (fill_out_q.kind == L2FillData) ? buffer_data : '0;
   end
 

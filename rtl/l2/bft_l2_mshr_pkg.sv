@@ -41,6 +41,7 @@ package bft_l2_mshr_pkg;
     epoch_t       epoch;
     origin_e      origin;
     l1_mshr_idx_t l1_idx;
+    logic         claim;
   } req_entry_t;
 
   // Fill hand-off register, with the line data read from the buffer
@@ -53,6 +54,7 @@ package bft_l2_mshr_pkg;
     epoch_t        epoch;
     origin_e       origin;
     l1_mshr_idx_t  l1_idx;
+    logic          claim;
   } fill_meta_t;
 
   // Nacker identity kept until the conflict resolution unit takes it

@@ -291,6 +291,10 @@ module bft_l2_pipe
   logic       touch;
   l2_way_t    touch_way;
   logic       mark_tracked;
+  logic       p1_claim;
+
+  // The fill payload is held on its channel until P2
+  assign p1_claim = (p1_op_q == OpFill) && l2m_l2p_fill_i.claim;
 
   bft_l2_lookup #(
     .L2Sets (L2Sets)
@@ -303,6 +307,7 @@ module bft_l2_pipe
     .p0_line_i        (p0_line),
     .p1_valid_i       (p1_valid_q),
     .p1_line_i        (p1_line_q),
+    .p1_claim_i       (p1_claim),
     .p2_valid_i       (p2_valid_q),
     .p2_op_i          (p2_op_q),
     .p2_pass_op_i     (p2_pass_q.op),
@@ -445,6 +450,7 @@ module bft_l2_pipe
     .req_i             (p2_req),
     .req_live_i        (p2_req_live),
     .own_i             (sb_l2_own_i),
+    .fill_held_i       (l2m_l2p_fill_valid_i),
     .fill_i            (l2m_l2p_fill_i),
     .match_i           (l2m_l2p_match_i),
     .alloc_ready_i     (l2m_l2p_alloc_ready_i),

@@ -6,7 +6,8 @@ module bft_l2_pipe_chk
   import bft_pkg::*;
   import bft_l2_pkg::*;
 #(
-  parameter int unsigned L2Sets = L2SetsFull
+  parameter int unsigned L2Sets = L2SetsFull,
+  localparam int unsigned EntryWidth = LineAddrWidth - $clog2(L2Sets) + 6
 ) (
   input logic        clk_i,
   input logic        rst_ni,
@@ -47,8 +48,14 @@ module bft_l2_pipe_chk
   input l2_op_e      p0_op,
   input line_addr_t  p0_line,
   input l2_op_e      p2_op_q,
+  input logic        p2_hit_q,
+  input victim_kind_e p2_victim_kind_q,
+  input l2_fill_t    l2m_l2p_fill_i,
+  input logic        want_alloc,
+  input l2_alloc_t   alloc,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the line and the kind of a pass are checked
+  // Only the state of the victim entry and the line and kind of a pass are checked
+  input logic [EntryWidth-1:0] victim_entry,
   input snp_pass_t   snp_l2p_pass_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -151,6 +158,31 @@ module bft_l2_pipe_chk
 
   snoop_behind_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
     p0_fire && (p0_op == OpSnoop) && (snp_l2p_pass_i.op == SnpPassLookup) |-> !fill_of_line);
+
+  // ===========================================================================
+  // Ways and writeback entries of new lines
+  // ===========================================================================
+
+  logic  p2_fill;
+  mesi_e victim_state;
+
+  assign p2_fill      = p2_valid_q && (p2_op_q == OpFill);
+  assign victim_state = mesi_e'(victim_entry[5:4]);
+
+  // A claimed fill finds the free way pinned for it
+  claimed_fill_finds_way : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_fill && l2m_l2p_fill_i.claim |-> !p2_hit_q && (p2_victim_kind_q == VictimFree));
+
+  // The fill register never waits for a writeback entry, which would need a PutAck
+  fill_never_waits_for_writeback : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_fill && (l2m_l2p_fill_i.kind == L2FillData) && !p2_hit_q
+    && (p2_victim_kind_q == VictimClean) && (victim_state inside {MesiE, MesiM})
+    |-> l2m_l2p_wb_ready_i && !l2m_l2p_fill_i.claim);
+
+  // Every new line either claims a way or reserves a writeback entry
+  alloc_claim_or_reserve : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    want_alloc |-> (alloc.req == ReqUpgrade) ? !alloc.claim && !alloc.reserve
+                                             : (alloc.claim != alloc.reserve));
 
   tracked_current_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
     mark_tracked |-> tx_state_i.active && l1_l2_victim_i.read_set

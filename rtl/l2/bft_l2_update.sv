@@ -32,6 +32,7 @@ module bft_l2_update
   input  l1_req_t                       req_i,
   input  logic                          req_live_i,
   input  own_req_t                      own_i,
+  input  logic                          fill_held_i,
   input  l2_fill_t                      fill_i,
   input  l2m_match_t                    match_i,
   input  logic                          alloc_ready_i,
@@ -97,6 +98,10 @@ module bft_l2_update
   function automatic tag_t tag_of(line_addr_t line);
     return line[LineAddrWidth-1:SetWidth];
   endfunction
+
+  function automatic logic [SetWidth-1:0] set_of(line_addr_t line);
+    return line[SetWidth-1:0];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   set_entry_t p2_entries;
@@ -108,6 +113,12 @@ module bft_l2_update
   /* verilator lint_on UNUSEDSIGNAL */
   logic       l1_origin;
   logic       spare_way;
+  logic       spare_victim;
+  logic       fill_same_set;
+  logic       claim_ok;
+  logic       reserve_ok;
+  logic       req_upgrade;
+  logic       own_upgrade;
 
   assign p2_entries   = p2_entries_i;
   assign tag_wdata_o  = tag_wdata;
@@ -124,6 +135,32 @@ module bft_l2_update
       end
     end
   end
+
+  // ===========================================================================
+  // Way or writeback entry for a new line
+  // ===========================================================================
+
+  // A request that brings a new line into the L2 either claims a free way,
+  // pinned until its fill, or holds a writeback entry for its victim, so its
+  // fill never waits for a PutAck. A claim keeps another way unpinned, and it
+  // is not made in the set of the fill held for the pipeline, whose victim may
+  // just have been freed into the writeback register.
+  always_comb begin
+    spare_victim = 1'b0;
+    for (int way = 0; way < L2Ways; way++) begin
+      if ((l2_way_t'(way) != p2_victim_way_i) && !p2_entries[way].inflight
+          && !p2_entries[way].kept) begin
+        spare_victim = 1'b1;
+      end
+    end
+  end
+
+  assign fill_same_set = fill_held_i && (set_of(fill_i.line) == set_of(p2_line_i));
+  assign claim_ok      = !p2_hit_i && (p2_victim_kind_i == VictimFree) && spare_victim
+                         && !fill_same_set;
+  assign reserve_ok    = match_i.wb_spare && !wb_busy_i;
+  assign req_upgrade   = p2_hit_i && !hit_entry.kept && (req_i.req != ReqGetS) && spare_way;
+  assign own_upgrade   = p2_hit_i && !hit_entry.kept && spare_way;
 
   // ===========================================================================
   // Decision per operation
@@ -254,7 +291,8 @@ module bft_l2_update
         end else if (req_i.tx && !req_live_i) begin
           consume_o   = 1'b1;
           cancel_l1_o = 1'b1;
-        end else if (!match_i.mshr_hit && alloc_ready_i) begin
+        end else if (!match_i.mshr_hit && alloc_ready_i
+                     && (req_upgrade || claim_ok || reserve_ok)) begin
           consume_o       = 1'b1;
           want_alloc_o    = 1'b1;
           alloc_o.tx      = req_i.tx;
@@ -262,10 +300,16 @@ module bft_l2_update
           alloc_o.origin  = OriginL1;
           alloc_o.l1_idx  = req_i.idx;
           alloc_o.req     = (req_i.req == ReqGetS) ? ReqGetS : ReqGetX;
-          if (p2_hit_i && !hit_entry.kept && (req_i.req != ReqGetS) && spare_way) begin
+          if (req_upgrade) begin
             alloc_o.req                    = ReqUpgrade;
             tag_we_o                       = 1'b1;
             tag_wdata[p2_way_i].inflight = 1'b1;
+          end else if (claim_ok) begin
+            alloc_o.claim                         = 1'b1;
+            tag_we_o                              = 1'b1;
+            tag_wdata[p2_victim_way_i].inflight = 1'b1;
+          end else begin
+            alloc_o.reserve = 1'b1;
           end
         end
       end
@@ -276,16 +320,23 @@ module bft_l2_update
       OpOwn: begin
         consume_o = 1'b1;
         if (!(p2_hit_i && !hit_entry.kept && owned(hit_entry.state))
-            && !match_i.mshr_hit && alloc_ready_i) begin
+            && !match_i.mshr_hit && alloc_ready_i
+            && (own_upgrade || claim_ok || reserve_ok)) begin
           want_alloc_o   = 1'b1;
           alloc_o.tx     = own_i.tx;
           alloc_o.epoch  = own_i.epoch;
           alloc_o.origin = OriginOwn;
           alloc_o.req    = ReqGetX;
-          if (p2_hit_i && !hit_entry.kept && spare_way) begin
+          if (own_upgrade) begin
             alloc_o.req                    = ReqUpgrade;
             tag_we_o                       = 1'b1;
             tag_wdata[p2_way_i].inflight = 1'b1;
+          end else if (claim_ok) begin
+            alloc_o.claim                         = 1'b1;
+            tag_we_o                              = 1'b1;
+            tag_wdata[p2_victim_way_i].inflight = 1'b1;
+          end else begin
+            alloc_o.reserve = 1'b1;
           end
         end
       end
@@ -305,6 +356,9 @@ module bft_l2_update
               if (hit_entry.kept) begin
                 tag_wdata[p2_way_i] = '0;
               end
+            end else if (fill_i.claim && (p2_victim_kind_i == VictimFree)) begin
+              tag_we_o                              = 1'b1;
+              tag_wdata[p2_victim_way_i].inflight = 1'b0;
             end
           end
 
@@ -329,6 +383,10 @@ module bft_l2_update
               end
             end else begin
               nack_l1_o = l1_origin;
+              if (fill_i.claim && (p2_victim_kind_i == VictimFree)) begin
+                tag_we_o                              = 1'b1;
+                tag_wdata[p2_victim_way_i].inflight = 1'b0;
+              end
             end
           end
 
@@ -366,8 +424,8 @@ module bft_l2_update
               end
             end else if (p2_victim_kind_i == VictimClean) begin
               // Owned victim: read it out to the writeback register, install on
-              // retry. The register is loaded only while a writeback entry is
-              // free, so it never waits for a PutAck and a snoop of its line
+              // retry. Only a fill whose request holds a writeback entry gets
+              // here, so the entry is free and a snoop of the victim's line
               // waits a few cycles at most.
               if (!wb_busy_i && wb_room_i) begin
                 wb_load_o                         = 1'b1;

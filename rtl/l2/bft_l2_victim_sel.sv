@@ -11,6 +11,7 @@ module bft_l2_victim_sel
   input  logic [L2Ways-1:0] counted_i,
   input  logic [L2Ways-1:0] pinned_i,
   input  logic [L2Ways-1:0] recent_i,
+  input  logic              claim_i,
   output victim_kind_e      kind_o,
   output l2_way_t           way_o
 );
@@ -24,7 +25,8 @@ module bft_l2_victim_sel
   logic [L2Ways-1:0] hinted_ways;
   logic [L2Ways-1:0] tracked_ways;
 
-  assign free_ways    = ~valid_i;
+  // A free way pinned by a claim is taken only by a fill that claimed one
+  assign free_ways    = ~valid_i & (claim_i ? pinned_i : ~pinned_i);
   assign clean_ways   = valid_i & ~hint_i & ~counted_i & ~pinned_i;
   assign hinted_ways  = valid_i & hint_i & ~counted_i & ~pinned_i;
   assign tracked_ways = valid_i & counted_i & ~pinned_i;

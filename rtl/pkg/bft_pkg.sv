@@ -473,6 +473,8 @@ package bft_pkg;
     epoch_t       epoch;
     origin_e      origin;
     l1_mshr_idx_t l1_idx;
+    logic         claim;
+    logic         reserve;
   } l2_alloc_t;
 
   typedef enum logic [1:0] {
@@ -491,6 +493,7 @@ package bft_pkg;
     epoch_t       epoch;
     origin_e      origin;
     l1_mshr_idx_t l1_idx;
+    logic         claim;
     line_data_t   data;
   } l2_fill_t;
 
@@ -501,10 +504,11 @@ package bft_pkg;
     line_data_t data;
   } wb_req_t;
 
-  // Writeback and MSHR look-up by the snoop handler
+  // Line match for the L2 pipeline, and a writeback entry free and not reserved
   typedef struct packed {
     logic mshr_hit;
     logic wb_hit;
+    logic wb_spare;
   } l2m_match_t;
 
   typedef struct packed {
