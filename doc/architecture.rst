@@ -165,8 +165,10 @@ cycle, while loads, drains and looks of it still wait for the fill.
 
 A transactional store to an M line whose W bit is clear first pushes the line
 to the L2 as a clean copy. The L2 takes the push only if it still owns the
-line and the L1 still holds it when the push reaches its update stage, and a
-probe cancels a pending push. After the push answer the store passes D1 again.
+line and the L1 still holds it when the push reaches its update stage. A
+probe act that takes or downgrades the line cancels the clean mark of a
+pending push, while a Nack, capacity or redo act leaves the line and the mark
+as they are. After the push answer the store passes D1 again.
 The L2 therefore holds the value before the transaction of every line with W
 set, which is what an abort falls back on. The L2 may answer a push in the
 cycle it accepts it, and the pipeline takes that answer.
@@ -476,6 +478,20 @@ transaction is active. A victim whose hint is set is first probed out of the
 L1. A victim in S is overwritten without a message. A victim in E or M is
 read into the writeback register, and the fill that needed it retries.
 
+A GetS or GetX that allocates an MSHR sets aside room for its fill in P2. If
+the victim choice of its set is a free way, another way of the set is neither
+pinned nor kept, and the fill held for the pipeline is not of the same set,
+the request claims the free way by setting its in-flight bit. Such a pinned
+free way is a victim only for a fill whose request claimed a way, and its
+fill installs there or, on a Nack, clears the bit. Otherwise the request
+reserves a writeback entry, which the L2 MSHRs grant while more writeback
+entries are free than are reserved and the writeback register is empty. A
+request that can do neither goes back to the request buffer, and an
+ownership request is dropped. A reserved fill never takes a pinned way, and
+the claim is not made in the set of the held fill because that fill may just
+have moved its victim into the writeback register and must find the freed
+way on its retry.
+
 An L1 victim whose hint is already clear is stale and is dropped. A victim
 keeps the hint set if an L1 fill of its line is still queued.
 
@@ -542,8 +558,11 @@ A forward that meets a writeback entry is answered from its data without
 waiting for the PutAck. The look-up matches the line in the cycle the L2
 result arrives, and the line data reaches the snoop handler's answer slot one
 cycle later, before the answer can be raised. The pipeline reads an owned
-victim into its writeback register only while a writeback entry is free, so
-the register is handed over within a few cycles and never waits for a PutAck.
+victim into its writeback register only for a fill whose request holds a
+writeback entry (Section 5.3), so an entry is free, the register is handed
+over within a few cycles, and no fill or CompAck waits for a PutAck. The
+reservation flag of each request entry is a flop, set at allocation and
+cleared when the pipeline reports the fill done.
 
 Each request entry has a current flag, set at allocation when the entry's
 epoch is the current one and cleared at the first epoch change. The pending

@@ -547,6 +547,17 @@ The block obeys the following rules on the fabric.
   evicts lines held in S without a message. A writeback keeps its data until
   PutAck, and a forward that meets it is answered from that data. A writeback
   of a line is sent on REQ before any later request for that line.
+- No fill and no CompAck waits for a PutAck. A GetS or GetX leaves on REQ
+  only once the L2 has set aside room for its fill. A free way of its L2 set
+  is pinned for the fill when the set has another way that a fill can take
+  and no fill of the set is waiting to enter the L2. Otherwise one of the 8
+  writeback entries is reserved for the fill's victim, counted against the
+  entries that are free and not already reserved, and held until the fill is
+  done. A request that finds neither waits in the block before REQ, and an
+  ownership request that finds neither is dropped. An Upgrade keeps its own
+  line and needs neither. All 32 request entries can therefore be in use
+  while the L2 sets of their lines have free ways, and at most 8 requests
+  that hold a reservation are outstanding.
 - It answers every SNP message exactly once on RSP, with Ack, AckData or Nack
   as given in Section 6.6.
 - It accepts SNP and DAT flits without waiting for REQ. ``fab_dat_ready_o``
@@ -881,8 +892,11 @@ Drain miss and its fill            The store of a missed drain is written into i
                                    6.6) cancels the store with it, and the store drains again and is sent
                                    to the home.
 Clean-copy push and snoop          The L2 accepts a push only if the line is still owned and in the L1 at
-                                   its update stage. A probe cancels a pending push. The store then checks
-                                   permission again, so it never writes a line another core holds.
+                                   its update stage. A probe that takes or downgrades the line cancels a
+                                   pending push, and the store then checks permission again, so it never
+                                   writes a line another core holds. A probe answered Nack, or one that
+                                   leaves the line unchanged for another reason, keeps the push, which then
+                                   marks the line clean.
 Commit and snoop decision          The order of Section 8.6 applies. Before the commit point the decision
                                    may abort and the COMMIT is answered ABORTED. After it there is no
                                    conflict and the answer carries the committed data.
@@ -958,6 +972,12 @@ Read-set victim and tx end         The L2 marks an L1 victim with R set as a tra
                                    or abort tracks nothing.
 L1 capacity abort and its fill     The fill that found all eight ways with W set waits until the abort has
                                    invalidated them and is then installed without set bits.
+L2 fill and held PutAcks           A fill whose L2 victim is owned uses the writeback entry reserved by its
+                                   request (Section 6.5), and a fill of a request that pinned a way takes
+                                   that way. Neither waits while the PutAcks of all 8 writeback entries are
+                                   held, so later Data, Grant and Nack are installed and their CompAcks
+                                   sent. A new GetS or GetX that can neither pin a way nor reserve an
+                                   entry waits before REQ.
 Restart transfer and a command     A command accepted in the cycle of the restart transfer is still inside
                                    the restart window.
 Two SNP messages for one line      Never sent, because the home is blocking.

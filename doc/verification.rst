@@ -750,9 +750,10 @@ Tests                                            Case
 ``xstart``                                       handshake outputs known from the first reset,
                                                  Section 3.8
 ``live_push_nack_stream``                        a transactional store that must push its line
-                                                 while Nacked FwdGetX of the line keep arriving
-``live_compack_waits_putack``                    a fill of a line with free L2 ways behind a fill
-                                                 that waits for a PutAck
+                                                 while Nacked FwdGetX of the line keep arriving,
+                                                 and the push marked clean
+``live_compack_waits_putack``                    a fill of a line with free L2 ways while the
+                                                 PutAcks of all writeback entries are held
 ================================================ ==================================================
 
 A case marked "also with stalls" has a second line with the suffix
@@ -763,7 +764,8 @@ with the suffix ``_wins``, which runs it under the requester-wins policy
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
 of every Put, so ten later misses of the set fill the eight writeback
-entries and leave the remaining fills waiting. Every owned line not yet put
+entries, and the misses that find no writeback entry to reserve wait before
+REQ. Every owned line not yet put
 must then be answered within 300 cycles, and a FwdGetS, an Inv and a FwdGetX
 of lines whose Put waits must be answered from the writeback entries, with
 the Put's data and state. The WR-2 test holds the ownership request of a
@@ -781,8 +783,15 @@ from 0 to that value). The COMMIT must be answered OK within 4,000 cycles. ``liv
 answers a FwdGetX of every Put line from the writeback entries and keeps the
 PutAcks held, as a blocking home does while other cores hold those lines.
 A load of a line in another L2 set must then be answered and its CompAck
-sent within 2,000 cycles. Both fail on the present RTL and are listed in the
-known issues.
+sent within 2,000 cycles. Both failed with the hang check before the push
+kept its clean mark through an act that leaves the line unchanged and before
+each new L2 line pinned a free way or reserved a writeback entry at its
+request. The checker of the L1 pipeline asserts that the clean mark of a push
+survives every act that leaves its line unchanged and is cleared by one that
+takes or downgrades it. The checker of the L2 pipeline asserts that a fill
+with an owned victim never finds the writeback entries full, that a fill
+whose request claimed a way finds a pinned free way, and that every GetS or
+GetX allocation either claims a way or reserves an entry.
 
 The core, the APB master and the home are not reset by ``rst_ni``, so
 ``reset_inputs_held`` keeps a transfer offered on every input while the block
