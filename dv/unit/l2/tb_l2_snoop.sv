@@ -432,6 +432,8 @@ module tb_l2_snoop;
     epoch_t        epoch;
     logic [15:0]   due;
     logic          was_sharer;
+    logic          claim;
+    logic          reserve;
   } stub_entry_t;
 
   typedef struct packed {
@@ -457,9 +459,13 @@ module tb_l2_snoop;
     end
   end
 
+  // A reservation holds a writeback entry until its fill is done. The ready
+  // below is registered, so one more entry is kept back, and it is never
+  // stalled while a reserved fill may need it.
   always_comb begin
-    l2m_l2p_match = '0;
-    l2m_snp_look  = '0;
+    l2m_l2p_match          = '0;
+    l2m_l2p_match.wb_spare = wb_free_count > reserve_count + 1;
+    l2m_snp_look           = '0;
     for (int entry = 0; entry < StubEntries; entry++) begin
       if (stub[entry].valid && (stub[entry].line == l2p_l2m_match_line)) begin
         l2m_l2p_match.mshr_hit = 1'b1;
@@ -501,11 +507,14 @@ module tb_l2_snoop;
 
   int unsigned stub_free_count;
   int unsigned wb_free_count;
+  int unsigned reserve_count;
 
   always_comb begin
     stub_free_count = 0;
+    reserve_count   = 0;
     for (int entry = 0; entry < StubEntries; entry++) begin
       stub_free_count += stub[entry].valid ? 0 : 1;
+      reserve_count   += (stub[entry].valid && stub[entry].reserve) ? 1 : 0;
     end
     wb_free_count = 0;
     for (int entry = 0; entry < StubWb; entry++) begin
@@ -863,7 +872,9 @@ module tb_l2_snoop;
             epoch:      l2p_l2m_alloc.epoch,
             due:        16'(cycle + $urandom_range(30, 4)),
             was_sharer: home_view.exists(l2p_l2m_alloc.line)
-                        && (home_view[l2p_l2m_alloc.line] != HomeNone)
+                        && (home_view[l2p_l2m_alloc.line] != HomeNone),
+            claim:      l2p_l2m_alloc.claim,
+            reserve:    l2p_l2m_alloc.reserve
           };
           home_busy[l2p_l2m_alloc.line] = 1;
           last_alloc[l2p_l2m_alloc.line] = l2p_l2m_alloc.req;
@@ -1137,7 +1148,7 @@ module tb_l2_snoop;
                            && !(l2_l1_fill_valid && l2_l1_fill.beat && l1_locked(l2_l1_fill.line));
       l1_l2_installed   <= fill_fire && l2_l1_fill.beat;
       l2m_l2p_alloc_ready <= !chance(stall_pct) && (stub_free_count > 1);
-      l2m_l2p_wb_ready  <= !chance(stall_pct) && (wb_free_count > 1);
+      l2m_l2p_wb_ready  <= (!chance(stall_pct) || (reserve_count != 0)) && (wb_free_count > 1);
       fab_snp_rsp_ready <= !chance(stall_pct);
       look_ready_draw   <= !chance(stall_pct);
       l1_snp_act_ready  <= !chance(stall_pct);
@@ -1391,6 +1402,7 @@ module tb_l2_snoop;
           fill.epoch   = stub[entry].epoch;
           fill.origin  = stub[entry].origin;
           fill.l1_idx  = stub[entry].l1_idx;
+          fill.claim   = stub[entry].claim;
           fill.data    = memory.exists(line) ? memory[line] : truth_of(line);
           if (forced_answer.exists(line)) begin
             fill.kind  = forced_answer[line];

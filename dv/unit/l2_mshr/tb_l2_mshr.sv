@@ -679,6 +679,9 @@ module tb_l2_mshr;
     end
     next.tx    = chance(60);
     next.epoch = chance(85) ? tx_state.epoch : tx_state.epoch - 8'd1;
+    // A new line either claims a way or reserves a writeback entry
+    next.reserve = (next.req != ReqUpgrade) && chance(50);
+    next.claim   = (next.req != ReqUpgrade) && !next.reserve;
     alloc_valid <= 1'b1;
     alloc       <= next;
   endtask
