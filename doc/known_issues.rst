@@ -17,8 +17,9 @@ built".
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
 - pnr: ``make pnr`` does not pass on the final RTL. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on the final RTL. ``make eq-pnr`` proved the routed netlist of the final RTL equal to its RTL
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
-- ``live_push_nack_stream``: a transactional store to a line held M with W clear never drains while Nacked forwards of the line keep arriving, so its transaction never commits and goes on Nacking the requesters, which is a livelock. Every probe act on the line clears the clean mark of the push in progress, an act that changes nothing (a Nack or a capacity act) included, so the store pushes the line again after each one. With the next FwdGetX offered 2 cycles after each Nack, as from lower-ranked transactional requesters queued at the home, the store pushed the line 200 times in 4,000 cycles, the L2 took 199 of the pushes, none was marked clean and the COMMIT was not answered. A gap of 3 or 4 cycles also hung, and with a gap of 5, 6, 8, 12, 20 or 40 cycles the COMMIT was answered after at most 3 pushes. With a gap drawn at random from 0 to 4 cycles it was answered after 5 and 8 pushes (seeds 1 and 2), and from 0 to 6, 8 or 12 cycles after at most 2, so the hang needs a steady gap (``dv/run_tests.py`` under the simulator, ``+snoop_gap`` and ``+random_gap +seed=N`` for the other runs, Verilator not run). The RTL is unchanged. Section 9 of the Interface Specification has every probe cancel a pending push, so a change that keeps the mark through an act without effect also needs that row narrowed to probes that take or downgrade the line
-- ``live_compack_waits_putack``: the CompAck of a fill waits for a PutAck. A fill from the fabric whose L2 victim is owned needs a free writeback entry, and the one fill register between the L2 MSHRs and the pipeline holds it, so every later Data, Grant and Nack waits behind it with its CompAck. A blocking home holds the PutAck of a Put whose line is busy with a transaction of another core, and that transaction ends only with that core's CompAck. Two blocks with all eight writeback entries waiting for such PutAcks, each holding a CompAck that the other's PutAck waits for, therefore never progress again. The test holds the PutAcks of eight Puts whose lines other cores have taken (each FwdGetX answered from the writeback entry) and then misses a line of another L2 set with free ways. Its Data was accepted, but within 2,000 cycles the load was not answered and no CompAck was sent, with the fill register holding a fill of the full set (``dv/run_tests.py`` under the simulator, Verilator not run). The RTL is unchanged
+- ``live_push_nack_stream``: a push now keeps its clean mark through a probe act that leaves its line unchanged (Section 9 of the Interface Specification). The test passed under the simulator with 1 push and the COMMIT answered after 42 cycles, and it has not been run under Verilator, so it stays listed until it passes there
+- ``live_compack_waits_putack``: each GetS or GetX that brings a new line into the L2 now pins a free way or reserves a writeback entry before it leaves on REQ (Section 6.5 of the Interface Specification). The test passed under the simulator with the CompAck sent 29 cycles after the load, and it has not been run under Verilator, so it stays listed until it passes there
+- ``l2s_directed``: its writeback section fills one L2 set with sixteen owned lines, sends nine GetS of that set and waits until all nine are open on REQ. Section 6.5 of the Interface Specification now lets a GetS into a set without a free way leave only with a writeback entry reserved for its fill, so the ninth waits before REQ while eight are reserved, and the test waits on it until the wall-clock limit of 900 s (``dv/run_tests.py`` under the simulator, Verilator not run). The test expects the ninth fill to wait for a PutAck, which is the behaviour the rule removes, so the expectation and not the RTL is out of date
 
 2. Weaknesses Found by Analysis
 ===============================
