@@ -19,7 +19,6 @@ built".
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
 - ``live_push_nack_stream``: a push now keeps its clean mark through a probe act that leaves its line unchanged (Section 9 of the Interface Specification). The test passed under the simulator with 1 push and the COMMIT answered after 42 cycles, and it has not been run under Verilator, so it stays listed until it passes there
 - ``live_compack_waits_putack``: each GetS or GetX that brings a new line into the L2 now pins a free way or reserves a writeback entry before it leaves on REQ (Section 6.5 of the Interface Specification). The test passed under the simulator with the CompAck sent 29 cycles after the load, and it has not been run under Verilator, so it stays listed until it passes there
-- ``l2s_directed``: its writeback section fills one L2 set with sixteen owned lines, sends nine GetS of that set and waits until all nine are open on REQ. Section 6.5 of the Interface Specification now lets a GetS into a set without a free way leave only with a writeback entry reserved for its fill, so the ninth waits before REQ while eight are reserved, and the test waits on it until the wall-clock limit of 900 s (``dv/run_tests.py`` under the simulator, Verilator not run). The test expects the ninth fill to wait for a PutAck, which is the behaviour the rule removes, so the expectation and not the RTL is out of date
 
 2. Weaknesses Found by Analysis
 ===============================

@@ -1982,8 +1982,13 @@ module tb_l2_sys;
       @(negedge clk);
       idx = l1_request(line_at(9, 120 + tag), ReqGetS, 1'b0);
     end
-    while (open_count() < WbEntries + 1) @(negedge clk);
+    // A GetS into a set with no free way leaves only with a writeback entry
+    // reserved for its fill, so the ninth waits before REQ
+    while (open_count() < WbEntries) @(negedge clk);
     wait_cycles(20);
+    expect_that(open_count() == WbEntries,
+                $sformatf("%0d GetS of a full set open, %0d writeback entries to reserve",
+                          open_count(), WbEntries));
     @(negedge clk);
     hold_req  = 1;
     wb_before = stat_wb;
