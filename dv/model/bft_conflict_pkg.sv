@@ -21,8 +21,9 @@ package bft_conflict_pkg;
   localparam int unsigned AbortPortLimit = 30;
   localparam int unsigned AbortPointLimit = 24;
 
-  // L1 sets of the build under test
+  // L1 and L2 sets of the build under test
   int unsigned l1_sets = 4;
+  int unsigned l2_sets = 16;
 
 
   // ===========================================================================
@@ -227,6 +228,17 @@ package bft_conflict_pkg;
     int unsigned     tx_loads_pending[line_addr_t];
     longint unsigned tx_load_answered[line_addr_t];
 
+    // Lines certain to hold R or W at the commit point of the open
+    // transaction, by L1 set for W and by L2 set for either bit
+    bit              capacity_write[line_addr_t];
+    bit              capacity_member[line_addr_t];
+    int unsigned     capacity_l1[int];
+    int unsigned     capacity_l2[int];
+    bit              capacity_due;
+    string           capacity_reason;
+    int unsigned     capacity_predicted;
+    int unsigned     capacity_taken;
+
     // Stores a load may still take from the store buffer
     longint unsigned plain_store[word_addr_t];
     longint unsigned tx_store[word_addr_t];
@@ -287,6 +299,7 @@ package bft_conflict_pkg;
       tx_touched.delete();
       tx_loads_pending.delete();
       tx_load_answered.delete();
+      clear_capacity();
       plain_store.delete();
       tx_store.delete();
       drained_before  = 0;
@@ -361,6 +374,7 @@ package bft_conflict_pkg;
       read_maybe.delete();
       write_maybe.delete();
       tx_touched.delete();
+      clear_capacity();
       last_tx_store   = 0;
       stalls.delete();
       recent_nacks.delete();
@@ -400,6 +414,48 @@ package bft_conflict_pkg;
         end_low       = cycle;
         command_event = cycle;
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Capacity
+    // -------------------------------------------------------------------------
+
+    function void clear_capacity();
+      capacity_write.delete();
+      capacity_member.delete();
+      capacity_l1.delete();
+      capacity_l2.delete();
+      capacity_due    = 0;
+      capacity_reason = "";
+    endfunction
+
+    // A commit needs every transactional store written into the L1 with W set,
+    // and a W line leaves the L1 only by an abort, so more W lines than ways in
+    // one L1 set make an abort certain before the commit point. Every line of
+    // an L2 set maps to one L1 set, and a line with R or W set keeps its L2
+    // way, in the L1 or as a tracked line, so more such lines than L2 ways do
+    // the same.
+    function void capacity_line(line_addr_t line, bit write);
+      int l1 = l1_set(line);
+      int l2 = int'(line % l2_sets);
+      if (write && !capacity_write.exists(line)) begin
+        capacity_write[line] = 1;
+        capacity_l1[l1]++;
+        if (capacity_l1[l1] > L1Ways) capacity_predict($sformatf("%0d W lines in L1 set %0d", capacity_l1[l1], l1));
+      end
+      if (!capacity_member.exists(line)) begin
+        capacity_member[line] = 1;
+        capacity_l2[l2]++;
+        if (capacity_l2[l2] > L2Ways) capacity_predict($sformatf("%0d R or W lines in L2 set %0d", capacity_l2[l2], l2));
+      end
+    endfunction
+
+    function void capacity_predict(string reason);
+      if (capacity_due) return;
+      if (verbose) $display("[%0d] conflict model, core %0d: capacity abort due, %s", cycle, core, reason);
+      capacity_due    = 1;
+      capacity_reason = reason;
+      capacity_predicted++;
     endfunction
 
     function void commit_accepted_now();
@@ -450,6 +506,7 @@ package bft_conflict_pkg;
       if (!open) return;
       if (ok) begin
         if (doomed) error($sformatf("commit answered OK after %s", doom_reason));
+        if (capacity_due) error($sformatf("commit answered OK with %s", capacity_reason));
         alive(cycle - 2);
         close_stalls(cycle - 2, cycle - 2, 0);
         if (last_tx_store >= drained_before) drained_before = last_tx_store + 1;
@@ -481,6 +538,8 @@ package bft_conflict_pkg;
         return;
       end
 
+      if (capacity_due && cause inside {CauseL1Capacity, CauseL2Capacity}) capacity_taken++;
+
       // A lost conflict is answered after the abort, so its SNP may still be unanswered
       pending_levels(pending, pending_abort, pending_accepted);
       allowed = doomed ? doom_causes
@@ -494,7 +553,9 @@ package bft_conflict_pkg;
 
       // Abort latency. A lost conflict is timed from its answer, which follows the
       // abort point, against the 24 cycles the specification gives from that point.
-      // The others are timed from their port event against its 30 cycles.
+      // The others are timed from their port event against its 30 cycles. A
+      // capacity abort is not timed, because its fill may be answered by the L2
+      // or follow a store drain, and the ports bound neither.
       event_cycle = 0;
       case (cause)
         CauseExplicit, CauseNesting: event_cycle = command_event;
@@ -505,7 +566,7 @@ package bft_conflict_pkg;
             limit       = AbortPointLimit;
           end
         end
-        default: event_cycle = last_dat;
+        default: ;
       endcase
       start = (last_dat > event_cycle) ? last_dat : event_cycle;
       if (event_cycle != 0 && raised >= start) begin
@@ -663,6 +724,7 @@ package bft_conflict_pkg;
       end
       if (tx && ok && !buffered && open && begun) tx_touched[line] = 1;
       if (verbose && tx) $display("[%0d] conflict model, core %0d: load %h tx answered %0d", cycle, core, addr, ok);
+      if (tx && ok && !buffered && open && begun) capacity_line(line, 0);
       if (tx && ok && open && begun) begin
         read_sure[line]  = cycle;
         read_maybe[line] = cycle;
@@ -678,6 +740,7 @@ package bft_conflict_pkg;
         tx_store[addr]   = tx_serial;
         last_tx_store    = cycle;
         tx_touched[line] = 1;
+        capacity_line(line, 1);
       end else if (!tx) begin
         plain_store[addr] = cycle;
       end
