@@ -1335,6 +1335,8 @@ module tb_top;
              own_store_checked);
   endfunction
 
+  `include "tb_top_capacity.svh"
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1382,6 +1384,9 @@ module tb_top;
       "commit_latency":   test_commit_latency();
       "abort_latency":    test_abort_latency();
       "snoop_latency":    test_snoop_latency();
+      "capacity_l1":      test_capacity_l1();
+      "capacity_l2":      test_capacity_l2();
+      "status_fields":    test_status_fields();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
