@@ -24,7 +24,7 @@ built".
 The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
-- the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is a certain member only after a Nack of a FwdGetS of it, and until then a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and does not predict capacity aborts. The Nack-received, retry and stall counters are therefore checked against a range. A Nack or a retry of a transactional GetS counts toward the low bound only once the transaction is seen active after the Nack could have been applied (a transactional load answered ``LdOk`` or the commit), because an abort that the ports show later, or never, may come first. A later request or Nack whose level only an applied Nack of a GetX or Upgrade could have given would narrow the range, and the model does not use it
+- the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is a certain member only after a Nack of a FwdGetS of it, and until then a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and predicts a capacity abort only where the lines of one set certainly exceed its ways. The Nack-received, retry and stall counters are therefore checked against a range. A Nack or a retry of a transactional GetS counts toward the low bound only once the transaction is seen active after the Nack could have been applied (a transactional load answered ``LdOk`` or the commit), because an abort that the ports show later, or never, may come first. A later request or Nack whose level only an applied Nack of a GetX or Upgrade could have given would narrow the range, and the model does not use it
 - the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. ``make synth`` on revision 5648d7d met 2.5 ns by 42.7 ps at full size (the L2 fill queue head through the snoop handler and the L1 pipeline into the forward tag register of the L2 lookup) and 92.1 ps at layout size (an APB event register into its counter), with the clear of ``push_clean_q`` in the L1 drain at 174.4 ps and 338.9 ps. The run before it, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps and 60.1 ps, the run before that by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, and an earlier one by 8.5 ps and 23.7 ps. A path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone). The synthesis is repeatable, because a second run of the layout size on revision 5648d7d wrote the same netlist. The synthesis step of ``make pnr``, which also keeps every register whose power-up value can outlast two reset cycles and writes the stages for the equivalence checker, met the layout size by 139.4 ps on the same revision when run alone on two threads
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers three forwards waiting for their line reads and four Invs in 64 arrangements under each policy. In 16 rounds of each policy four or five probe locks of other snoops were held at the look of the conflicting forward, which a block with four locks would have held back, though only one of them was a forward's, because the act of a forward of an M line follows its look by about three cycles, so three forwards still waiting for their reads are not reached. A copy with four locks was not run. The test measured 7 cycles at worst under both simulators (``make test``, Section 3.7 of the verification plan). Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
@@ -32,7 +32,8 @@ no failing test yet. Each is a line and a reason.
 - a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx``, with their ``_wins`` lines, count these rounds for a FwdGetS, FwdGetX and Inv (Section 3.7 of the verification plan). Under both simulators every cancelled plain store was sent again once and was carried by the next reader, every cancelled transactional store came with an abort and never reached the home, and no store took more than two requests. The ports do not show the cancel, so the tests read it from the snoop handler through the hierarchy and cannot run on a netlist. The home of these tests never Nacks the new request, and the Interface Specification does not bound the retries of a Nacked one
 - the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
-- some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, the retry delay of a Nacked request between ``BACKOFF_MIN`` and ``BACKOFF_MAX`` plus 32 cycles (``backoff`` unit test only), a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, the L1 and L2 capacity aborts (allowed but never predicted by the conflict model), ``STATUS`` read while a transaction is active, ``LAST_ABORT`` read after an abort, non-reset values of ``INIT_LEVEL`` and the backoff bounds in traffic, and misaligned APB addresses. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units
+- some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, the retry delay of a Nacked request between ``BACKOFF_MIN`` and ``BACKOFF_MAX`` plus 32 cycles (``backoff`` unit test only), a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, non-reset values of ``INIT_LEVEL`` and the backoff bounds in traffic, and misaligned APB addresses. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units. The capacity aborts are run at the top level only by ``capacity_l1`` and ``capacity_l2``, one abort each on one core with no other traffic, and ``STATUS`` is read with a transaction active only in those two tests and ``status_fields``
+- in ``capacity_l1`` the abort point of the L1 capacity abort, which the reads of ``ABORTS_3`` place within three cycles, came about 130 cycles after the last DAT flit of the aborted transaction, and the same gap was seen in a run whose COMMIT was waiting. The Interface Specification bounds the restart only from the abort point and lets a store wait for any time, so no test fails, and the cause of the wait was not traced
 - in a ``random_seed1`` run of a testbench copy that loaded the memory after 100 quiet cycles instead of a commit fence, the store buffer of core 15 waited about 310 cycles with a store to a line it had just lost before it sent its own Upgrade, with nothing at its ports in between. The Interface Specification sets no limit on how long a store may wait, so no test fails, and the cause of the wait was not traced
 - a probe act that changes nothing in the L1 (a Nack or a capacity act) still clears the clean mark of a push in progress in the L1 drain, so the store pushes the line a second time. This costs time only and was found by reading the RTL, with no test
 - the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN, and was found by reading the RTL, with no test

@@ -153,9 +153,12 @@ For each answer to a SNP message the model forms every outcome of Section 8.3
 over the possible activity, membership, levels and stall states, and the
 answer must be one of them. A Nack must carry one of the predicted levels. An
 Ack or AckData where a conflict was certain ends the transaction: its restart
-must then give the conflict cause, or a capacity cause, because capacity
-aborts are not predicted and may come first. A transaction so ended that
-commits fails. A relayed Nack is run through the requester rules of Section
+must then give the conflict cause, or a capacity cause, which may come first.
+A transaction so ended that commits fails. A capacity abort is predicted where
+it is certain before the commit point, with more lines of transactional stores
+in one L1 set than the L1 has ways, or more lines of such stores and of
+transactional loads answered ``LdOk`` in one L2 set than the L2 has ways. A
+commit of such a transaction fails as well. A relayed Nack is run through the requester rules of Section
 8.4 for every possible level, and an abort that every level gives is required.
 A SNP decision may be applied before a Nack received up to 8 cycles earlier,
 so the levels that unanswered decisions can give, and the level of each Nack
@@ -176,8 +179,9 @@ abort that the ports do not show, or show later, may come first.
 The model also times, in every test, the restart of every abort. It is timed
 from the later of its port event and the last DAT flit against the 30-cycle
 limit of Section 4.5. The port event is the acceptance of the ABORT or BEGIN
-command or of the DAT flit of the aborting Nack, and for a capacity abort,
-whose event is a fill, the last DAT flit. A lost conflict is timed from its
+command or of the DAT flit of the aborting Nack. A capacity abort is not
+timed, because its fill may be answered by the L2 or wait for a store drain,
+and the ports bound neither. A lost conflict is timed from its
 answer instead, which the block sends after the abort point, against the 24
 cycles that Section 4.5 gives from that point, because the snoop may wait for
 the L1 fill of its line before its decision.
@@ -379,7 +383,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 38 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 43 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -414,7 +418,30 @@ Test                 Checks
                      cycles in mixed streams
 ``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
 ``layout_random``    ``random`` at the layout size
+``capacity_l1``      one core commits transactional stores to eight lines of one L1 set, then
+                     stores to those and a ninth line of the set and must abort with
+                     ``CauseL1Capacity``: COMMIT answered ABORTED, one restart of that cause,
+                     ``LAST_ABORT`` inside the restart window and after it, ``ABORTS_3`` and
+                     ``COMMITS``, and plain loads of two cores that see none of the aborted
+                     stores. ``ABORTS_3``, read back to back, bounds the abort point, and the
+                     restart must follow within 24 cycles of the later of that bound and the
+                     last DAT flit. A third transaction commits again.
+``capacity_l2``      the same for ``CauseL2Capacity`` and ``ABORTS_4``, with transactional loads
+                     of sixteen lines of one L2 set that commit, then those loads and a
+                     transactional store to a seventeenth line of the set. Its third
+                     transaction has no access.
+``status_fields``    ``STATUS`` of core 2, at the initial level after it Nacks a FwdGetS, and of
+                     core 3, one level below and stalled by those Nacks, before and after the
+                     commits of both
 ==================== =========================================================================
+
+In ``capacity_l1``, ``capacity_l2`` and ``status_fields`` every ``STATUS``
+read is checked field by field. With no transaction active it must be zero.
+Otherwise the active bit and the depth must match the command responses, and
+the level and the stalled bit must be among those the conflict model allows,
+or the whole register zero where the model allows an abort not yet shown.
+``capacity_l1`` also reads it at depth 2, and both capacity tests read it in the
+restart window.
 
 The remaining 17 lines keep a test and seed of a sweep with its simulator's
 seed (``sim_seed=N``), as described below: ``random_seed12``,
