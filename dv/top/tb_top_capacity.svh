@@ -6,6 +6,7 @@
   // Restart and STATUS monitors
   // ===========================================================================
 
+  // L2 size for the capacity prediction of the conflict model
   initial l2_sets = TbL2Sets;
 
   // LAST_ABORT holds the latest abort from its abort point, so a read inside
