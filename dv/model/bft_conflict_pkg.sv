@@ -740,7 +740,7 @@ package bft_conflict_pkg;
         tx_store[addr]   = tx_serial;
         last_tx_store    = cycle;
         tx_touched[line] = 1;
-        capacity_line(line, 1);
+        if (commit_accepted > cycle) capacity_line(line, 1);
       end else if (!tx) begin
         plain_store[addr] = cycle;
       end
