@@ -1335,6 +1335,8 @@ module tb_top;
              own_store_checked);
   endfunction
 
+  `include "tb_top_levels.svh"
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1382,6 +1384,10 @@ module tb_top;
       "commit_latency":   test_commit_latency();
       "abort_latency":    test_abort_latency();
       "snoop_latency":    test_snoop_latency();
+      "level_saturate":   test_level_saturate();
+      "level_underflow":  test_level_underflow();
+      "ownership_nack":   test_ownership_nack();
+      "random_levels":    test_random_levels();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
