@@ -412,6 +412,22 @@ Test                 Checks
                      fill outstanding
 ``snoop_latency``    first RSP flit of a conflicting forward answered with a Nack within 8
                      cycles in mixed streams
+``level_saturate``   case 4 at the top of the range with ``INIT_LEVEL`` at 63, where a receiver
+                     at 63 Nacks a requester at 63 and stays at 63, and a receiver at 62 with
+                     ``INIT_LEVEL`` 62 rises to 63. Checks the level of every Nack and
+                     request on the ports, ``STATUS`` of six cores inside their transactions,
+                     ``NACKS_RECEIVED`` and ``RETRIES`` exactly, and every commit
+``level_underflow``  both underflow rows of the requester rules, a requester with
+                     ``INIT_LEVEL`` 0 Nacked at 32 and one with 32 Nacked at level 0. Checks
+                     the Nack levels, one request without a level and no retry, the restart
+                     cause, ``LAST_ABORT``, ``ABORTS_5`` and a commit after the abort
+``ownership_nack``   a transactional store whose ownership request is Nacked at level 0,
+                     which the requester rules would turn into an abort, behind an older
+                     store whose drain miss is Nacked. Checks that the core does not abort,
+                     sends no second request of the line before the older store is granted
+                     and one after it, and ``NACKS_RECEIVED`` without that Nack
+``random_levels``    a short random test on eight lines, half of its operations
+                     transactions, with ``INIT_LEVEL`` at 1 on every core (``+init_level=1``)
 ``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
 ``layout_random``    ``random`` at the layout size
 ==================== =========================================================================

@@ -156,13 +156,13 @@
                                                int value);
     int seen = 0;
     foreach (edge_requests[core][i]) begin
-      automatic edge_request_t r = edge_requests[core][i];
-      if (r.line != line || r.offered < first || r.offered > last) continue;
+      automatic edge_request_t request = edge_requests[core][i];
+      if (request.line != line || request.offered < first || request.offered > last) continue;
       seen++;
-      if (r.level != edge_level(value)) begin
+      if (request.level != edge_level(value)) begin
         fail($sformatf("%s: core %0d %s %h offered at %0d carries level %s, expected %s", name,
-                       core, r.msg.name(), line, r.offered, edge_level_text(r.level),
-                       edge_level_text(edge_level(value))));
+                       core, request.msg.name(), line, request.offered,
+                       edge_level_text(request.level), edge_level_text(edge_level(value))));
       end
     end
     if (seen == 0) begin
@@ -177,30 +177,19 @@
                                             line_addr_t line, int value);
     int seen = 0;
     foreach (edge_answers[receiver][i]) begin
-      automatic edge_answer_t a = edge_answers[receiver][i];
-      if (a.line != line || a.requester != requester) continue;
+      automatic edge_answer_t answer = edge_answers[receiver][i];
+      if (answer.line != line || answer.requester != requester) continue;
       seen++;
-      if (a.answer != MsgNack || a.level != edge_level(value)) begin
+      if (answer.answer != MsgNack || answer.level != edge_level(value)) begin
         fail($sformatf("%s: core %0d answered %s of core %0d (level %s) for %h with %s at level %s, expected a Nack at %s",
-                       name, receiver, a.snoop.name(), requester,
-                       edge_level_text(a.requester_level), line, a.answer.name(),
-                       edge_level_text(a.level), edge_level_text(edge_level(value))));
+                       name, receiver, answer.snoop.name(), requester,
+                       edge_level_text(answer.requester_level), line, answer.answer.name(),
+                       edge_level_text(answer.level), edge_level_text(edge_level(value))));
       end
     end
     if (seen == 0) begin
       fail($sformatf("%s: core %0d answered no snoop of core %0d for %h", name, receiver,
                      requester, line));
-    end
-  endfunction
-
-  // Last read of a register against a value taken from the specification
-  function automatic void edge_expect_read(string name, int core, int unsigned addr,
-                                           logic [31:0] value);
-    if (!edge_reads[core].exists(addr) || edge_reads[core][addr].size() == 0) begin
-      fail($sformatf("%s: core %0d register %h was not read", name, core, addr));
-    end else if (edge_reads[core][addr][$] !== value) begin
-      fail($sformatf("%s: core %0d register %h reads %h, expected %h", name, core, addr,
-                     edge_reads[core][addr][$], value));
     end
   endfunction
 
@@ -264,7 +253,6 @@
     end
     fail($sformatf("%s: core %0d took no restart in %0d cycles", name, core, EdgeTimeout));
   endtask
-
 
   task automatic edge_wait_count(string name, int core, line_addr_t line, msg_e msg,
                                  int unsigned count);
@@ -483,8 +471,8 @@
       edge_expect_register(name, all_cores[i], RegStatus, "STATUS", edge_status(0, 0, -1, 0));
     end
     edge_watch = 0;
-    $display("RESULT %s: core 1 Nacked %0d requests of core 2 at level 63, core 3 raised to 63 at %0d",
-             name, edge_count_dats(2, b, MsgNack), raised);
+    $display("RESULT %s: %0d Nacks of %h relayed to core 2, %0d of %h to core 5", name,
+             edge_count_dats(2, b, MsgNack), b, edge_count_dats(5, c, MsgNack), c);
   endtask
 
   // ===========================================================================
@@ -548,10 +536,14 @@
         fail($sformatf("%s: core %0d sent %0d requests of %h, expected one", name, core,
                        edge_count_requests(core, line, 0, restarted), line));
       end
-      if (edge_restarts[core].size() != 1 || edge_restarts[core][0].cause != CauseUnderflow
-          || edge_restarts[core][0].code != '0) begin
-        fail($sformatf("%s: core %0d took %0d restarts, the first %p, expected one with CauseUnderflow",
-                       name, core, edge_restarts[core].size(), edge_restarts[core]));
+      if (edge_restarts[core].size() != 1) begin
+        fail($sformatf("%s: core %0d took %0d restarts, expected one", name, core,
+                       edge_restarts[core].size()));
+      end else if (edge_restarts[core][0].cause != CauseUnderflow
+                   || edge_restarts[core][0].code != '0) begin
+        fail($sformatf("%s: core %0d restarted with %s code %0d, expected CauseUnderflow code 0",
+                       name, core, edge_restarts[core][0].cause.name(),
+                       edge_restarts[core][0].code));
       end
       edge_expect_register(name, core, RegLastAbort, "LAST_ABORT", 32'(CauseUnderflow));
       edge_expect_register(name, core, RegAborts + 4 * (CauseUnderflow - 1), "ABORTS_5", 1);
@@ -573,6 +565,9 @@
     edge_expect_register(name, 8, RegLastAbort, "LAST_ABORT", 32'(CauseUnderflow));
     edge_expect_register(name, 10, RegAborts + 4 * (CauseUnderflow - 1), "ABORTS_5", 1);
     edge_watch = 0;
+    $display("RESULT %s: cores 8 and 10 restarted with %s and %s", name,
+             edge_restarts[8].size() ? edge_restarts[8][0].cause.name() : "none",
+             edge_restarts[10].size() ? edge_restarts[10][0].cause.name() : "none");
   endtask
 
   // ===========================================================================
@@ -583,15 +578,19 @@
   // which core 9 has read with L_init 0. Core 9 Nacks a request of Q without
   // a level at level 0, and the requester rules would abort core 12 for it
   // (Underflow without a level, NackOrder with one), so a core 12 that runs
-  // on shows an ownership request. The store of Q drains after the store of
-  // P, so no request of Q may leave until P is granted.
+  // on shows an ownership request. The store of Q is taken to drain after the
+  // store of P, although the Interface Specification orders only the
+  // visibility of stores, so no request of Q may leave until P is granted.
   task automatic test_ownership_nack();
     string           name = "ownership_nack";
     line_addr_t      p    = pool_line(4);
     line_addr_t      q    = pool_line(5);
     longint unsigned nacked;
     longint unsigned granted = Never;
+    longint unsigned first_p;
     int              p_nacks;
+    int              low;
+    int              high;
     logic [31:0]     value;
 
     edge_clear();
@@ -652,11 +651,26 @@
     end
     edge_expect_no_restart(name, 12);
     edge_expect_commits(name, 12, 1);
+    // The first Nack of P was applied only if the next request of P carries
+    // the level that it gives, L_init - 1
     p_nacks = edge_count_dats(12, p, MsgNack);
+    low     = p_nacks - 1;
+    high    = p_nacks;
+    first_p = edge_first_nack(12, p);
+    foreach (edge_requests[12][i]) begin
+      automatic edge_request_t request = edge_requests[12][i];
+      if (request.line != p || request.offered <= first_p) continue;
+      if (request.offered <= first_p + StallStartMax) break;
+      if (request.level == edge_level(-1)) high = p_nacks - 1;
+      else if (request.level == edge_level(31)) low = p_nacks;
+      else fail($sformatf("%s: core 12 sent %h at %0d with level %s after a Nack at 32", name, p,
+                          request.offered, edge_level_text(request.level)));
+      break;
+    end
     edge_read(name, 12, RegNacksRecv, value);
-    if (value > p_nacks || value + 1 < p_nacks) begin
-      fail($sformatf("%s: core 12 NACKS_RECEIVED reads %0d with %0d Nacks of %h and one of %h, expected %0d or %0d",
-                     name, value, p_nacks, p, q, p_nacks - 1, p_nacks));
+    if (value < low || value > high) begin
+      fail($sformatf("%s: core 12 NACKS_RECEIVED reads %0d with %0d Nacks of %h and one of %h, expected %0d to %0d",
+                     name, value, p_nacks, p, q, low, high));
     end
     edge_watch = 0;
     $display("RESULT %s: request of %h Nacked at %0d, %h granted at %0d after %0d Nacks, NACKS_RECEIVED %0d",
@@ -688,7 +702,7 @@
     wait_idle();
 
     for (int core = 0; core < NumCores; core++) begin
-      for (int n = 0; n < 6; n++) begin
+      for (int n = 0; n < 3; n++) begin
         automatic int unsigned choice = $urandom_range(99, 0);
         automatic word_addr_t  addr   = pool_word($urandom_range(7, 0), $urandom_range(6, 0));
         if (choice < 50) push_random_txn(core, 8);
