@@ -1336,6 +1336,7 @@ module tb_top;
   endfunction
 
   `include "tb_top_capacity.svh"
+  `include "tb_top_levels.svh"
 
   // ===========================================================================
   // Main
@@ -1387,6 +1388,10 @@ module tb_top;
       "capacity_l1":      test_capacity_l1();
       "capacity_l2":      test_capacity_l2();
       "status_fields":    test_status_fields();
+      "level_saturate":   test_level_saturate();
+      "level_underflow":  test_level_underflow();
+      "ownership_nack":   test_ownership_nack();
+      "random_levels":    test_random_levels();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
