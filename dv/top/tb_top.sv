@@ -1191,6 +1191,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_cases.svh"
+
   // ===========================================================================
   // Measurements
   // ===========================================================================
@@ -1382,6 +1384,8 @@ module tb_top;
       "commit_latency":   test_commit_latency();
       "abort_latency":    test_abort_latency();
       "snoop_latency":    test_snoop_latency();
+      "case_levels":      test_case_levels();
+      "case_ties":        test_case_ties();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
