@@ -1386,6 +1386,7 @@ module tb_top;
       "snoop_latency":    test_snoop_latency();
       "case_levels":      test_case_levels();
       "case_ties":        test_case_ties();
+      "case_stalled_ties": test_case_stalled_ties();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 

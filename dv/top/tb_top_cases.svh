@@ -749,3 +749,134 @@
     wait_idle();
     case_report("case_ties", start);
   endtask
+
+  // ===========================================================================
+  // Case 5 between two stalled levels
+  // ===========================================================================
+
+  // Both cores take 31 from a Nack of a lower-ID core without a level (case 1,
+  // N = 32 >= L_init gives L_init - 1), and each Nacker commits at once. Then
+  // the requester loads a write-set line of the receiver at equal levels.
+  task automatic case_equal_stalled(string what, int receiver, int requester, int receiver_nacker,
+                                    int requester_nacker, int base, output case_flit_t request,
+                                    output case_flit_t answer);
+    line_addr_t own   = case_line(base);
+    line_addr_t first = case_line(base + 1);
+    line_addr_t other = case_line(base + 2);
+
+    push_cmd(receiver, CmdBegin);
+    push_cmd(requester, CmdBegin);
+    push_cmd(receiver_nacker, CmdBegin);
+    push_cmd(requester_nacker, CmdBegin);
+    fork
+      case_own(receiver, own);
+      case_own(receiver_nacker, first);
+      case_own(requester_nacker, other);
+    join
+    fork
+      begin
+        case_win(what, receiver_nacker, receiver, first);
+        push_cmd(receiver_nacker, CmdCommit);
+      end
+      begin
+        case_win(what, requester_nacker, requester, other);
+        push_cmd(requester_nacker, CmdCommit);
+      end
+    join
+    case_expect_status(what, receiver, 31, 1);
+    case_expect_status(what, requester, 31, 1);
+    case_request(what, requester, receiver, own, 31, request, answer);
+  endtask
+
+  task automatic case_five_nack();
+    int         receiver  = 6;
+    int         requester = 9;
+    case_flit_t request;
+    case_flit_t answer;
+    case_restart_t   found;
+    logic [31:0]     data;
+    longint unsigned seen;
+
+    // The receiver's retry follows its Nacker's commit, the requester's comes
+    // after its abort and is cancelled by it
+    case_backoff(receiver, 200);
+    case_backoff(requester, 600);
+
+    // Case 5: L_receiver = L_requester = 31 < L_init and c_receiver = 6 < c_requester = 9,
+    // so the receiver Nacks at 31. For the requester L = N = S = 31 < L_init, so it
+    // aborts with CauseNackOrder.
+    case_table("case 5 Nack", CaseInit, receiver, 31, 1, requester, 31, OutNack, 31);
+    case_rule("case 5 Nack", CaseInit, requester, 31, receiver, 31, 31, OutAbort, 0,
+              CauseNackOrder);
+    case_equal_stalled("case 5 Nack", receiver, requester, 4, 5, 32, request, answer);
+    case_expect_nack("case 5 Nack", requester, receiver, answer, 31);
+    case_wait_restart("case 5 Nack", requester, request.seen, found);
+    if (found.restart.cause != CauseNackOrder || found.restart.code != '0) begin
+      fail($sformatf("case 5 Nack: core %0d restarted with %s code %0d, expected CauseNackOrder",
+                     requester, found.restart.cause.name(), found.restart.code));
+    end
+    wait_cycles(4);
+    case_read(requester, RegLastAbort, data, seen);
+    if (data !== 32'(CauseNackOrder)) begin
+      fail($sformatf("case 5 Nack: LAST_ABORT of core %0d reads %h, expected %h", requester, data,
+                     32'(CauseNackOrder)));
+    end
+    case_expect_load("case 5 Nack", requester, case_line(32), request.seen, LdAborted, '0);
+    case_expect_status("case 5 Nack", receiver, 31, 1);
+    push_cmd(receiver, CmdCommit);
+  endtask
+
+  task automatic case_five_abort();
+    int         receiver  = 12;
+    int         requester = 7;
+    case_flit_t request;
+    case_flit_t answer;
+
+    case_backoff(receiver, 600);
+    case_backoff(requester, 200);
+
+    // Case 5: L_receiver = L_requester = 31 < L_init and c_receiver = 12 > c_requester = 7,
+    // so the receiver aborts
+    case_table("case 5 abort", CaseInit, receiver, 31, 1, requester, 31, OutAbort, 0);
+    case_equal_stalled("case 5 abort", receiver, requester, 2, 3, 40, request, answer);
+    case_expect_abort("case 5 abort", receiver, request, answer, CauseConflictTx);
+    case_expect_load("case 5 abort", requester, case_line(40), request.seen, LdOk,
+                     init_word(case_word(case_line(40))));
+    push_cmd(requester, CmdCommit);
+  endtask
+
+  task automatic test_case_stalled_ties();
+    longint unsigned start = cycle;
+
+    case_recording = 1;
+    fork
+      case_five_nack();
+      case_five_abort();
+    join
+    wait_idle();
+
+    // The Nack that aborts core 9 is applied in the cycle of its abort point,
+    // which Section 10.3 does not place before it, so it may go uncounted
+    case_expect_count("counters", 6, RegNacksSent, 1);
+    case_expect_count("counters", 6, RegNacksRecv, 1);
+    case_expect_count("counters", 6, RegRetries, 1);
+    case_expect_count("counters", 6, RegCommits, 1);
+    case_expect_register("counters", 9, RegNacksRecv, 1, 2);
+    case_expect_count("counters", 9, RegRetries, 0);
+    case_expect_count("counters", 9, RegAborts + 4 * (CauseNackOrder - 1), 1);
+    case_expect_futile("counters", 9);
+    case_expect_count("counters", 12, RegNacksRecv, 1);
+    case_expect_count("counters", 12, RegRetries, 0);
+    case_expect_count("counters", 12, RegAborts, 1);
+    case_expect_futile("counters", 12);
+    case_expect_count("counters", 7, RegNacksSent, 0);
+    case_expect_count("counters", 7, RegNacksRecv, 1);
+    case_expect_count("counters", 7, RegRetries, 1);
+    case_expect_count("counters", 7, RegCommits, 1);
+    for (int nacker = 2; nacker <= 5; nacker++) begin
+      case_expect_count("counters", nacker, RegNacksSent, 1);
+      case_expect_count("counters", nacker, RegCommits, 1);
+    end
+    wait_idle();
+    case_report("case_stalled_ties", start);
+  endtask
