@@ -1387,6 +1387,7 @@ module tb_top;
       "case_levels":      test_case_levels();
       "case_ties":        test_case_ties();
       "case_stalled_ties": test_case_stalled_ties();
+      "policy_rules":     test_policy_rules();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 

@@ -880,3 +880,170 @@
     wait_idle();
     case_report("case_stalled_ties", start);
   endtask
+
+  // ===========================================================================
+  // Policy and initial level latched at BEGIN, and mixed policies
+  // ===========================================================================
+
+  // INIT_LEVEL written inside a transaction applies from the next BEGIN
+  task automatic case_latch_init();
+    int         receiver = 1;
+    int         early    = 9;
+    int         late     = 10;
+    line_addr_t first    = case_line(48);
+    line_addr_t second   = case_line(49);
+    case_flit_t request;
+    case_flit_t answer;
+    case_flit_t retry;
+    longint unsigned seen;
+    longint unsigned since = cycle;
+
+    case_backoff(early, 300);
+    case_backoff(late, 300);
+    push_cmd(receiver, CmdBegin);
+    push_cmd(early, CmdBegin);
+    push_cmd(late, CmdBegin);
+    case_own(receiver, first);
+    case_write(receiver, RegInitLevel, 20, seen);
+
+    // Case 1 with L_init = 32 latched before the write: c_receiver = 1 < c_early = 9,
+    // so the receiver takes 32 and Nacks at 32
+    case_table("INIT_LEVEL latched", CaseInit, receiver, NoLevel, 0, early, NoLevel, OutNack, 32);
+    case_request("INIT_LEVEL latched", early, receiver, first, NoLevel, request, answer);
+    case_expect_nack("INIT_LEVEL latched", early, receiver, answer, 32);
+    case_expect_status("INIT_LEVEL latched", receiver, 32, 0);
+    push_cmd(receiver, CmdCommit);
+    push_cmd(early, CmdCommit);
+
+    // Case 1 with L_init = 20 latched at the next BEGIN: the receiver takes 20 and
+    // Nacks at 20. late has no level and N = 20 is below its own L_init of 32,
+    // so it takes N - 1 = 19.
+    push_cmd(receiver, CmdBegin);
+    case_own(receiver, second);
+    case_table("INIT_LEVEL next", 20, receiver, NoLevel, 0, late, NoLevel, OutNack, 20);
+    case_rule("INIT_LEVEL next", CaseInit, late, NoLevel, receiver, 20, NoLevel, OutNone, 19,
+              CauseNone);
+    case_request("INIT_LEVEL next", late, receiver, second, NoLevel, request, answer);
+    case_expect_nack("INIT_LEVEL next", late, receiver, answer, 20);
+    case_expect_status("INIT_LEVEL next", receiver, 20, 0);
+    case_expect_status("INIT_LEVEL next", late, 19, 1);
+    push_cmd(receiver, CmdCommit);
+    case_expect_retry("INIT_LEVEL next", late, second, answer.seen, 19, retry);
+    case_expect_load("INIT_LEVEL next", late, second, since, LdOk, case_data(receiver, second));
+    push_cmd(late, CmdCommit);
+    push_apb_write(receiver, RegInitLevel, word_t'(CaseInit));
+  endtask
+
+  // CTRL.policy written inside a transaction applies from the next BEGIN
+  task automatic case_latch_policy();
+    int         receiver = 2;
+    int         early    = 11;
+    int         late     = 12;
+    line_addr_t first    = case_line(50);
+    line_addr_t second   = case_line(51);
+    case_flit_t request;
+    case_flit_t answer;
+    longint unsigned seen;
+
+    case_backoff(early, 300);
+    push_cmd(receiver, CmdBegin);
+    push_cmd(early, CmdBegin);
+    push_cmd(late, CmdBegin);
+    case_own(receiver, first);
+    case_write(receiver, RegCtrl, 0, seen);
+
+    // Case 1 under the chain-level policy latched before the write
+    case_request("CTRL latched", early, receiver, first, NoLevel, request, answer);
+    case_expect_nack("CTRL latched", early, receiver, answer, 32);
+    push_cmd(receiver, CmdCommit);
+    push_cmd(early, CmdCommit);
+
+    // Under the requester-wins policy latched at the next BEGIN the receiver
+    // holds no level and aborts, although c_receiver = 2 < c_late = 12
+    push_cmd(receiver, CmdBegin);
+    case_own(receiver, second);
+    case_expect_status("CTRL next", receiver, NoLevel, 0);
+    case_request("CTRL next", late, receiver, second, NoLevel, request, answer);
+    case_expect_abort("CTRL next", receiver, request, answer, CauseConflictTx);
+    case_expect_load("CTRL next", late, second, request.seen, LdOk, init_word(case_word(second)));
+    push_cmd(late, CmdCommit);
+    push_apb_write(receiver, RegCtrl, 1);
+  endtask
+
+  // A requester-wins core Nacked by a chain-level core keeps no level, stalls,
+  // counts the Nack and retries after its backoff delay
+  task automatic case_mixed_policy();
+    int         receiver  = 3;
+    int         requester = 13;
+    line_addr_t line      = case_line(52);
+    case_flit_t request;
+    case_flit_t answer;
+    case_flit_t relayed;
+    case_flit_t retry;
+    case_flit_t data;
+    longint unsigned seen;
+    longint unsigned since = cycle;
+
+    case_write(requester, RegCtrl, 0, seen);
+    case_backoff(requester, 150);
+    push_cmd(requester, CmdBegin);
+    push_cmd(receiver, CmdBegin);
+    case_own(receiver, line);
+    case_expect_status("mixed policy", requester, NoLevel, 0);
+
+    // Case 1 at the chain-level receiver: c_receiver = 3 < c_requester = 13, so it
+    // takes 32 and Nacks at 32
+    case_request("mixed policy", requester, receiver, line, NoLevel, request, answer);
+    case_expect_nack("mixed policy", requester, receiver, answer, 32);
+    void'(case_find(requester, CaseDat, line, MsgNack, answer.seen, relayed));
+    case_expect_status("mixed policy", requester, NoLevel, 1);
+    case_expect_status("mixed policy", receiver, 32, 0);
+    push_cmd(receiver, CmdCommit);
+
+    // The retry leaves no earlier than BACKOFF_MIN after the Nack and, with
+    // nothing else on REQ, is offered by BACKOFF_MAX + 32
+    case_expect_retry("mixed policy", requester, line, answer.seen, NoLevel, retry);
+    if (retry.msg == MsgGetS && (retry.seen < relayed.seen + 150
+                                 || retry.offered > relayed.seen + 150 + 32)) begin
+      fail($sformatf("mixed policy: retry offered at %0d and sent at %0d after the Nack at %0d, backoff 150",
+                     retry.offered, retry.seen, relayed.seen));
+    end
+    case_expect_load("mixed policy", requester, line, since, LdOk, case_data(receiver, line));
+    case_wait("mixed policy", requester, CaseDat, line, MsgData, retry.seen, data);
+    push_cmd(requester, CmdCommit);
+    wait_cycles(40);
+
+    // The stall starts 1 to 8 cycles after the Nack and ends 0 to 32 cycles
+    // after the last DAT flit of the Data
+    case_expect_count("mixed policy", requester, RegNacksRecv, 1);
+    case_expect_count("mixed policy", requester, RegRetries, 1);
+    case_expect_register("mixed policy", requester, RegStall, data.seen - relayed.seen - 8,
+                         data.seen - relayed.seen + 32);
+    case_expect_count("mixed policy", requester, RegFutile, 0);
+    case_expect_count("mixed policy", requester, RegCommits, 1);
+    case_expect_count("mixed policy", receiver, RegNacksSent, 1);
+    push_apb_write(requester, RegCtrl, 1);
+  endtask
+
+  task automatic test_policy_rules();
+    longint unsigned start = cycle;
+
+    case_recording = 1;
+    fork
+      case_latch_init();
+      case_latch_policy();
+      case_mixed_policy();
+    join
+    wait_idle();
+    case_expect_count("counters", 1, RegNacksSent, 2);
+    case_expect_count("counters", 1, RegCommits, 2);
+    case_expect_count("counters", 2, RegNacksSent, 1);
+    case_expect_count("counters", 2, RegCommits, 1);
+    case_expect_count("counters", 2, RegAborts, 1);
+    for (int core = 9; core <= 12; core++) begin
+      case_expect_count("counters", core, RegNacksRecv, (core == 12) ? 0 : 1);
+      case_expect_count("counters", core, RegCommits, 1);
+    end
+    wait_idle();
+    case_report("policy_rules", start);
+  endtask
