@@ -1388,6 +1388,7 @@ module tb_top;
       "case_ties":        test_case_ties();
       "case_stalled_ties": test_case_stalled_ties();
       "policy_rules":     test_policy_rules();
+      "counter_clear":    test_counter_clear();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 

@@ -1047,3 +1047,103 @@
     wait_idle();
     case_report("policy_rules", start);
   endtask
+
+  // ===========================================================================
+  // Clearing writes to the counters
+  // ===========================================================================
+
+  // A stall counts one event in every cycle, so a clearing write in cycle w
+  // followed by a read in cycle r, both inside the stall, reads the events of
+  // cycles w-1 to r-2, which is r - w
+  task automatic case_clear_in_stall(int core, longint unsigned cleared);
+    logic [31:0]     data;
+    longint unsigned seen;
+
+    // The model adds a stall to its bound only when the stall ends, so the
+    // bound is opened for this read, which is checked exactly here
+    cru_of(core).stall_cycles.high = 64'h1_0000_0000;
+    case_read(core, RegStall, data, seen);
+    case_checks++;
+    if (data !== 32'(seen - cleared)) begin
+      fail($sformatf("counter clear: STALL_CYCLES cleared at %0d and read at %0d is %0d, expected %0d",
+                     cleared, seen, data, seen - cleared));
+    end
+  endtask
+
+  task automatic test_counter_clear();
+    int         receiver  = 5;
+    int         requester = 6;
+    int         winner    = 7;
+    int         loser     = 9;
+    line_addr_t line      = case_line(56);
+    line_addr_t lost      = case_line(57);
+    case_flit_t request;
+    case_flit_t answer;
+    logic [31:0]     data;
+    longint unsigned seen;
+    longint unsigned cleared;
+    longint unsigned start = cycle;
+
+    // The retry comes long after the reads inside the stall
+    case_recording = 1;
+    case_backoff(requester, 500);
+    push_cmd(receiver, CmdBegin);
+    push_cmd(requester, CmdBegin);
+    push_cmd(winner, CmdBegin);
+    push_cmd(loser, CmdBegin);
+    fork
+      case_own(receiver, line);
+      case_own(loser, lost);
+    join
+
+    // Case 1 both ways: c_receiver = 5 < c_requester = 6 gives a Nack, and
+    // c_loser = 9 > c_winner = 7 an abort
+    fork
+      begin
+        case_request("counter clear", requester, receiver, line, NoLevel, request, answer);
+        case_expect_nack("counter clear", requester, receiver, answer, 32);
+      end
+      begin
+        case_flit_t lost_request;
+        case_flit_t lost_answer;
+        case_request("counter clear", winner, loser, lost, NoLevel, lost_request, lost_answer);
+        case_expect_abort("counter clear", loser, lost_request, lost_answer, CauseConflictTx);
+      end
+    join
+
+    // The stall began at most 8 cycles after the Nack, so it covers w-1 on
+    wait_cycles(20);
+    case_write(requester, RegStall, 0, cleared);
+    wait_cycles(10);
+    case_clear_in_stall(requester, cleared);
+    wait_cycles(37);
+    case_clear_in_stall(requester, cleared);
+    push_cmd(receiver, CmdCommit);
+    push_cmd(requester, CmdCommit);
+    push_cmd(winner, CmdCommit);
+    wait_idle();
+
+    // Counters that are not zero, each cleared by a write of any value
+    case_expect_count("counter clear", receiver, RegNacksSent, 1);
+    case_expect_count("counter clear", receiver, RegCommits, 1);
+    case_expect_count("counter clear", requester, RegNacksRecv, 1);
+    case_expect_count("counter clear", requester, RegRetries, 1);
+    case_expect_count("counter clear", loser, RegAborts, 1);
+    case_expect_count("counter clear", winner, RegCommits, 1);
+    case_write(receiver, RegNacksSent, 32'hFFFF_FFFF, seen);
+    case_write(receiver, RegCommits, 0, seen);
+    case_write(requester, RegNacksRecv, 32'h1, seen);
+    case_write(requester, RegRetries, 32'h8000_0000, seen);
+    case_write(requester, RegStall, 0, seen);
+    case_write(loser, RegAborts, 32'h5A5A_5A5A, seen);
+    case_write(winner, RegCommits, 32'h1, seen);
+    case_expect_count("counter clear", receiver, RegNacksSent, 0);
+    case_expect_count("counter clear", receiver, RegCommits, 0);
+    case_expect_count("counter clear", requester, RegNacksRecv, 0);
+    case_expect_count("counter clear", requester, RegRetries, 0);
+    case_expect_count("counter clear", requester, RegStall, 0);
+    case_expect_count("counter clear", loser, RegAborts, 0);
+    case_expect_count("counter clear", winner, RegCommits, 0);
+    wait_idle();
+    case_report("counter_clear", start);
+  endtask
