@@ -1201,6 +1201,8 @@ module tb_top;
     int unsigned     lines = 16;
     longint unsigned cycles;
     real             rate;
+    int unsigned     hits;
+    int unsigned     commits;
 
     stall_pct_net  = 0;
     max_delay_net  = 0;
@@ -1214,6 +1216,8 @@ module tb_top;
     gen_core[0].u_core.first_accept   = 0;
     gen_core[0].u_core.loads_answered = 0;
     gen_core[0].u_core.measuring      = 1;
+    hits    = case_loads_ok[0];
+    commits = core_of(0).commits;
     for (int n = 0; n < 4096; n++) begin
       push_load(0, pool_word($urandom_range(lines - 1, 0), $urandom_range(7, 0)), n % 4 >= 2,
                 n % 2);
@@ -1221,13 +1225,18 @@ module tb_top;
     push_wait(0);
     wait_idle();
     gen_core[0].u_core.measuring = 0;
+    // The lines stay resident and no other core touches them, so nothing can
+    // abort the transaction and every load is a hit answered LdOk
+    hits   = case_loads_ok[0] - hits;
     cycles = gen_core[0].u_core.last_response - gen_core[0].u_core.first_accept + 1;
-    rate   = real'(gen_core[0].u_core.loads_answered) / real'(cycles);
-    $display("RESULT throughput: %0d loads in %0d cycles, %0.3f loads per cycle (target 1.9)",
-             gen_core[0].u_core.loads_answered, cycles, rate);
+    rate   = real'(hits) / real'(cycles);
+    $display("RESULT throughput: %0d of %0d loads answered LdOk in %0d cycles, %0.3f per cycle (target 1.9)",
+             hits, gen_core[0].u_core.loads_answered, cycles, rate);
+    if (hits != 4096) fail("throughput: not every load was answered LdOk");
     if (rate < 1.9) fail("throughput: below 1.9 loads per cycle");
     push_cmd(0, CmdCommit);
     wait_idle();
+    if (core_of(0).commits != commits + 1) fail("throughput: the COMMIT was not answered OK");
   endtask
 
   task automatic test_commit_latency();
