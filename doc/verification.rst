@@ -406,7 +406,8 @@ Test                 Checks
 ``hot_counter_rw``   hot counter workload under the requester-wins policy (``+policy=0``)
 ``zipf_mix``         Zipf-skewed key mix, serializability
 ``contention``       hot counter on 16 cores, a commit in every 4,000-cycle window
-``throughput``       load throughput target on a resident hit stream, half transactional
+``throughput``       load throughput target on a resident hit stream, half transactional,
+                     counting only loads answered ``LdOk`` and with the COMMIT answered OK
 ``commit_latency``   commit response latency for write sets from 0 lines to the whole L1
 ``abort_latency``    restart latency after explicit aborts with a read and write set and no
                      fill outstanding
@@ -414,6 +415,18 @@ Test                 Checks
                      cycles in mixed streams
 ``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
 ``layout_random``    ``random`` at the layout size
+``case_levels``      cases 1 (Nack), 2, 3, 3b and 6 (both outcomes) of Section 8.3 of the
+                     specification in one chain of levels on five cores
+``case_ties``        case 1 with the receiver aborting, and case 4 both ways by core ID,
+                     also with a stalled receiver that Nacks without rising
+``case_low_ties``    case 5 both ways at level 31, with the requester's ``CauseNackOrder``
+                     abort and the receiver's abort
+``policy_rules``     ``INIT_LEVEL`` and ``CTRL.policy`` written inside a transaction taking
+                     effect at the next BEGIN, and a requester-wins core Nacked by a
+                     chain-level core (no level, stall, ``NACKS_RECEIVED``, retry after
+                     ``BACKOFF_MIN``)
+``counter_clear``    a clearing write to ``STALL_CYCLES`` inside a stall, read there as
+                     r - w, and writes of any value clearing counters that are not zero
 ==================== =========================================================================
 
 The remaining 17 lines keep a test and seed of a sweep with its simulator's
@@ -424,6 +437,21 @@ seed (``sim_seed=N``), as described below: ``random_seed12``,
 ``bank_transfer_seed5``, ``bank_transfer_seed6``, ``bank_transfer_seed12``,
 ``bank_transfer_seed13``, ``zipf_mix_seed2``, ``zipf_mix_seed3`` and
 ``layout_random_seed13``.
+
+The five tests from ``case_levels`` to ``counter_clear`` give every level by
+earlier conflicts or by ``INIT_LEVEL``, and every retry delay a fixed value
+(``BACKOFF_MAX`` equal to ``BACKOFF_MIN``), so each decision is certain. They
+compare as values the Nack and its level on RSP and DAT, the restart cause and
+``LAST_ABORT`` of each abort, ``STATUS`` with its level and stall bit, the
+level of each request and retry, the data of each load and the counters,
+where the conflict model accepts a set of outcomes. Each expected level is
+derived in a comment from the case table and is also run through the
+decision and requester functions of the conflict model. A write-set line
+counts as written 40 cycles after the CompAck of its fill, because the
+specification bounds neither the drain of a store after an ownership request
+nor any other store wait. A Nack whose application aborts its requester
+comes in the cycle of the abort point, which Section 10.3 does not place
+before it, so ``NACKS_RECEIVED`` of that requester may read 1 or 2. Counter saturation at ``0xFFFFFFFF`` is not reached by any test.
 
 Every top-level test drives random backpressure on REQ and RSP and random
 delays on SNP and DAT. The meeting cases of Section 9 of the specification

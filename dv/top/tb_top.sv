@@ -1395,7 +1395,7 @@ module tb_top;
       "snoop_latency":    test_snoop_latency();
       "case_levels":      test_case_levels();
       "case_ties":        test_case_ties();
-      "case_stalled_ties": test_case_stalled_ties();
+      "case_low_ties":    test_case_low_ties();
       "policy_rules":     test_policy_rules();
       "counter_clear":    test_counter_clear();
       default:            fail($sformatf("unknown test %s", test));

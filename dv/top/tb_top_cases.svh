@@ -845,7 +845,7 @@
     push_cmd(requester, CmdCommit);
   endtask
 
-  task automatic test_case_stalled_ties();
+  task automatic test_case_low_ties();
     longint unsigned start = cycle;
 
     case_recording = 1;
@@ -878,7 +878,7 @@
       case_expect_count("counters", nacker, RegCommits, 1);
     end
     wait_idle();
-    case_report("case_stalled_ties", start);
+    case_report("case_low_ties", start);
   endtask
 
   // ===========================================================================
