@@ -300,6 +300,9 @@
     if ($isunknown(data) || data < low || data > high) begin
       fail($sformatf("%s: register %h of core %0d reads %0d, expected %0d to %0d", what, addr,
                      core, data, low, high));
+    end else if (low != high) begin
+      $display("RESULT %s: register %h of core %0d reads %0d, allowed %0d to %0d", what, addr,
+               core, data, low, high);
     end
   endtask
 
