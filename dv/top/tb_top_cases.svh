@@ -163,7 +163,7 @@
     longint unsigned limit = cycle + CaseTimeout;
     found = '{'0, 0};
     forever begin
-      foreach (case_restarts[core][i]) begin
+      for (int i = 0; i < case_restarts[core].size(); i++) begin
         if (case_restarts[core][i].seen >= since) begin
           found = case_restarts[core][i];
           return;
@@ -182,7 +182,7 @@
     longint unsigned limit = cycle + CaseTimeout;
     found = '{addr, LdAborted, '0, 0};
     forever begin
-      foreach (case_loads[core][i]) begin
+      for (int i = 0; i < case_loads[core].size(); i++) begin
         if (case_loads[core][i].addr == addr && case_loads[core][i].seen >= since) begin
           found = case_loads[core][i];
           return;
@@ -207,7 +207,7 @@
     data = 'x;
     seen = 0;
     forever begin
-      foreach (case_apb[core][i]) begin
+      for (int i = 0; i < case_apb[core].size(); i++) begin
         if (case_apb[core][i].write == write && case_apb[core][i].addr == addr
             && case_apb[core][i].seen >= since) begin
           data = case_apb[core][i].data;
