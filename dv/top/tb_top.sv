@@ -12,8 +12,12 @@ module tb_top;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ResetCycles  = 8;
 
-  // The layout build runs on the RAM macro models or as a synthesized netlist
-`ifdef BFT_TB_LAYOUT
+  // The layout build runs on the RAM macro models or as a synthesized netlist,
+  // the full build on the RAM macro models
+`ifdef BFT_TB_FULL
+  localparam int unsigned TbL1Sets     = L1SetsFull;
+  localparam int unsigned TbL2Sets     = L2SetsFull;
+`elsif BFT_TB_LAYOUT
   localparam int unsigned TbL1Sets     = L1SetsLayout;
   localparam int unsigned TbL2Sets     = L2SetsLayout;
 `else
@@ -598,8 +602,16 @@ module tb_top;
 
   // Line n of the shared pool; lines 32 and up share L2 set 3 to force L2 victims
   function automatic line_addr_t pool_line(int unsigned n);
+`ifdef BFT_TB_FULL
+    // Each of L1 sets 0 to 3 takes one line in every one of its eight L2 sets,
+    // so L1 set 3 mixes them with the victims of L2 set 3. The L2 set 3 lines
+    // start above the private lines, which a stride of 1024 from 'h2003 meets.
+    if (n < 32) return line_addr_t'('h1000 + n % 4 + TbL1Sets * (n / 4));
+    return line_addr_t'('h8003 + TbL2Sets * (n - 32));
+`else
     if (n < 32) return line_addr_t'('h1000 + n);
     return line_addr_t'('h2003 + 16 * (n - 32));
+`endif
   endfunction
 
   function automatic word_addr_t pool_word(int unsigned n, int unsigned word);
