@@ -379,7 +379,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 38 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 42 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -414,6 +414,9 @@ Test                 Checks
                      cycles in mixed streams
 ``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
 ``layout_random``    ``random`` at the layout size
+``full_smoke``       ``smoke`` at the full size (``tb_top_full.f``)
+``full_random``      ``random`` at the full size, on a pool that puts lines of every L2 set of
+                     one L1 set beside the victims of one L2 set (Section 3.2.1)
 ==================== =========================================================================
 
 The remaining 17 lines keep a test and seed of a sweep with its simulator's
@@ -666,6 +669,60 @@ first run is counted as a time-out, not as a pass or a failure of the design,
 and no fixed-seed line was added for it, because ``make test`` gives a run 900
 s. The 20 seeds under both simulators are therefore
 still not completed on one revision.
+
+3.2.1 Build sizes
+~~~~~~~~~~~~~~~~~
+
+The top-level tests run at the testbench size unless their file list names
+another. ``tb_top_layout.f`` and ``tb_top_full.f`` build ``tb_top`` at the
+layout and full sizes, both on the simulation models of the RAM macros, as
+synthesis builds those sizes. The full size is the only one with eight L2
+sets to each L1 set, where the other two have four, so ``full_smoke`` and
+``full_random`` are the only tests that run the logic that depends on this
+ratio. The checks of the reset in ``tb_top`` follow ``L2Sets``, so at the
+full size every ready and valid output must stay low through the sweep of
+all 1,024 L2 sets, and DAT ready must be high from cycle N of Section 11 of the Interface
+Specification. The reset tests are not run at the full size, so the rule
+that every port with its valid held from cycle 0 accepts by cycle N is not
+checked there.
+
+At the full size the shared pool of ``tb_top`` is laid out as in the
+following table, where ``n`` is the pool index and the addresses are line
+addresses. The private lines of each core are the same at every size.
+
+========== ================================== ======== ===========================
+Pool lines Line address                       L1 set   L2 sets
+========== ================================== ======== ===========================
+0 to 31    ``'h1000 + n % 4 + 128 * (n / 4)`` 0 to 3   the eight of its L1 set,
+                                                       one line in each
+32 to 55   ``'h8003 + 1024 * (n - 32)``       3        3
+========== ================================== ======== ===========================
+
+L1 set 3 therefore holds 32 pool lines from all eight of its L2 sets, and
+L2 set 3 holds 25 of them, against 8 L1 ways and 16 L2 ways, so both caches
+must choose victims, and an L2 victim of set 3 takes an L1 line from a set
+that also holds lines of the seven other L2 sets. The lines of L2 set 3
+start at ``'h8003`` because a stride of 1,024 lines from ``'h2003``, the
+start at the other sizes, meets the private lines of core 0.
+
+A run of ``full_random`` with the fabric trace (``+verbose``) showed both
+kinds of victim at the ports. It sent 49 PutM and PutE messages, all for
+lines of L2 set 3, and 8 GetS requests for lines of that set that the core
+had been sent and never lost to a snoop or a Put, which the L2 had therefore
+evicted in S without a message. In L1 sets 0 to 2, whose L2 sets were sent at
+most three lines of any core and so never evict, a single core held 9 or 10
+lines of one set at the same time, from up to eight L2 sets, against 8 L1
+ways. At least one of them was therefore an L1 victim kept in the L2. This
+relies on every fill of the trace having been installed in the L1, which the
+ports do not show. The trace was read by a script that is not part of the
+repository.
+
+Both tests were run under the simulator with one thread, not through a make
+target, on the shared 8-core machine at a load average
+near 48. ``full_smoke`` took 63 s of wall time and 73 s of CPU with at most
+1.9 GB of memory, and ``full_random`` took 284 s and 263 s with at most
+2.1 GB. No Verilator model of ``tb_top_full.f`` has been built, so neither
+test has run under Verilator.
 
 3.3 Directed tests
 ------------------
@@ -1862,7 +1919,10 @@ Directed tests                  91 tests, every one passing under both
 Top-level tests                 ``tb_top`` with 40 tests, the fixed seeds of the
                                 sweeps included, every one passing under both
                                 simulators in the same ``make test``. The
-                                20-seed sweep was cut short (Section 3.2)
+                                20-seed sweep was cut short (Section 3.2).
+                                The two full-size tests were added after it
+                                and have run under the simulator only
+                                (Section 3.2.1)
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passed in the
                                 ``.ci/run`` of revision 35565fc, the snoop job
