@@ -681,10 +681,10 @@ sets to each L1 set, where the other two have four, so ``full_smoke`` and
 ``full_random`` are the only tests that run the logic that depends on this
 ratio. The checks of the reset in ``tb_top`` follow ``L2Sets``, so at the
 full size every ready and valid output must stay low through the sweep of
-all 1,024 L2 sets, and DAT ready must be high from cycle N of Section 11 of the Interface
-Specification. The reset tests are not run at the full size, so the rule
-that every port with its valid held from cycle 0 accepts by cycle N is not
-checked there.
+all 1,024 L2 sets, and DAT ready must be high from cycle N of Section 11 of
+the Interface Specification. The reset tests are not run at the full size, so
+the rule that every port with its valid held from cycle 0 accepts by cycle N
+is not checked there.
 
 At the full size the shared pool of ``tb_top`` is laid out as in the
 following table, where ``n`` is the pool index and the addresses are line
@@ -718,8 +718,7 @@ ports do not show. The trace was read by a script that is not part of the
 repository.
 
 Both tests were run under the simulator with one thread, not through a make
-target, on the shared 8-core machine at a load average
-near 48. ``full_smoke`` took 63 s of wall time and 73 s of CPU with at most
+target, on the shared 8-core machine at a load average near 48. ``full_smoke`` took 63 s of wall time and 73 s of CPU with at most
 1.9 GB of memory, and ``full_random`` took 284 s and 263 s with at most
 2.1 GB. No Verilator model of ``tb_top_full.f`` has been built, so neither
 test has run under Verilator.
