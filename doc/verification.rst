@@ -718,10 +718,11 @@ ports do not show. The trace was read by a script that is not part of the
 repository.
 
 Both tests were run under the simulator with one thread, not through a make
-target, on the shared 8-core machine at a load average near 48. ``full_smoke`` took 63 s of wall time and 73 s of CPU with at most
-1.9 GB of memory, and ``full_random`` took 284 s and 263 s with at most
-2.1 GB. No Verilator model of ``tb_top_full.f`` has been built, so neither
-test has run under Verilator.
+target, on the shared 8-core machine at a load average near 48.
+``full_smoke`` took 63 s of wall time and 73 s of CPU with at most 1.9 GB of
+memory, and ``full_random`` took 284 s and 263 s with at most 2.1 GB. No
+Verilator model of ``tb_top_full.f`` has been built, so neither test has run
+under Verilator.
 
 3.3 Directed tests
 ------------------
