@@ -5,12 +5,13 @@
 """Runs the tests named in dv/**/tests.list.
 
 A line of tests.list reads:
-name file-list top [random_init[=module]] [sim_seed=N] [+plusarg ...].
+name file-list top [random_init[=module]] [sim_seed=N] [only=SIM] [+plusarg ...].
 random_init starts the registers of the named module (bft_top by default)
 from random values. sim_seed=N runs the test with the simulator's own seed N
 in place of --seed, under both simulators.
 Each test runs under Verilator and under the simulator whose command the make
-include in tools/ supplies through BFT_SIM_RUN.  A run passes only if it exits
+include in tools/ supplies through BFT_SIM_RUN, or under the one named by
+only=verilator or only=simulator.  A run passes only if it exits
 with 0 and prints TEST PASSED.  A failure of a test named in
 doc/known_issues.rst is reported but does not fail the run.
 
@@ -141,10 +142,13 @@ def read_tests(pattern):
                                   if word.partition("=")[0] == "sim_seed"
                                   and word.partition("=")[2].isdigit()), None),
                 "plusargs": [word for word in options if word.startswith("+")],
+                "only": next((word.partition("=")[2] for word in options
+                              if word.partition("=")[0] == "only"), None),
             }
             unknown = [word for word in options
                        if not word.startswith("+") and word.partition("=")[0] != "random_init"
-                       and not re.fullmatch(r"sim_seed=\d+", word)]
+                       and not re.fullmatch(r"sim_seed=\d+", word)
+                       and not re.fullmatch(r"only=(verilator|simulator)", word)]
             if unknown:
                 sys.exit(f"{listing}:{number}: unknown option {unknown[0]}")
             if not (ROOT / file_list).is_file():
@@ -312,6 +316,8 @@ def main():
     builds = {}
     if "verilator" in simulators:
         for test in tests:
+            if test["only"] == "simulator":
+                continue
             key = hashlib.sha1(f"{test['file_list']}:{test['top']}".encode()).hexdigest()[:12]
             test["key"] = key
             builds.setdefault(key, []).append(test)
@@ -352,6 +358,8 @@ def main():
         heapq.heappush(queue, (build_rank(key), next(order), "build", key))
     if "simulator" in simulators:
         for test in tests:
+            if test["only"] == "verilator":
+                continue
             heapq.heappush(queue, (run_rank(test, "simulator"), next(order), "run",
                                    (test, "simulator", None)))
 

@@ -102,6 +102,9 @@ def check_manifests(coverage_dir, known, pattern=None):
     data = []
     for test in run_tests.read_tests(pattern):
         name = test["name"]
+        if test["only"] == "simulator":
+            print(f"note: {name} runs under the simulator only and leaves no coverage data")
+            continue
         manifest_path = coverage_dir / f"{name}.json"
         if not manifest_path.is_file():
             problems.append(f"{name}: no coverage data, run make test first")
