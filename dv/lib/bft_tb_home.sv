@@ -74,6 +74,12 @@ module bft_tb_home
   fab_flit_t  snp_queue[NumCores][$];
   fab_flit_t  dat_queue[NumCores][$];
 
+  // A test may hold the Puts of a core. The first Put and every later REQ
+  // message of that core then wait here, in arrival order, until the hold is
+  // cleared, as if the home had not yet taken them from REQ.
+  bit         put_hold[NumCores];
+  message_t   put_parked[NumCores][$];
+
   function automatic dir_entry_t empty_entry();
     dir_entry_t entry;
     entry.state               = DirI;
@@ -99,6 +105,7 @@ module bft_tb_home
 
   function automatic bit idle();
     if (pending.size() != 0) return 0;
+    foreach (put_parked[core]) if (put_parked[core].size() != 0) return 0;
     foreach (directory[line]) begin
       if (directory[line].busy) return 0;
     end
@@ -416,6 +423,10 @@ module bft_tb_home
       if (pending[i].sender == sender && pending[i].hdr.addr == line
           && pending[i].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
     end
+    foreach (put_parked[sender][i]) begin
+      if (put_parked[sender][i].hdr.addr == line
+          && put_parked[sender][i].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) return 1;
+    end
     if (directory.exists(line) && directory[line].busy && directory[line].request.sender == sender
         && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}
         && !directory[line].wait_comp_ack) return 1;
@@ -470,6 +481,7 @@ module bft_tb_home
       for (int core = 0; core < NumCores; core++) begin
         snp_queue[core].delete();
         dat_queue[core].delete();
+        put_parked[core].delete();
         req_partial[core].hdr.beat = 1'b1;
         rsp_partial[core].hdr.beat = 1'b1;
       end
@@ -499,7 +511,21 @@ module bft_tb_home
             fail($sformatf("home: second %s %h from core %0d while one is open",
                            req_i[core].hdr.msg.name(), req_i[core].hdr.addr, core));
           end
-          if (collect(0, req_i[core], core, whole)) pending.push_back(whole);
+          if (collect(0, req_i[core], core, whole)) begin
+            if (put_parked[core].size() != 0
+                || (put_hold[core] && whole.hdr.msg inside {MsgPutM, MsgPutE})) begin
+              put_parked[core].push_back(whole);
+            end else begin
+              pending.push_back(whole);
+            end
+          end
+        end
+      end
+
+      // Held messages join the queues once their core's hold is cleared
+      for (int core = 0; core < NumCores; core++) begin
+        while (!put_hold[core] && put_parked[core].size() != 0) begin
+          pending.push_back(put_parked[core].pop_front());
         end
       end
 
