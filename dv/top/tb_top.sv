@@ -1384,12 +1384,12 @@ module tb_top;
       "commit_latency":   test_commit_latency();
       "abort_latency":    test_abort_latency();
       "snoop_latency":    test_snoop_latency();
-      "put_wait_fwdgets_m":    test_put_wait(1, MsgFwdGetS, 0);
-      "put_wait_fwdgetx_m":    test_put_wait(1, MsgFwdGetX, 0);
-      "put_wait_fwdgets_e":    test_put_wait(0, MsgFwdGetS, 0);
-      "put_wait_fwdgetx_e":    test_put_wait(0, MsgFwdGetX, 0);
-      "put_offered_fwdgets_m": test_put_wait(1, MsgFwdGetS, 1);
-      "put_offered_fwdgetx_e": test_put_wait(0, MsgFwdGetX, 1);
+      "put_fwdgets_m":    test_put_wait(1, MsgFwdGetS, 0);
+      "put_fwdgetx_m":    test_put_wait(1, MsgFwdGetX, 0);
+      "put_fwdgets_e":    test_put_wait(0, MsgFwdGetS, 0);
+      "put_fwdgetx_e":    test_put_wait(0, MsgFwdGetX, 0);
+      "put_offer_gets_m": test_put_wait(1, MsgFwdGetS, 1);
+      "put_offer_getx_e": test_put_wait(0, MsgFwdGetX, 1);
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
