@@ -379,7 +379,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 38 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 46 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -412,6 +412,17 @@ Test                 Checks
                      fill outstanding
 ``snoop_latency``    first RSP flit of a conflicting forward answered with a Nack within 8
                      cycles in mixed streams
+``put_fwdgets_m``    core 2 writes 16 lines of one L2 set and a 17th load evicts one with a
+                     PutM, which the home holds. A FwdGetS from core 6 and then an Inv from
+                     core 11 must be answered before the PutAck, with AckData M of the
+                     evicted line and with Ack. Then a single Put carrying the line, its
+                     PutAck, the line loaded on two cores, and the final memory
+``put_fwdgetx_m``    the same with a FwdGetX from a store of core 6 in place of both
+``put_fwdgets_e``    ``put_fwdgets_m`` with 16 loaded lines, a PutE and AckData E
+``put_fwdgetx_e``    ``put_fwdgetx_m`` with 16 loaded lines, a PutE and AckData E
+``put_offer_gets_m`` ``put_fwdgets_m`` with REQ of core 2 held, so the PutM has not left the
+                     port when the forward arrives
+``put_offer_getx_e`` ``put_fwdgetx_e`` with REQ of core 2 held in the same way
 ``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
 ``layout_random``    ``random`` at the layout size
 ==================== =========================================================================
@@ -427,9 +438,28 @@ seed (``sim_seed=N``), as described below: ``random_seed12``,
 
 Every top-level test drives random backpressure on REQ and RSP and random
 delays on SNP and DAT. The meeting cases of Section 9 of the specification
-and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
+and the corner cases of Section 3.4 are run in ``tb_directed`` instead, and a
+forward that meets a waiting Put is also run by the ``put_`` tests. The
 reference model and the conflict model run in every top-level test, which
 ends with the counters of every subsystem read over APB against them.
+
+Every top-level test also checks the handshake rule of Section 3.2 of the
+specification in every subsystem. Once a valid is high without its ready,
+the valid and its payload must stay unchanged until the transfer. This is
+checked on the block's REQ, RSP and restart outputs and on the SNP, DAT,
+load, store, command and APB requests that the testbench drives. The load
+and command responses have no ready and are not checked. After cycle
+``L2Sets + 16`` every APB access phase must find ``apb_pready_o`` high. Each
+run prints the cycles it saw held on each channel.
+
+In the first four ``put_`` tests the home holds the Put, and every later REQ
+message of core 2, until the forwards have been answered, as a home may delay REQ
+acceptance. The ``put_offer_`` tests instead hold REQ ready low at the port
+from the departure of the 17th line's GetS. The answer data, the final
+memory and the loads of the line come from the memory at reset and the logged
+stores of every core. Each test fails if its case is not reached, which
+includes a victim outside the set, a Put of the wrong kind, and a Put that
+left the port too early or never reached the home.
 
 Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, so no
 make target measured the sweep figures below. The script gives each seed both
