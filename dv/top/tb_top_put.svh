@@ -139,6 +139,7 @@
     msg_e            snoop;
     longint unsigned accepted;
     bit              answered;
+    bit              complete;
     msg_e            answer;
     mesi_e           state;
     line_data_t      data;
@@ -218,6 +219,7 @@
         meeting.snoop    = snp.hdr.msg;
         meeting.accepted = cycle;
         meeting.answered = 0;
+        meeting.complete = 0;
         put_meetings.push_back(meeting);
       end
       if (put_seen && rsp_valid[PutOwner] && rsp_ready[PutOwner] && rsp.hdr.addr == put_victim
@@ -233,6 +235,7 @@
                          rsp.hdr.addr, PutOwner));
         end else if (!rsp.hdr.beat) begin
           put_meetings[index].answered     = 1;
+          put_meetings[index].complete     = !two_flit(rsp.hdr.msg);
           put_meetings[index].answer       = rsp.hdr.msg;
           put_meetings[index].state        = rsp.hdr.state;
           put_meetings[index].answer_cycle = cycle;
@@ -242,6 +245,7 @@
           put_meetings[index].data[BeatWidth-1:0] = rsp.data;
         end else begin
           put_meetings[index].data[LineWidth-1:BeatWidth] = rsp.data;
+          put_meetings[index].complete = 1;
         end
       end
 
@@ -267,7 +271,7 @@
     mesi_e           state  = (snoop == MsgInv) ? MesiI : (put_kind == MsgPutM) ? MesiM : MesiE;
     line_data_t      line   = (snoop == MsgInv) ? '0 : put_data_expected;
     ok = 0;
-    for (int unsigned waited = 0; !(put_meetings.size() > index && put_meetings[index].answered);
+    for (int unsigned waited = 0; !(put_meetings.size() > index && put_meetings[index].complete);
          waited++) begin
       if (waited == PutWaitLimit) begin
         put_give_up($sformatf("no answer to a %s of %h within %0d cycles while its %s waits",
@@ -276,13 +280,11 @@
       end
       @(posedge clk);
     end
-    @(posedge clk);
-    @(posedge clk);
     meeting = put_meetings[index];
-    $display("RESULT put: %s %h accepted at %0d answered %s %s at %0d, %s %s",
+    $display("RESULT put: %s %h accepted at %0d answered %s %s at %0d, %s offered at %0d %s",
              meeting.snoop.name(), put_victim, meeting.accepted, meeting.answer.name(),
-             meeting.state.name(), meeting.answer_cycle, put_kind.name(),
-             offered ? "still offered on REQ" : "sent on REQ and held by the home");
+             meeting.state.name(), meeting.answer_cycle, put_kind.name(), put_offered,
+             offered ? "and still on REQ" : "sent on REQ and held by the home");
     if (meeting.snoop != snoop) begin
       put_give_up($sformatf("meeting %0d is a %s, the test expects a %s", index,
                             meeting.snoop.name(), snoop.name()));
