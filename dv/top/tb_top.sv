@@ -1360,6 +1360,7 @@ module tb_top;
 
   `include "tb_top_capacity.svh"
   `include "tb_top_levels.svh"
+  `include "tb_top_put.svh"
 
   // ===========================================================================
   // Main
@@ -1420,6 +1421,12 @@ module tb_top;
       "case_low_ties":    test_case_low_ties();
       "policy_rules":     test_policy_rules();
       "counter_clear":    test_counter_clear();
+      "put_fwdgets_m":    test_put_wait(1, MsgFwdGetS, 0);
+      "put_fwdgetx_m":    test_put_wait(1, MsgFwdGetX, 0);
+      "put_fwdgets_e":    test_put_wait(0, MsgFwdGetS, 0);
+      "put_fwdgetx_e":    test_put_wait(0, MsgFwdGetX, 0);
+      "put_offer_gets_m": test_put_wait(1, MsgFwdGetS, 1);
+      "put_offer_getx_e": test_put_wait(0, MsgFwdGetX, 1);
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
