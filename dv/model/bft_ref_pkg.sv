@@ -529,6 +529,7 @@ package bft_ref_pkg;
     endfunction
 
     function void write(int unsigned addr, logic [31:0] data, core_model state);
+      if (!decoded(addr)) return;
       case (addr)
         RegCtrl:       ctrl        = data & 32'h1;
         RegInitLevel:  init_level  = data & 32'h3F;

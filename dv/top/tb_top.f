@@ -19,4 +19,5 @@ dv/lib/bft_tb_chan.sv
 dv/lib/bft_tb_net.sv
 dv/lib/bft_tb_home.sv
 dv/lib/bft_tb_core.sv
++incdir+dv/top
 dv/top/tb_top.sv

@@ -1335,6 +1335,8 @@ module tb_top;
              own_store_checked);
   endfunction
 
+  `include "tb_top_backoff.svh"
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1382,6 +1384,11 @@ module tb_top;
       "commit_latency":   test_commit_latency();
       "abort_latency":    test_abort_latency();
       "snoop_latency":    test_snoop_latency();
+      "backoff_narrow":   test_backoff("backoff_narrow", 48, 52, 2500);
+      "backoff_reversed": test_backoff("backoff_reversed", 40, 12, 2000);
+      "backoff_wide":     test_backoff("backoff_wide", 3, 400, 4000);
+      "backoff_random":   test_backoff_random();
+      "apb_edges":        test_apb_edges();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
