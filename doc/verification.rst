@@ -379,7 +379,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 38 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 43 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -412,6 +412,18 @@ Test                 Checks
                      fill outstanding
 ``snoop_latency``    first RSP flit of a conflicting forward answered with a Nack within 8
                      cycles in mixed streams
+``backoff_narrow``   the requesters' reads of the write set of core 0 Nacked until its commit,
+                     with ``BACKOFF_MIN`` 48, ``BACKOFF_MAX`` 52 and REQ always ready, and
+                     every GetS retry timed against both bounds
+``backoff_reversed`` the same with ``BACKOFF_MIN`` 40 and ``BACKOFF_MAX`` 12, taken as 40
+``backoff_wide``     the same with ``BACKOFF_MIN`` 3 and ``BACKOFF_MAX`` 400, and at least one
+                     quiet retry later than the 96 cycles that the reset bounds allow
+``backoff_random``   one round of those Nacks, then short random traffic, with the bounds of
+                     ``+backoff_min=16`` and ``+backoff_max=160``
+``apb_edges``        reads and writes at offsets 1 to 3 of every register and at 20 unmapped
+                     or aliased addresses on 4 cores with counters away from zero, each
+                     answered in its first access cycle with an error and zero data, then
+                     every register and counter read back unchanged
 ``layout_smoke``     ``smoke`` at the layout size (``tb_top_layout.f``)
 ``layout_random``    ``random`` at the layout size
 ==================== =========================================================================
@@ -430,6 +442,19 @@ delays on SNP and DAT. The meeting cases of Section 9 of the specification
 and the corner cases of Section 3.4 are run in ``tb_directed`` instead. The
 reference model and the conflict model run in every top-level test, which
 ends with the counters of every subsystem read over APB against them.
+
+Every top-level test also times the retry of each Nacked GetS at the REQ port
+from the acceptance of its Nack on DAT, as Section 6.5 of the specification
+gives it. The retry must leave at least ``BACKOFF_MIN`` cycles after the Nack,
+and, when REQ was ready and the core had no other transfer at any port in
+between, at most the effective ``BACKOFF_MAX`` plus 32 cycles. The bounds are
+taken from the APB writes seen at the port, over the 8 cycles in which the
+Nack can be applied. A retry with a restart raised since its request was sent is not
+timed, because the abort may have cancelled it. Nacked GetX and Upgrade requests are
+not timed, because the ports cannot tell an ownership request, which is not
+retried, from a drain miss. Every test prints these counts, and every APB
+transfer is checked for an answer in its first access cycle and for the error
+and zero data of an address outside the map.
 
 Seed sweeps run outside ``make test`` with ``dv/top/sweep_seeds.py``, so no
 make target measured the sweep figures below. The script gives each seed both

@@ -25,9 +25,9 @@
     low  = '1;
     high = 0;
     foreach (bound_steps[core][i]) begin
-      automatic bound_step_t     step  = bound_steps[core][i];
+      automatic bound_step_t     step    = bound_steps[core][i];
       automatic longint unsigned through = (i + 1 < bound_steps[core].size())
-                                         ? bound_steps[core][i + 1].from - 1 : '1;
+                                           ? bound_steps[core][i + 1].from - 1 : '1;
       if (step.from > last || through < first) continue;
       if (step.minimum < low) low = step.minimum;
       if (step.minimum > high) high = step.minimum;
@@ -49,9 +49,16 @@
     bit              aborted;
   } retry_wait_t;
 
+  // A request sent before a restart may belong to an aborted transaction
+  typedef struct {
+    msg_e            msg;
+    longint unsigned restarts;
+  } retry_request_t;
+
   retry_wait_t     retry_waits[NumCores][line_addr_t];
-  msg_e            retry_open[NumCores][line_addr_t];
+  retry_request_t  retry_open[NumCores][line_addr_t];
   int unsigned     retry_nacks[NumCores][line_addr_t];
+  longint unsigned retry_restarts[NumCores];
 
   int unsigned     retries_timed;
   int unsigned     retries_quiet;
@@ -101,6 +108,7 @@
         retry_waits[core].delete();
         retry_open[core].delete();
         retry_nacks[core].delete();
+        retry_restarts[core] = 0;
         bound_steps[core].delete();
         bound_steps[core].push_back('{0, BackoffMinReset, BackoffMaxReset});
       end
@@ -134,6 +142,7 @@
         end
 
         // Waiting retries see this cycle
+        if (restart_valid[core]) retry_restarts[core]++;
         foreach (retry_waits[core][line]) begin
           if (restart_valid[core]) retry_waits[core][line].aborted = 1;
           if (traffic || !req_ready[core]) retry_waits[core][line].busy = 1;
@@ -141,7 +150,7 @@
 
         // Open requests and their answers
         if (req_fire && req_flit[core].hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) begin
-          retry_open[core][req_line] = req_flit[core].hdr.msg;
+          retry_open[core][req_line] = '{req_flit[core].hdr.msg, retry_restarts[core]};
         end
         if (dat_fire && dat_flit[core].hdr.msg inside {MsgData, MsgGrant}) begin
           if (retry_waits[core].exists(dat_line)) begin
@@ -152,10 +161,11 @@
           retry_nacks[core].delete(dat_line);
         end
         if (dat_fire && dat_flit[core].hdr.msg == MsgNack) begin
-          if (retry_open[core].exists(dat_line) && retry_open[core][dat_line] == MsgGetS) begin
+          if (retry_open[core].exists(dat_line) && retry_open[core][dat_line].msg == MsgGetS) begin
             retry_nacks[core][dat_line] = retry_nacks[core].exists(dat_line)
                                           ? retry_nacks[core][dat_line] + 1 : 1;
-            retry_waits[core][dat_line] = '{cycle, retry_nacks[core][dat_line], 0, 0};
+            retry_waits[core][dat_line] = '{cycle, retry_nacks[core][dat_line], 0,
+                                            retry_open[core][dat_line].restarts != retry_restarts[core]};
           end else begin
             retry_nacks_other++;
           end
@@ -228,11 +238,7 @@
   // Core 0 holds a transaction with W set on a few lines, and the requesters
   // read another word of them in transactions of their own. Core 0 has the
   // lowest ID, so it Nacks every FwdGetS until its commit.
-  task automatic nack_rounds(int unsigned lines, int unsigned hold, int unsigned requesters);
-    int unsigned commits = core_of(0).commits;
-    txn_body_t   body;
-    step_t       step;
-
+  function automatic void hold_write_set(int unsigned lines, int unsigned hold);
     push_cmd(0, CmdBegin);
     for (int n = 0; n < lines; n++) begin
       push_store(0, {backoff_line(n), 3'd0}, word_t'(64'hBAC0_0000 + n), '1, 1'b1);
@@ -240,14 +246,20 @@
     push_wait(0);
     push_idle(0, hold);
     push_cmd(0, CmdCommit);
-    wait_cycles(300);
+  endfunction
 
-    for (int core = 1; core <= requesters; core++) begin
-      step = '{StepRead, {backoff_line(core % lines), 3'd1}, 0, '0};
-      body.delete();
-      body.push_back(step);
-      push_txn(core, add_txn(body));
-    end
+  function automatic void read_write_set(int core, int unsigned lines);
+    txn_body_t body;
+    step_t     step = '{StepRead, {backoff_line(core % lines), 3'd1}, 0, '0};
+    body.push_back(step);
+    push_txn(core, add_txn(body));
+  endfunction
+
+  task automatic nack_rounds(int unsigned lines, int unsigned hold, int unsigned requesters);
+    int unsigned commits = core_of(0).commits;
+    hold_write_set(lines, hold);
+    wait_cycles(300);
+    for (int core = 1; core <= requesters; core++) read_write_set(core, lines);
     wait_idle();
     if (core_of(0).commits != commits + 1) fail("nack rounds: the transaction of core 0 did not commit");
   endtask
@@ -289,8 +301,10 @@
     wait_idle();
   endtask
 
-  // Random traffic with the bounds of +backoff_min and +backoff_max
+  // Random traffic with the bounds of +backoff_min and +backoff_max, behind
+  // one round of Nacked reads of the write set of core 0
   task automatic test_backoff_random();
+    word_t       final_memory[word_addr_t];
     int unsigned minimum;
     int unsigned maximum;
 
@@ -299,8 +313,19 @@
       return;
     end
     set_backoff(minimum, maximum);
-    test_random();
+    hold_write_set(4, 1500);
+    for (int core = 1; core < NumCores; core++) begin
+      push_idle(core, 300);
+      read_write_set(core, 4);
+    end
+    random_traffic(60, 56);
+    wait_idle();
+    void'(check_serializable(final_memory));
+    check_final_memory(final_memory);
     report_retries("backoff_random");
+    if (retries_timed == 0) fail("backoff_random: no retry was timed");
+    for (int core = 0; core < NumCores; core++) check_counters(core);
+    wait_idle();
   endtask
 
   // ===========================================================================
