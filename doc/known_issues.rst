@@ -32,7 +32,7 @@ no failing test yet. Each is a line and a reason.
 - a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx``, with their ``_wins`` lines, count these rounds for a FwdGetS, FwdGetX and Inv (Section 3.7 of the verification plan). Under both simulators every cancelled plain store was sent again once and was carried by the next reader, every cancelled transactional store came with an abort and never reached the home, and no store took more than two requests. The ports do not show the cancel, so the tests read it from the snoop handler through the hierarchy and cannot run on a netlist. The home of these tests never Nacks the new request, and the Interface Specification does not bound the retries of a Nacked one
 - the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
-- some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, the L1 and L2 capacity aborts (allowed but never predicted by the conflict model), ``STATUS`` read while a transaction is active, ``LAST_ABORT`` read after an abort, and non-reset values of ``INIT_LEVEL`` in traffic. The retry delay of a Nacked request is timed at the top level for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only when REQ stayed ready with no other transfer of the core. ``backoff_narrow``, ``backoff_reversed`` and ``backoff_wide`` run it under written bounds with REQ always ready, and ``backoff_random`` runs written bounds in random traffic, where the backpressure on REQ leaves mostly the lower bound checked. ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units
+- some rules of the Interface Specification are run only in unit or directed tests and never at the top level: a level saturating at 63 and the Underflow case, a Nacked ownership request left without retry, a forward meeting a line whose Put waits for its PutAck, the L1 and L2 capacity aborts (allowed but never predicted by the conflict model), ``STATUS`` read while a transaction is active, ``LAST_ABORT`` read after an abort, and non-reset values of ``INIT_LEVEL`` in traffic. The retry delay of a Nacked request is timed at the top level for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only when REQ stayed ready with no other transfer of the core. ``backoff_narrow``, ``backoff_reversed`` and ``backoff_wide`` run it under written bounds with REQ always ready, and ``backoff_random`` runs written bounds in random traffic, where the backpressure on REQ leaves only the lower bound checked. ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. ``dv/top`` does not itself check that a valid and its payload are held until the transfer on REQ, RSP and the restart, which is left to the handshake assertions of the units
 - in a ``random_seed1`` run of a testbench copy that loaded the memory after 100 quiet cycles instead of a commit fence, the store buffer of core 15 waited about 310 cycles with a store to a line it had just lost before it sent its own Upgrade, with nothing at its ports in between. The Interface Specification sets no limit on how long a store may wait, so no test fails, and the cause of the wait was not traced
 - a probe act that changes nothing in the L1 (a Nack or a capacity act) still clears the clean mark of a push in progress in the L1 drain, so the store pushes the line a second time. This costs time only and was found by reading the RTL, with no test
 - the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN, and was found by reading the RTL, with no test
