@@ -1361,6 +1361,7 @@ module tb_top;
   `include "tb_top_capacity.svh"
   `include "tb_top_levels.svh"
   `include "tb_top_put.svh"
+  `include "tb_top_backoff.svh"
 
   // ===========================================================================
   // Main
@@ -1427,6 +1428,11 @@ module tb_top;
       "put_fwdgetx_e":    test_put_wait(0, MsgFwdGetX, 0);
       "put_offer_gets_m": test_put_wait(1, MsgFwdGetS, 1);
       "put_offer_getx_e": test_put_wait(0, MsgFwdGetX, 1);
+      "backoff_narrow":   test_backoff("backoff_narrow", 48, 52, 1500);
+      "backoff_reversed": test_backoff("backoff_reversed", 40, 12, 1200);
+      "backoff_wide":     test_backoff("backoff_wide", 3, 400, 1600);
+      "backoff_random":   test_backoff_random();
+      "apb_edges":        test_apb_edges();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
