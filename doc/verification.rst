@@ -383,7 +383,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 43 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 65 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -498,7 +498,8 @@ or the whole register zero where the model allows an abort not yet shown.
 ``capacity_l1`` also reads it at depth 2, and both capacity tests read it in the
 restart window.
 
-The remaining 17 lines keep a test and seed of a sweep with its simulator's
+``store_forwarding_sim2`` runs ``store_forwarding`` with the simulator's
+seed 2. The remaining 17 lines keep a test and seed of a sweep with its simulator's
 seed (``sim_seed=N``), as described below: ``random_seed12``,
 ``random_seed2_sim2``, ``random_seed4_sim4``, ``random_seed6_sim6``,
 ``randinit_seed12``, ``randinit_seed2_sim2``, ``randinit_seed4_sim4``,
