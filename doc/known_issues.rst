@@ -15,10 +15,11 @@ built".
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision 35565fc (the code of this revision) in its ``.ci/run``, passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision 35565fc (the code of this revision), and every unit's rows run in CI
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act
-- pnr: ``make pnr`` does not pass on the final RTL. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on the final RTL. ``make eq-pnr`` proved the routed netlist of the final RTL equal to its RTL
+- pnr: ``make pnr`` has not passed, and it has not been run on the final RTL, whose L2 fill reservation and kept push mark (revision b448277) came after its last run. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on that RTL. ``make eq-pnr`` proved the routed netlist of revision 5648d7d equal to its RTL, and has not been run on the final RTL
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
 - ``live_push_nack_stream``: a push now keeps its clean mark through a probe act that leaves its line unchanged (Section 9 of the Interface Specification). The test passed under the simulator with 1 push and the COMMIT answered after 42 cycles, and it has not been run under Verilator, so it stays listed until it passes there
 - ``live_compack_waits_putack``: each GetS or GetX that brings a new line into the L2 now pins a free way or reserves a writeback entry before it leaves on REQ (Section 6.5 of the Interface Specification). The test passed under the simulator with the CompAck sent 29 cycles after the load, and it has not been run under Verilator, so it stays listed until it passes there
+- ``zipf_mix_seed17``: in the seed sweep of revision 4ec05c5 this test failed under Verilator, and again when run alone. In cycle 684 core 0 answered an Inv of the fallback lock line from the transactional core 13 (level 30) with a Nack at level 33, where the conflict model allows only level 34. The cause is not yet settled between the design and the model. The same seed passed under the simulator, whose delays differ
 
 2. Weaknesses Found by Analysis
 ===============================
@@ -27,7 +28,7 @@ The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is a certain member only after a Nack of a FwdGetS of it, and until then a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and predicts a capacity abort only where the lines of one set certainly exceed its ways. The Nack-received, retry and stall counters are therefore checked against a range. A Nack or a retry of a transactional GetS counts toward the low bound only once the transaction is seen active after the Nack could have been applied (a transactional load answered ``LdOk`` or the commit), because an abort that the ports show later, or never, may come first. A later request or Nack whose level only an applied Nack of a GetX or Upgrade could have given would narrow the range, and the model does not use it
-- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. ``make synth`` on revision 5648d7d met 2.5 ns by 42.7 ps at full size (the L2 fill queue head through the snoop handler and the L1 pipeline into the forward tag register of the L2 lookup) and 92.1 ps at layout size (an APB event register into its counter), with the clear of ``push_clean_q`` in the L1 drain at 174.4 ps and 338.9 ps. The run before it, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps and 60.1 ps, the run before that by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, and an earlier one by 8.5 ps and 23.7 ps. A path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone). The synthesis is repeatable, because a second run of the layout size on revision 5648d7d wrote the same netlist. The synthesis step of ``make pnr``, which also keeps every register whose power-up value can outlast two reset cycles and writes the stages for the equivalence checker, met the layout size by 139.4 ps on the same revision when run alone on two threads
+- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. ``make synth`` on the RTL of revision b448277, which pins a way or reserves a writeback entry for each L2 fill, met 2.5 ns by 29.9 ps at full size (``core_ld_req_i[7]`` into the forward register ``fwd_q`` of the store buffer) and 95.7 ps at layout size (the L2 update register ``p2_pass_q`` into ``own_sent_q`` of the store buffer). The run before it, on revision 5648d7d, met 2.5 ns by 42.7 ps at full size (the L2 fill queue head through the snoop handler and the L1 pipeline into the forward tag register of the L2 lookup) and 92.1 ps at layout size (an APB event register into its counter), with the clear of ``push_clean_q`` in the L1 drain at 174.4 ps and 338.9 ps. The run before that, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps and 60.1 ps, the one before by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, and an earlier one by 8.5 ps and 23.7 ps. A path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone). The synthesis is repeatable, because a second run of the layout size on revision 5648d7d wrote the same netlist. The synthesis step of ``make pnr``, which also keeps every register whose power-up value can outlast two reset cycles and writes the stages for the equivalence checker, met the layout size by 139.4 ps on the same revision when run alone on two threads
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers three forwards waiting for their line reads and four Invs in 64 arrangements under each policy. In 16 rounds of each policy four or five probe locks of other snoops were held at the look of the conflicting forward, which a block with four locks would have held back, though only one of them was a forward's, because the act of a forward of an M line follows its look by about three cycles, so three forwards still waiting for their reads are not reached. A copy with four locks was not run. The test measured 7 cycles at worst under both simulators (``make test``, Section 3.7 of the verification plan). Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
