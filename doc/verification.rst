@@ -138,9 +138,11 @@ Write set           possible from the acceptance of a transactional store. The d
                     seen at the ports, so a line is certain only after a Nack of a FwdGetS
                     of it, which only W set gives.
 Level               a set of possible levels. A level seen in a REQ or a Nack on RSP keeps
-                    only that level. For 16 cycles after a relayed Nack a REQ may still
-                    show the earlier level, and a REQ may show the level that the decision
-                    on a SNP message not yet answered gives.
+                    only that level. For 16 cycles after a relayed Nack or a Nack on RSP a
+                    REQ or Nack may still show the earlier level, because answers to SNP
+                    messages of two lines can leave in the other order, and a Nack that
+                    shows only that earlier level keeps the current one. A REQ may show
+                    the level that the decision on a SNP message not yet answered gives.
 Stall               from the Nack to the grant of its miss, within the window of Section
                     10.3 of the specification
 Relayed Nack        applied for certain to a GetS of the active transaction, in a cycle

@@ -964,10 +964,13 @@ package bft_conflict_pkg;
                           s.requester_tx, nack_allowed ? $sformatf("Nack at %p", nack_levels)
                                                        : "no Nack"));
         end
-        begin
+        // Decisions on two lines can leave RSP out of their order, so the level
+        // before the last change stays allowed for a while, and a late Nack that
+        // shows only that level leaves the current one alone
+        if (has(levels, level) || !settling_has(level)) begin
           automatic int next[$];
           next.push_back(level);
-          set_levels(next, 0);
+          set_levels(next);
         end
         if (s.msg == MsgFwdGetS && open && !write_sure(line, Never)) begin
           write_shown[line]        = cycle;
