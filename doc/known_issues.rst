@@ -10,7 +10,7 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- sweep: the 20-seed sweep of the top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) has not been completed on one revision. With the RTL of this revision and the testbench of revision 21ae4da it was cut short after 238 runs: seeds 1 to 15, 16 or 17 of each of the ten tests under the simulator, and 1 to 4, 5 or 6 and 11 or 12 under Verilator (Section 3.2 of the verification plan). None failed a check. ``hot_counter_rw`` at seed 11 under Verilator ran into the wall-clock limit of 1,800 s at a load average near 40 and passed in 1,502 s when run again alone. The checks added to ``tb_top`` after revision 21ae4da were not swept
+- sweep: the 20-seed sweep of the ten top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) was completed on revision 4ec05c5, all 400 runs (Section 3.2 of the verification plan). 399 passed, three of them only when run again with a longer wall-clock limit, and ``zipf_mix`` at seed 17 failed under Verilator on a fault of the conflict model, which is fixed and kept as ``zipf_mix_seed17``. The RTL of that revision is older than the final RTL, whose L2 fill reservation and kept push mark came in revision b448277, and its testbench is older than the top-level tests and checks added since, so neither the final RTL nor those tests have been swept
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision 35565fc with an empty HOME it passed on this 8-core machine in 39.8 minutes (2,388 s, 15,496 s of CPU), while a Verilator run of the seed sweep ran beside it for its first 25 minutes, and the load average, which the many threads of each simulator run raise, lay between 29 and 40. Its ``make test`` passed 426 runs and failed the 2 listed runs. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although tests have been added
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision 35565fc (the code of this revision) in its ``.ci/run``, passed with 2,909 of 2,910 lines, 1,219 of 1,223 branches (99.7 %) and 171 of 171 cover bins hit
 - mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision 35565fc (the code of this revision), and every unit's rows run in CI

@@ -798,6 +798,55 @@ and no fixed-seed line was added for it, because ``make test`` gives a run 900
 s. The 20 seeds under both simulators are therefore
 still not completed on one revision.
 
+The 20 seeds were then completed on revision 4ec05c5, whose RTL is that of
+5648d7d, from a copy of that revision. Its testbench holds the checks of
+Section 2.2 named above, but not the tests and checks added after it (the
+capacity, level, case, backoff, waiting-Put and full-size tests, the hold and
+APB checks and the retry timing), and its RTL is older than the fill
+reservation and the kept push mark of revision b448277, so the final RTL has
+not been swept. The command was ``dv/top/sweep_seeds.py`` with the ten default
+tests, one simulator thread for each run (``--threads 1``), three simulator
+runs at a time for seeds 1 to 14 and three more for seeds 15 to 20. The two
+Verilator models were built without coverage in 2,523 s and 2,621 s (1,421 s
+and 1,528 s of CPU), and the Verilator runs went four at a time from seed 1
+and four from seed 11. The load average of the shared machine lay between 11
+and 130. Passing runs took 23 to 824 s under the simulator and 9 to 2,128 s
+under Verilator. Runs of seeds 11 to 20 that the first Verilator process
+started after its seed 10 were stopped at once and are not counted, because
+the second process ran those seeds. Every one of the 400 runs of the next
+table was made.
+
+=================== ===================== ====================== ==========================
+Test                Simulator seeds       Verilator seeds        Failing (seed, simulator)
+=================== ===================== ====================== ==========================
+``random_seed1``    1 to 20               1 to 20                none
+``reset_seed1``     1 to 20               1 to 20                none
+``randinit``        1 to 20               1 to 20                none
+``bank_transfer``   1 to 20               1 to 20                none
+``hot_counter``     1 to 20               1 to 20                none
+``zipf_mix``        1 to 20               1 to 20                (17, Ver.)
+``contention``      1 to 20               1 to 20                none
+``throughput``      1 to 20               1 to 20                none
+``hot_counter_rw``  1 to 20               1 to 20                none
+``layout_random``   1 to 20               1 to 20                none
+=================== ===================== ====================== ==========================
+
+Of the 400 runs, 399 passed. ``hot_counter_rw`` under Verilator ran into the
+wall-clock limit of 1,800 s at seeds 5, 11 and 12, with no error printed, at
+load averages of 110 to 130, and passed when run again alone from the same
+model with a limit of 7,200 s, in 2,128 s, 1,370 s and 1,565 s. These are
+counted as passes of the second run, and no fixed-seed line was added for
+them, because ``make test`` gives a run 900 s. ``zipf_mix`` at seed 17 failed
+under Verilator in cycle 684, and again when run alone. Core 0 answered an Inv
+of the fallback lock line from core 13 with a Nack at level 33, where the
+conflict model allowed only 34. The design was right by Section 8 of the
+specification: core 0 decided that Inv at level 33 and then an Inv of another
+line at a tie of level 33, which raised it to 34, and the two Nacks left RSP in
+the other order, which Section 6.5 allows. The model kept only the level of the
+last Nack on RSP, so its fix keeps the earlier level allowed for 16 cycles
+(Section 2.3). The failing triple is kept as ``zipf_mix_seed17``. The same seed
+passed under the simulator, whose delays differ.
+
 3.2.1 Build sizes
 ~~~~~~~~~~~~~~~~~
 
