@@ -2113,39 +2113,38 @@ Part                            State
 =============================== ====================================================
 Unit tests                      83 tests, every one passing under both
                                 simulators in the ``make test`` of the
-                                ``.ci/run`` of revision 35565fc
+                                ``.ci/run`` of revision f6d3453
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
                                 coherence order of Section 2 in every test
-Directed tests                  93 tests. The 91 of revision 35565fc passed
-                                under both simulators in the same ``make test``
-                                except ``snp_hold_eviction_slot``. The two
-                                ``live_`` tests added after it fail under the
-                                simulator and have not been run under Verilator.
-                                The known issues list all three
-Top-level tests                 ``tb_top`` with 40 tests, the fixed seeds of the
-                                sweeps included, every one passing under both
-                                simulators in the same ``make test``. The
-                                20-seed sweep was cut short (Section 3.2).
-                                The two full-size tests were added after it
-                                and have run under the simulator only
-                                (Section 3.2.1)
+Directed tests                  94 tests, every one passing under both
+                                simulators in the same ``make test`` except
+                                ``snp_hold_eviction_slot``, which the known
+                                issues list
+Top-level tests                 ``tb_top`` with 66 lines, every one passing in
+                                the same ``make test``, the two full-size lines
+                                under the simulator only. ``zipf_mix_seed17``
+                                was added after it and passed under both
+                                simulators. The 20-seed sweep was completed on
+                                revision 4ec05c5 (Section 3.2)
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passed in the
-                                ``.ci/run`` of revision 35565fc, the snoop job
+                                ``.ci/run`` of revision f6d3453, the snoop job
                                 bounded at depth 18
 Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
                                 Two acts due at once are reached only in a
-                                configuration without transactions (Section 7)
+                                configuration without transactions (Section 7).
+                                It does not hold the L2 fill reservation of
+                                revision b448277 and was not run after it
 Mutation runs                   table of 30 rows, all run by ``make mutants`` in
-                                the ``.ci/run`` of revision 35565fc and all
+                                the ``.ci/run`` of revision f6d3453 and all
                                 killed
 Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
                                 on sixteen netlists pass on the layout netlist of
-                                5648d7d (Section 3.8)
+                                the final RTL (revision b448277, Section 3.8)
 Coverage                        ``make coverage`` passes in the ``.ci/run`` of
-                                revision 35565fc with 99.97 % of lines, 99.7 %
+                                revision f6d3453 with 99.9 % of lines, 99.6 %
                                 of branches and every cover bin hit that is
                                 not waived (Section 4)
 =============================== ====================================================
