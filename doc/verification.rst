@@ -1405,6 +1405,11 @@ cycles, no transaction) took 135 s against 27 s on the RTL, and
 runs in ``make gls-top`` alone. The netlist run of ``hot_counter`` peaks at
 about 4.2 GB of memory.
 
+On the final RTL (revision b448277) ``make gls``, ``make gls-x`` and ``make gls-top``
+passed again. The netlist runs took 41 s, 43 s and 701 s on a machine loaded by
+other runs, and the DR-1 and ``xstart`` netlist runs sent each of their 5 fabric
+messages in the cycle of the RTL run.
+
 The ``xstart`` test asserts reset at time 0 and releases it after four
 cycles. At every falling clock edge from the first one, the testbench checks
 that no bit of the handshake outputs, 14 bits of 12 ports, is unknown (``core_ld_ready_o``,
