@@ -971,7 +971,10 @@ Read-set victim and tx end         The L2 marks an L1 victim with R set as a tra
                                    is still the current one, so a victim that reaches the L2 after a commit
                                    or abort tracks nothing.
 L1 capacity abort and its fill     The fill that found all eight ways with W set waits until the abort has
-                                   invalidated them and is then installed without set bits.
+                                   invalidated them and is then installed without set bits. For a store this
+                                   is the fill of its drain miss, which is made only once every older store
+                                   of the core has been written into the L1 or dropped, so the abort point
+                                   can follow the last DAT flit of the transaction by many cycles.
 L2 fill and held PutAcks           A fill whose L2 victim is owned uses the writeback entry reserved by its
                                    request (Section 6.5), and a fill of a request that pinned a way takes
                                    that way. Neither waits while the PutAcks of all 8 writeback entries are
