@@ -1152,6 +1152,7 @@ module tb_directed;
   `include "tb_directed_fill.svh"
   `include "tb_directed_reset.svh"
   `include "tb_directed_liveness.svh"
+  `include "tb_directed_progress.svh"
 
   // ===========================================================================
   // Main

@@ -1380,6 +1380,7 @@
       "fill_drain_rounds_tx":      drain_rounds_test(1'b1);
       "live_push_nack_stream":     live_push_nack_stream();
       "live_compack_waits_putack": live_compack_waits_putack();
+      "progress_fill_behind_drains": progress_fill_behind_drains();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
