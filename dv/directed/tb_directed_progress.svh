@@ -150,3 +150,131 @@
     end
     check_quiet("fill behind drains");
   endtask
+
+  // ===========================================================================
+  // Load miss of port 1 behind a stream of port 0 misses
+  // ===========================================================================
+
+  // Port 0 keeps all 16 L1 miss entries taken by plain load misses, and the
+  // home answers the oldest one every StreamGap cycles. Two plain loads of
+  // port 1 then miss on fresh lines of another bank. Each must reach REQ
+  // before HandoffLimit further misses of port 0 have, which is one turnover
+  // of the miss entries.
+  localparam int unsigned HandoffLimit = 16;
+
+  // Every load ID of the port is kept in use, so the port's queue holds a
+  // miss whenever one of its entries has been answered
+  task automatic stream_port_misses(int port, int first_tag);
+    int tag = first_tag;
+    int busy;
+    int id;
+    while (stream_on) begin
+      busy = 0;
+      for (int i = 0; i < (1 << LoadIdWidth); i++) busy += ld_busy[port][i];
+      if (busy < (1 << LoadIdWidth)) begin
+        line_addr_t line = line_at(tag, tag % 15);
+        scripted[line] = 1'b1;
+        issue_load(port, word_at(line, 0), 1'b0, id);
+        tag += 2;
+      end else begin
+        tick();
+      end
+    end
+  endtask
+
+  function automatic int gets_between(line_addr_t skip_a, line_addr_t skip_b, int since,
+                                      int last_cycle);
+    int count = 0;
+    foreach (req_log[i]) begin
+      if (req_log[i].msg == MsgGetS && req_log[i].cycle >= since && req_log[i].cycle < last_cycle
+          && req_log[i].addr != skip_a && req_log[i].addr != skip_b) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int gets_cycle(line_addr_t line, int since);
+    foreach (req_log[i]) begin
+      if (req_log[i].addr == line && req_log[i].cycle >= since && req_log[i].msg == MsgGetS) begin
+        return req_log[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic progress_port1_behind_port0();
+    line_addr_t lines [2];
+    int         ids [2];
+    int         sent [2];
+    int         accepted;
+    int         ahead;
+    int         waited;
+    word_t      data;
+    ld_status_e status;
+
+    lines[0] = line_at(3001, 5);
+    lines[1] = line_at(3003, 9);
+
+    stream_on          = 1'b1;
+    stream_answered    = 0;
+    stream_last_answer = 0;
+    fork
+      stream_port_misses(0, 2000);
+    join_none
+    tick(100);
+    if (req_outstanding < 16) fail($sformatf("%0d load misses outstanding, expected 16", req_outstanding));
+    fork
+      stream_home();
+    join_none
+
+    accepted = cycle;
+    foreach (lines[k]) begin
+      scripted[lines[k]] = 1'b1;
+      issue_load(1, word_at(lines[k], 1), 1'b0, ids[k]);
+    end
+
+    waited = 0;
+    sent   = '{-1, -1};
+    while ((sent[0] < 0 || sent[1] < 0) && waited < int'(StreamCycles)) begin
+      tick();
+      waited++;
+      foreach (lines[k]) begin
+        if (sent[k] < 0) sent[k] = gets_cycle(lines[k], accepted);
+      end
+    end
+
+    foreach (lines[k]) begin
+      if (sent[k] < 0) begin
+        ahead = gets_between(lines[0], lines[1], accepted, cycle);
+        fail($sformatf("port 1 miss of line 0x%0h not sent in %0d cycles, %0d port 0 misses sent meanwhile, limit %0d",
+                       lines[k], waited, ahead, HandoffLimit));
+      end else begin
+        ahead = gets_between(lines[0], lines[1], accepted, sent[k]);
+        note($sformatf("port 1 miss of line 0x%0h sent %0d cycles after its load, behind %0d port 0 misses",
+                       lines[k], sent[k] - accepted, ahead));
+        if (ahead > int'(HandoffLimit)) begin
+          fail($sformatf("port 1 miss of line 0x%0h sent behind %0d port 0 misses, limit %0d",
+                         lines[k], ahead, HandoffLimit));
+        end
+      end
+    end
+
+    // Stream ends, and the port 1 loads are answered
+    stream_on = 1'b0;
+    foreach (lines[k]) begin
+      wait_load(1, ids[k], data, status);
+      if (status != LdOk || data != word_of(memory_of(lines[k]), 1)) begin
+        fail($sformatf("port 1 load of line 0x%0h: %s 0x%0h", lines[k], status.name(), data));
+      end
+      note($sformatf("port 1 load of line 0x%0h answered %0d cycles after its load, %0d after the last of %0d port 0 answers",
+                     lines[k], ld_cycle[1][ids[k]] - accepted,
+                     ld_cycle[1][ids[k]] - stream_last_answer, stream_answered));
+    end
+    waited = 0;
+    while (loads_busy()) begin
+      tick();
+      if (++waited > 4 * int'(ReqTimeout)) hang("stream loads never answered");
+    end
+    check_quiet("port 1 behind port 0");
+  endtask

@@ -1381,6 +1381,7 @@
       "live_push_nack_stream":     live_push_nack_stream();
       "live_compack_waits_putack": live_compack_waits_putack();
       "progress_fill_behind_drains": progress_fill_behind_drains();
+      "progress_port1_behind_port0": progress_port1_behind_port0();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
