@@ -17,6 +17,7 @@ built".
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The models hold neither the pinned way nor the writeback reservation of an L2 fill (revision b448277), and ``make model`` was not run after that change
 - pnr: ``make pnr`` has not passed. On the final RTL (revision b448277), with the settings of the run on revision 5648d7d below, the router left 1,573 violations, most of them spacing faults and shorts on M4 at pins hemmed in by the RAM macros and the supply wires, and the extraction of the final step stopped at 228 faults of the layout, so no slack was read. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on that RTL. ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of the final RTL equal to their RTL
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
+- ``progress_fill_behind_drains``: an L1 fill writes its beats only in a cycle without a drain write, because the drain has the bank write ports, so plain stores that hit a line held in M, accepted one per cycle, keep a fill with both beats in the L1 from installing for as long as they come. Every later fill then waits in the L2 fill queue, and once that queue is full no L1 miss passes the L2 pipeline. In the test a transactional load was Nacked and its retry answered with Data behind the Data of a plain load miss while such a stream ran. ``STATUS`` still showed the transaction stalled 43 cycles after the last DAT flit of the granted miss, where Section 10.3 of the Interface Specification ends the stall within 32 cycles, and the stall and both loads lasted the whole 600 cycles of the stream (the test run alone under the simulator, listed for ``make test``). Without the stream both loads were answered within 15 cycles of that flit. Holding off new drains while a fill has both beats and waits to write would bound the wait at three cycles
 
 2. Weaknesses Found by Analysis
 ===============================
@@ -38,3 +39,4 @@ no failing test yet. Each is a line and a reason.
 - the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN. Such a load is answered ``LdAborted`` at its first pass, because its epoch is no longer current, and counts as R only in the one or two cycles of that pass, so each one can cost at most one Nack or abort and cannot hold up progress. It was found by reading the RTL, with no test
 - the unit splits were proved equal to the units before them on a split revision that is not in the history of this repository (Section 6.1 of the verification plan). The commit that holds them also holds the change to snoops of held lines, so ``make eq-unit`` and ``make eq-split`` cannot repeat those proofs from a revision here: ``make eq-unit`` of ``bft_l1_mshr`` against 092c0c7 on the present RTL stopped with a port of another width (``l2_l1_fill_i``) and gave no proof
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
+- the snoop handler picks an update pass only in a cycle without a lookup, and among update passes the lowest entry first. A home that sends SNP messages answered without a change (an Inv of a read-set line answered Nack) at exactly one every two cycles fills every snoop pass of the L2 pipeline while fewer than 8 entries are in use, so SNP is never held, and an entry above the others that waits for its update can be passed over for as long as the stream lasts. Its L2 lock then holds back the L2 requests and fills of its line, although its answer has left. A faster stream fills the 8 entries and holds SNP, which lets the updates drain, and a slower one leaves free passes. It was found by reading the RTL and has no test. Picking the oldest waiting update would bound it at 8 passes
