@@ -574,19 +574,23 @@
   // Nacked ownership request
   // ===========================================================================
 
-  // Core 12 stores to line P, which core 10 has read, and then to line Q,
-  // which core 9 has read with L_init 0. Core 9 Nacks a request of Q without
-  // a level at level 0, and the requester rules would abort core 12 for it
-  // (Underflow without a level, NackOrder with one), so a core 12 that runs
-  // on shows an ownership request. The store of Q is taken to drain after the
-  // store of P, although the Interface Specification orders only the
-  // visibility of stores, so no request of Q may leave until P is granted.
+  // Core 12 stores to line Q, which core 9 has read with L_init 0, and then to
+  // line P, which core 10 has read. Core 9 Nacks the first request of Q at
+  // level 0, and the requester rules would abort core 12 for it (Underflow
+  // without a level, NackOrder at 31), so a core 12 that runs on shows an
+  // ownership request. Transactional stores may drain in either order, so the
+  // home holds every DAT flit to core 12 until core 9 has committed, and any
+  // later request of Q is granted. The drain of Q then asks once, before a
+  // retry could leave, and any further request of Q is a retry.
   task automatic test_ownership_nack();
-    string           name = "ownership_nack";
-    line_addr_t      p    = pool_line(4);
-    line_addr_t      q    = pool_line(5);
+    localparam int unsigned Backoff = 200;
+    string           name    = "ownership_nack";
+    line_addr_t      p       = pool_line(4);
+    line_addr_t      q       = pool_line(5);
     longint unsigned nacked;
+    longint unsigned drained = Never;
     longint unsigned granted = Never;
+    longint unsigned asked   = Never;
     longint unsigned first_p;
     int              p_nacks;
     int              low;
@@ -596,6 +600,8 @@
     edge_clear();
     edge_watch = 1;
     push_apb_write(9, RegInitLevel, word_t'(0));
+    push_apb_write(12, RegBackoffMin, word_t'(Backoff));
+    push_apb_write(12, RegBackoffMax, word_t'(Backoff));
     wait_idle();
 
     push_cmd(10, CmdBegin);
@@ -606,21 +612,42 @@
     push_wait(9);
     wait_idle();
 
+    // Nacks to core 12 wait in the home while core 9 reads Q
+    force u_net.gen_core[12].u_dat.in_ready_o = 1'b0;
     push_cmd(12, CmdBegin);
-    push_store(12, {p, 3'd0}, 64'h12A0, '1, 1'b1);
     push_store(12, {q, 3'd0}, 64'h12A1, '1, 1'b1);
+    push_store(12, {p, 3'd0}, 64'h12A0, '1, 1'b1);
     push_wait(12);
+    edge_wait_answer(name, 9, 12, q);
+    wait_cycles(100);
+    edge_expect_nacks(name, 9, 12, q, 0);
+    if (edge_count_requests(12, q, 0, cycle) != 1) begin
+      fail($sformatf("%s: core 12 sent %0d requests of %h while the Nack of the first was held, expected one",
+                     name, edge_count_requests(12, q, 0, cycle), q));
+    end
+    push_cmd(9, CmdCommit);
+    edge_wait_commits(name, 9, 1);
+    release u_net.gen_core[12].u_dat.in_ready_o;
+
+    // One request of Q without a level, Nacked at level 0 and not applied, then the drain of Q
     edge_wait_dat(name, 12, q, MsgNack);
     nacked = edge_first_nack(12, q);
-    edge_wait_count(name, 12, p, MsgNack, 3);
-    wait_cycles(regs_of(12).backoff_max + 32 + 100);
-
-    // One request of Q, without a level, Nacked at level 0 and not applied
-    edge_expect_nacks(name, 9, 12, q, 0);
-    edge_expect_requests(name, 12, q, 0, cycle, -1);
-    if (edge_count_requests(12, q, 0, cycle) != 1) begin
-      fail($sformatf("%s: core 12 sent %0d requests of %h before %h was granted, expected one",
-                     name, edge_count_requests(12, q, 0, cycle), q, p));
+    edge_wait_grant(name, 12, q, drained);
+    edge_wait_count(name, 12, p, MsgNack, 2);
+    while (cycle < nacked + Backoff + 32 + 100) @(posedge clk);
+    edge_expect_requests(name, 12, q, 0, nacked, -1);
+    foreach (edge_requests[12][i]) begin
+      if (edge_requests[12][i].line == q && edge_requests[12][i].offered > nacked) begin
+        asked = edge_requests[12][i].offered;
+        break;
+      end
+    end
+    if (asked == Never || asked > drained) begin
+      fail($sformatf("%s: core 12 offered no request of %h between its Nack at %0d and its grant at %0d",
+                     name, q, nacked, drained));
+    end else if (asked >= nacked + Backoff) begin
+      fail($sformatf("%s: the drain of %h asked %0d cycles after the Nack, no earlier than a retry, so the two are not told apart",
+                     name, q, asked - nacked));
     end
     foreach (edge_requests[12][i]) begin
       if (edge_requests[12][i].line == q && (!edge_requests[12][i].tx
@@ -632,22 +659,15 @@
     edge_expect_no_restart(name, 12);
     edge_expect_nacks(name, 10, 12, p, 32);
 
-    // Core 9 ends first, so the drain of Q meets no conflict
-    push_cmd(9, CmdCommit);
-    edge_wait_commits(name, 9, 1);
     push_cmd(10, CmdCommit);
     edge_wait_grant(name, 12, p, granted);
-    if (edge_count_requests(12, q, nacked + 1, granted) != 0) begin
-      fail($sformatf("%s: core 12 sent %h again between its Nack at %0d and the grant of %h at %0d",
-                     name, q, nacked, p, granted));
-    end
     push_cmd(12, CmdCommit);
     wait_idle();
 
-    // The drain of Q asks once, and only the Nacks of P can be counted
-    if (edge_count_requests(12, q, granted + 1, Never) != 1) begin
-      fail($sformatf("%s: core 12 sent %0d requests of %h after the grant of %h, expected one",
-                     name, edge_count_requests(12, q, granted + 1, Never), q, p));
+    // No retry of Q at any time, and only the Nacks of P can be counted
+    if (edge_count_requests(12, q, nacked + 1, Never) != 1) begin
+      fail($sformatf("%s: core 12 sent %0d requests of %h after its Nack at %0d, expected the one of its drain",
+                     name, edge_count_requests(12, q, nacked + 1, Never), q, nacked));
     end
     edge_expect_no_restart(name, 12);
     edge_expect_commits(name, 12, 1);
@@ -673,8 +693,8 @@
                      name, value, p_nacks, p, q, low, high));
     end
     edge_watch = 0;
-    $display("RESULT %s: request of %h Nacked at %0d, %h granted at %0d after %0d Nacks, NACKS_RECEIVED %0d",
-             name, q, nacked, p, granted, p_nacks, value);
+    $display("RESULT %s: request of %h Nacked at %0d, its drain asked %0d cycles later and was granted at %0d, %h granted at %0d after %0d Nacks, NACKS_RECEIVED %0d",
+             name, q, nacked, asked - nacked, drained, p, granted, p_nacks, value);
   endtask
 
   // ===========================================================================
