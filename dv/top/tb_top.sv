@@ -1434,9 +1434,9 @@ module tb_top;
       "backoff_wide":     test_backoff("backoff_wide", 3, 400, 1600);
       "backoff_random":   test_backoff_random();
       "apb_edges":        test_apb_edges();
-      "capacity_l2_predicted": test_capacity_l2_predicted();
-      "capacity_l1_traffic":   test_capacity_l1_traffic();
-      "put_several":           test_put_several();
+      "capacity_l2_sure": test_capacity_l2_sure();
+      "capacity_l1_busy": test_capacity_l1_busy();
+      "put_several":      test_put_several();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 

@@ -22,7 +22,7 @@
     end
   endtask
 
-  // REQ and DAT transfers of the traffic cores from the start of an abort to its restart
+  // REQ and DAT transfers of the traffic cores from the aborting BEGIN to the restart
   bit                  wide_traffic_window;
   logic [NumCores-1:0] wide_traffic_cores;
   int                  wide_traffic_core;
@@ -59,8 +59,8 @@
   // Every transactional load is answered before the last store is offered, so
   // the model holds twelve certain read-set lines and five write-set lines of
   // one L2 set when the seventeenth line arrives
-  task automatic test_capacity_l2_predicted();
-    string              name    = "capacity_l2_predicted";
+  task automatic test_capacity_l2_sure();
+    string              name    = "capacity_l2_sure";
     localparam int      Core    = 0;
     localparam int      Reader  = 1;
     localparam int      Set     = 6;
@@ -130,8 +130,8 @@
   // L1 capacity abort beside plain traffic
   // ===========================================================================
 
-  task automatic test_capacity_l1_traffic();
-    string              name   = "capacity_l1_traffic";
+  task automatic test_capacity_l1_busy();
+    string              name   = "capacity_l1_busy";
     localparam int      Core   = 0;
     localparam int      Reader = 1;
     localparam int      Set    = 3;
@@ -189,7 +189,7 @@
     expect_last_abort(Core, CauseL1Capacity, name);
     read_abort_registers(Core, CauseL1Capacity);
     wide_expect_prediction(Core, predicted, taken, name);
-    $display("RESULT %s: %0d REQ and DAT flits of cores %0d, %0d and %0d from the start of the abort to its restart",
+    $display("RESULT %s: %0d REQ and DAT flits of cores %0d, %0d and %0d between the aborted BEGIN and its restart",
              name, wide_traffic_flits, traffic[0], traffic[1], traffic[2]);
     if (wide_traffic_flits == 0) fail($sformatf("%s: no traffic of the other cores met the abort", name));
 
