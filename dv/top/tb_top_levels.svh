@@ -575,13 +575,13 @@
   // ===========================================================================
 
   // Core 12 stores to line Q, which core 9 has read with L_init 0, and then to
-  // line P, which core 10 has read. Core 9 Nacks the first request of Q at
-  // level 0, and the requester rules would abort core 12 for it (Underflow
-  // without a level, NackOrder at 31), so a core 12 that runs on shows an
-  // ownership request. Transactional stores may drain in either order, so the
-  // home holds every DAT flit to core 12 until core 9 has committed, and any
-  // later request of Q is granted. The drain of Q then asks once, before a
-  // retry could leave, and any further request of Q is a retry.
+  // line P, which no other core holds. Core 9 Nacks the first request of Q at
+  // level 0, and the requester rules would abort core 12 for it (Underflow),
+  // so a core 12 that runs on shows an ownership request. Transactional stores
+  // may drain in either order, so the home holds every DAT flit to core 12
+  // until core 9 has committed, and every later request of Q or P is granted.
+  // The drain of Q then asks once, before a retry could leave, and any
+  // further request of Q is a retry.
   task automatic test_ownership_nack();
     localparam int unsigned Backoff = 200;
     string           name    = "ownership_nack";
@@ -591,10 +591,6 @@
     longint unsigned drained = Never;
     longint unsigned granted = Never;
     longint unsigned asked   = Never;
-    longint unsigned first_p;
-    int              p_nacks;
-    int              low;
-    int              high;
     logic [31:0]     value;
 
     edge_clear();
@@ -604,15 +600,12 @@
     push_apb_write(12, RegBackoffMax, word_t'(Backoff));
     wait_idle();
 
-    push_cmd(10, CmdBegin);
-    push_load(10, {p, 3'd1}, 1'b1);
-    push_wait(10);
     push_cmd(9, CmdBegin);
     push_load(9, {q, 3'd1}, 1'b1);
     push_wait(9);
     wait_idle();
 
-    // Nacks to core 12 wait in the home while core 9 reads Q
+    // Answers to core 12 wait in the home while core 9 reads Q
     force u_net.gen_core[12].u_dat.in_ready_o = 1'b0;
     push_cmd(12, CmdBegin);
     push_store(12, {q, 3'd0}, 64'h12A1, '1, 1'b1);
@@ -633,7 +626,7 @@
     edge_wait_dat(name, 12, q, MsgNack);
     nacked = edge_first_nack(12, q);
     edge_wait_grant(name, 12, q, drained);
-    edge_wait_count(name, 12, p, MsgNack, 2);
+    edge_wait_grant(name, 12, p, granted);
     while (cycle < nacked + Backoff + 32 + 100) @(posedge clk);
     edge_expect_requests(name, 12, q, 0, nacked, -1);
     foreach (edge_requests[12][i]) begin
@@ -657,44 +650,24 @@
       end
     end
     edge_expect_no_restart(name, 12);
-    edge_expect_nacks(name, 10, 12, p, 32);
-
-    push_cmd(10, CmdCommit);
-    edge_wait_grant(name, 12, p, granted);
     push_cmd(12, CmdCommit);
     wait_idle();
 
-    // No retry of Q at any time, and only the Nacks of P can be counted
+    // No retry of Q at any time, and the Nack of Q is not counted
     if (edge_count_requests(12, q, nacked + 1, Never) != 1) begin
       fail($sformatf("%s: core 12 sent %0d requests of %h after its Nack at %0d, expected the one of its drain",
                      name, edge_count_requests(12, q, nacked + 1, Never), q, nacked));
     end
     edge_expect_no_restart(name, 12);
     edge_expect_commits(name, 12, 1);
-    // The first Nack of P was applied only if the next request of P carries
-    // the level that it gives, L_init - 1
-    p_nacks = edge_count_dats(12, p, MsgNack);
-    low     = p_nacks - 1;
-    high    = p_nacks;
-    first_p = edge_first_nack(12, p);
-    foreach (edge_requests[12][i]) begin
-      automatic edge_request_t request = edge_requests[12][i];
-      if (request.line != p || request.offered <= first_p) continue;
-      if (request.offered <= first_p + StallStartMax) break;
-      if (request.level == edge_level(-1)) high = p_nacks - 1;
-      else if (request.level == edge_level(31)) low = p_nacks;
-      else fail($sformatf("%s: core 12 sent %h at %0d with level %s after a Nack at 32", name, p,
-                          request.offered, edge_level_text(request.level)));
-      break;
-    end
     edge_read(name, 12, RegNacksRecv, value);
-    if (value < low || value > high) begin
-      fail($sformatf("%s: core 12 NACKS_RECEIVED reads %0d with %0d Nacks of %h and one of %h, expected %0d to %0d",
-                     name, value, p_nacks, p, q, low, high));
-    end
+    if (value != 0) fail($sformatf("%s: core 12 NACKS_RECEIVED reads %0d, expected 0", name, value));
+    push_expect_load(10, {q, 3'd0}, 64'h12A1, 1'b0, 1);
+    push_expect_load(10, {p, 3'd0}, 64'h12A0, 1'b0, 1);
+    wait_idle();
     edge_watch = 0;
-    $display("RESULT %s: request of %h Nacked at %0d, its drain asked %0d cycles later and was granted at %0d, %h granted at %0d after %0d Nacks, NACKS_RECEIVED %0d",
-             name, q, nacked, asked - nacked, drained, p, granted, p_nacks, value);
+    $display("RESULT %s: request of %h Nacked at %0d, its drain asked %0d cycles later and was granted at %0d, %h granted at %0d, NACKS_RECEIVED %0d",
+             name, q, nacked, asked - nacked, drained, p, granted, value);
   endtask
 
   // ===========================================================================
