@@ -385,7 +385,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 65 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 69 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -429,10 +429,13 @@ Test                 Checks
                      the Nack levels, one request without a level and no retry, the restart
                      cause, ``LAST_ABORT``, ``ABORTS_5`` and a commit after the abort
 ``ownership_nack``   a transactional store whose ownership request is Nacked at level 0,
-                     which the requester rules would turn into an abort, behind an older
-                     store whose drain miss is Nacked. Checks that the core does not abort,
-                     sends no second request of the line before the older store is granted
-                     and one after it, and ``NACKS_RECEIVED`` without that Nack
+                     which the requester rules would turn into an abort, and a younger store
+                     to a line no other core holds. The home holds every DAT flit to the
+                     core until the Nacker has committed, so the stores may drain in either
+                     order. Checks that the core does not abort, that the drain of the line
+                     asks once, within ``BACKOFF_MIN`` (200) of the Nack and so before any
+                     retry, and is granted, that no other request of the line follows, the
+                     commit, and ``NACKS_RECEIVED`` at 0
 ``random_levels``    a short random test on eight lines, half of its operations
                      transactions, with ``INIT_LEVEL`` at 1 on every core (``+init_level=1``)
 ``put_fwdgets_m``    core 2 writes 16 lines of one L2 set and a 17th load evicts one with a
@@ -472,6 +475,24 @@ Test                 Checks
                      of sixteen lines of one L2 set that commit, then those loads and a
                      transactional store to a seventeenth line of the set. Its third
                      transaction has no access.
+``capacity_l2_sure`` transactional loads of twelve lines of one L2 set, each answered
+                     ``LdOk``, then stores to four more lines and a seventeenth, so the
+                     conflict model must predict the ``CauseL2Capacity`` abort. Checks that
+                     prediction and the rest as ``capacity_l2``, then a commit of the sixteen
+                     lines after the restart and the final memory
+``capacity_l1_busy`` ``capacity_l1`` on core 0 while cores 3 to 5 run plain loads and stores
+                     of 16 pool lines, with the prediction of the conflict model, at least
+                     one REQ or DAT flit of those cores between the aborted BEGIN and its
+                     restart, a commit after the restart of eight lines of the set (one of
+                     them the ninth) and two reads of another set, and the final memory
+``put_several``      core 2 writes 16 lines of one L2 set, begins a transaction on three of
+                     its lines in other sets and loads three more lines of the set, whose
+                     fills the home holds on DAT until all three GetS have left. The three
+                     Puts are held as in ``put_fwdgets_m``. A FwdGetS from core 6 and then
+                     an Inv from core 11, a FwdGetX from core 7 and a FwdGetS from core 8
+                     must each be answered from the buffered line before its PutAck, and the
+                     transaction must commit while the Puts wait. Then a single Put of each
+                     line, its PutAck, the lines loaded on two cores, and the final memory
 ``status_fields``    ``STATUS`` of core 2, at the initial level after it Nacks a FwdGetS, and of
                      core 3, one level below and stalled by those Nacks, before and after the
                      commits of both
@@ -492,12 +513,12 @@ Test                 Checks
                      one L1 set beside the victims of one L2 set (Section 3.2.1)
 ==================== =========================================================================
 
-In ``capacity_l1``, ``capacity_l2`` and ``status_fields`` every ``STATUS``
+In the four capacity tests and ``status_fields`` every ``STATUS``
 read is checked field by field. With no transaction active it must be zero.
 Otherwise the active bit and the depth must match the command responses, and
 the level and the stalled bit must be among those the conflict model allows,
 or the whole register zero where the model allows an abort not yet shown.
-``capacity_l1`` also reads it at depth 2, and both capacity tests read it in the
+``capacity_l1`` also reads it at depth 2, and the capacity tests read it in the
 restart window.
 
 ``store_forwarding_sim2`` runs ``store_forwarding`` with the simulator's
