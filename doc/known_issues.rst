@@ -32,7 +32,7 @@ no failing test yet. Each is a line and a reason.
 - a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx``, with their ``_wins`` lines, count these rounds for a FwdGetS, FwdGetX and Inv (Section 3.7 of the verification plan). Under both simulators every cancelled plain store was sent again once and was carried by the next reader, every cancelled transactional store came with an abort and never reached the home, and no store took more than two requests. The ports do not show the cancel, so the tests read it from the snoop handler through the hierarchy and cannot run on a netlist. The home of these tests never Nacks the new request, and the Interface Specification does not bound the retries of a Nacked one
 - the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
-- the rules that were once run only below the top level now have top-level tests, each narrow. ``capacity_l1``, ``capacity_l2`` and ``capacity_l2_sure`` run one capacity abort each on one core with no other traffic, and ``capacity_l1_busy`` runs the L1 one beside plain traffic of three other cores, followed by a transaction within the ways that commits. The conflict model predicts one abort in each test except ``capacity_l2``, whose last store can be accepted before its loads are answered, and ``capacity_l2_sure`` and ``capacity_l1_busy`` require the prediction. No capacity abort is run beside transactions of other cores or snoops of its own lines. ``status_fields``, ``level_saturate`` and the capacity tests read ``STATUS`` inside transactions, and ``level_underflow`` and the capacity tests read ``LAST_ABORT`` after an abort. ``level_saturate`` runs one receiver saturating at 63 and one rising from 62 to 63, ``level_underflow`` each Underflow row once, and ``random_levels`` one short random test with ``INIT_LEVEL`` at 1. ``ownership_nack`` runs one Nacked ownership request, beside a store to a line no other core holds, and no Nack of a drain miss. The home holds that Nack until the Nacker has committed, so its checks hold in either drain order of the two stores. Its check that the request is not retried needs the drain of the line to ask within ``BACKOFF_MIN`` of the Nack, and fails otherwise, and an ownership request sent again sooner than that, after which the drain finds the line owned, would not be told apart from the drain's own request. The retry delay of a Nacked request is timed for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only while REQ stayed ready with no other transfer of the core (``backoff_narrow``, ``backoff_reversed``, ``backoff_wide``, and ``backoff_random`` with the lower bound only). ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. The six ``put_`` tests run a forward meeting a waiting Put on one evicted line of core 2 with no transaction on that core. ``put_several`` holds three Puts of one L2 set at the home at once, meets them with two FwdGetS, a FwdGetX and an Inv from four other cores, and runs a transaction of core 2 on lines of other sets that commits before the Puts are served. Its three GetS leave together only because the home holds their fills on DAT until all have left, and several Puts are never held at the REQ port as the ``put_offer_`` tests hold one. The resolution cases with exact levels run in ``case_levels``, ``case_ties`` and ``case_low_ties`` only in short chains of a few cores, and counter saturation is not reached. ``dv/top`` now checks in every test that a valid and its payload are held until the transfer on every valid/ready channel, and that APB answers without wait states after initialization. The full size runs only ``full_smoke`` and ``full_random``, under the simulator only
+- the rules that were once run only below the top level now have top-level tests, each narrow. ``capacity_l1``, ``capacity_l2`` and ``capacity_l2_sure`` run one capacity abort each on one core with no other traffic, and ``capacity_l1_busy`` runs the L1 one beside plain traffic of three other cores, followed by a transaction within the ways that commits. The conflict model predicts the abort in ``capacity_l1``, ``capacity_l2_sure`` and ``capacity_l1_busy``, and the last two require it, but not in ``capacity_l2``, whose last store can be accepted before its loads are answered. No capacity abort is run beside transactions of other cores or snoops of its own lines. ``status_fields``, ``level_saturate`` and the capacity tests read ``STATUS`` inside transactions, and ``level_underflow`` and the capacity tests read ``LAST_ABORT`` after an abort. ``level_saturate`` runs one receiver saturating at 63 and one rising from 62 to 63, ``level_underflow`` each Underflow row once, and ``random_levels`` one short random test with ``INIT_LEVEL`` at 1. ``ownership_nack`` runs one Nacked ownership request, beside a store to a line no other core holds, and no Nack of a drain miss. The home holds that Nack until the Nacker has committed, so its checks hold in either drain order of the two stores. Its check that the request is not retried needs the drain of the line to ask within ``BACKOFF_MIN`` of the Nack, and fails otherwise, and an ownership request sent again sooner than that, after which the drain finds the line owned, would not be told apart from the drain's own request. The retry delay of a Nacked request is timed for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only while REQ stayed ready with no other transfer of the core (``backoff_narrow``, ``backoff_reversed``, ``backoff_wide``, and ``backoff_random`` with the lower bound only). ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. The six ``put_`` tests run a forward meeting a waiting Put on one evicted line of core 2 with no transaction on that core. ``put_several`` holds three Puts of one L2 set at the home at once, meets them with two FwdGetS, a FwdGetX and an Inv from four other cores, and runs a transaction of core 2 on lines of other sets that commits before the Puts are served. The home holds the fills of its three GetS on DAT until all three have left, because it holds every later REQ message of core 2 behind the first Put, and several Puts are never held at the REQ port as the ``put_offer_`` tests hold one. The resolution cases with exact levels run in ``case_levels``, ``case_ties`` and ``case_low_ties`` only in short chains of a few cores, and counter saturation is not reached. ``dv/top`` now checks in every test that a valid and its payload are held until the transfer on every valid/ready channel, and that APB answers without wait states after initialization. The full size runs only ``full_smoke`` and ``full_random``, under the simulator only
 - in ``capacity_l1`` the abort point of the L1 capacity abort, which the reads of ``ABORTS_3`` place within three cycles, came about 130 cycles after the last DAT flit of the aborted transaction, and the same gap was seen in a run whose COMMIT was waiting. The Interface Specification bounds the restart only from the abort point and lets a store wait for any time, so no test fails, and the cause of the wait was not traced
 - a drain miss waits for a free L1 miss entry, and load misses take a freed entry first, because the drain is the last of the three hand-offs to the L1 miss entries and comes back only once in the seven cycles of its retry loop, while a refused load is offered again within a few cycles. In a ``random_seed1`` run under the simulator of a testbench copy that loaded the memory after 100 quiet cycles in place of the commit fence, a plain store of core 15 to a line held only in its L2 waited 405 cycles from the head of its store buffer to its Upgrade. For 175 of them its drain was refused with all 16 entries taken by load misses, a reader's FwdGetS took the line meanwhile, and its request then took 97 cycles from the entry to the L2 miss entry, a part that was not traced further. ``l1_drain_behind_loads``, run alone under the simulator, keeps all 16 entries taken by load misses answered one in 6 cycles and saw the Upgrade 746 cycles after the line was lost, with 96 load answers between, so the wait ended while the loads went on. Nothing bounds it other than a freed entry meeting the drain, and the Interface Specification sets no limit on how long a store may wait, so no test fails
 - the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN. Such a load is answered ``LdAborted`` at its first pass, because its epoch is no longer current, and counts as R only in the one or two cycles of that pass, so each one can cost at most one Nack or abort and cannot hold up progress. It was found by reading the RTL, with no test
