@@ -111,9 +111,9 @@ module bft_snoop
   logic                                       beat_next_q;
   logic [SnpDataSlots-1:0]                    slot_busy_q;
   beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q;
+  beat_t [BeatsPerLine-1:0]                   evict_data_q;
   snp_slot_t                                  new_slot_idx;
   snp_idx_t                                   beat_idx_q;
-  logic                                       accept;
   logic                                       snp_take;
   logic [SnpEntries-1:0]                      new_entry;
   snp_req_t                                   new_req;
@@ -178,7 +178,6 @@ module bft_snoop
     .act_fire              (act_fire),
     .act_q                 (act_q),
     .send                  (send),
-    .accept                (accept),
     .snp_take              (snp_take),
     .new_entry             (new_entry),
     .new_req               (new_req),
@@ -236,6 +235,7 @@ module bft_snoop
     .fill_wait_q          (fill_wait_q),
     .l2_q                 (l2_q),
     .slot_data_q          (slot_data_q),
+    .evict_data_q         (evict_data_q),
     .busy_line            (busy_line),
     .lookup_fire          (lookup_fire),
     .update_fire          (update_fire),
@@ -305,7 +305,6 @@ module bft_snoop
   bft_snoop_slot u_slot (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
-    .accept               (accept),
     .snp_take             (snp_take),
     .new_req              (new_req),
     .finish               (finish),
@@ -315,6 +314,7 @@ module bft_snoop
     .new_slot_idx         (new_slot_idx),
     .slot_busy_q          (slot_busy_q),
     .slot_data_q          (slot_data_q),
+    .evict_data_q         (evict_data_q),
     .beat_idx_q           (beat_idx_q),
     .l2p_snp_look_valid_i (l2p_snp_look_valid_i),
     .l2p_snp_look_i       (l2p_snp_look_i),

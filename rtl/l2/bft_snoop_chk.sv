@@ -29,9 +29,13 @@ module bft_snoop_chk
   input logic                        snp_l2m_compack_ready_o,
   input busy_mark_t [BusyLines-1:0]  l2p_snp_busy_i,
   input line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
+  input logic                        l2p_snp_evict_valid_i,
+  input logic                        snp_l2p_evict_ready_o,
 
   input logic                        l2p_snp_pass_ready_i,
   input logic [SnpEntries-1:0]       valid_q,
+  input snp_req_t [SnpEntries-1:0]   req_q,
+  input logic [SnpDataSlots-1:0]     slot_busy_q,
   input logic [SnpEntries-1:0]       proceed,
   input logic [SnpEntries-1:0]       act_sent_q,
   input logic [SnpEntries-1:0]       locked_q,
@@ -121,6 +125,45 @@ module bft_snoop_chk
   snp_accept_only_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fab_snp_valid_i && snp_fab_ready_o
     |-> fab_snp_i.hdr.msg inside {MsgFwdGetS, MsgFwdGetX, MsgInv});
+
+  // ===========================================================================
+  // SNP hold and answer slots
+  // ===========================================================================
+
+  logic [SnpEntries-1:0] forward_held;
+  logic [SnpEntries-1:0] evict_held;
+  logic                  slot_shared;
+  logic                  slot_not_busy;
+
+  always_comb begin
+    slot_shared   = 1'b0;
+    slot_not_busy = 1'b0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      forward_held[entry] = valid_q[entry] && (req_q[entry].kind inside {KindFwdGetS, KindFwdGetX});
+      evict_held[entry]   = valid_q[entry] && (req_q[entry].kind == KindEvict);
+      slot_not_busy      |= forward_held[entry] && !slot_busy_q[req_q[entry].slot];
+    end
+    for (int first = 0; first < SnpEntries; first++) begin
+      for (int second = first + 1; second < SnpEntries; second++) begin
+        slot_shared |= forward_held[first] && forward_held[second]
+                    && (req_q[first].slot == req_q[second].slot);
+      end
+    end
+  end
+
+  // After initialization SNP is held only for a full entry table, for four
+  // forwards in the answer slots, or in the cycle an L2 eviction enters
+  snp_hold_allowed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_done_i && !snp_fab_ready_o
+    |-> (valid_q == '1) || ($countones(forward_held) >= SnpDataSlots)
+        || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o));
+
+  // Every busy slot belongs to exactly one forward
+  slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ($countones(slot_busy_q) == $countones(forward_held)) && !slot_shared && !slot_not_busy);
+
+  one_eviction_buffer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $countones(evict_held) <= 1);
 
   // ===========================================================================
   // Probes and line locks

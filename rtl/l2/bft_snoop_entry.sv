@@ -64,7 +64,6 @@ module bft_snoop_entry
   input  logic [SnpEntries-1:0]                 send,
 
   // Allocation
-  output logic                                  accept,
   output logic                                  snp_take,
   output logic [SnpEntries-1:0]                 new_entry,
   output snp_req_t                              new_req,
@@ -109,6 +108,8 @@ module bft_snoop_entry
 
   logic [SnpEntries-1:0] free_entry;
   logic                  room;
+  logic                  accept;
+  logic                  evict_held;
   logic                  evict_take;
 
   bft_fp_arb #(
@@ -118,11 +119,13 @@ module bft_snoop_entry
     .gnt_o (free_entry)
   );
 
-  // Inclusion probes go first; SNP is held only while no answer slot is free
-  assign room                  = init_done_i && (valid_q != '1) && (slot_busy_q != '1);
-  assign snp_l2p_evict_ready_o = room;
-  assign snp_fab_ready_o       = room && !l2p_snp_evict_valid_i;
-  assign evict_take            = l2p_snp_evict_valid_i && room;
+  // Inclusion probes go first. They take no answer slot and keep their L1 data
+  // in the one eviction buffer, so a second probe waits for the first to end.
+  assign room                  = init_done_i && (valid_q != '1);
+  assign evict_held            = (valid_q & is_evict) != '0;
+  assign snp_l2p_evict_ready_o = room && !evict_held;
+  assign evict_take            = l2p_snp_evict_valid_i && snp_l2p_evict_ready_o;
+  assign snp_fab_ready_o       = room && (slot_busy_q != '1) && !evict_take;
   assign snp_take              = fab_snp_valid_i && snp_fab_ready_o;
   assign accept                = evict_take || snp_take;
   assign new_entry             = accept ? free_entry : '0;

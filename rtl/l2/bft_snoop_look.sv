@@ -33,6 +33,7 @@ module bft_snoop_look
   input  snp_l2_result_t [SnpEntries-1:0]            l2_q,
   /* verilator lint_on UNUSEDSIGNAL */
   input  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q,
+  input  beat_t [BeatsPerLine-1:0]                   evict_data_q,
   output logic [SnpEntries-1:0]                      busy_line,
   output logic [SnpEntries-1:0]                      lookup_fire,
   output logic [SnpEntries-1:0]                      update_fire,
@@ -139,6 +140,7 @@ module bft_snoop_look
         end
         KindEvict: begin
           snp_l2p_pass_o.state      = dirty_q[update_idx] ? MesiM : l2_q[update_idx].state;
+          snp_l2p_pass_o.data       = {evict_data_q[1], evict_data_q[0]};
           snp_l2p_pass_o.clear_hint = 1'b1;
         end
         KindInv: begin

@@ -10,7 +10,6 @@ module bft_snoop_slot
   input  logic                                       rst_ni,
 
   // Entry state
-  input  logic                                       accept,
   input  logic                                       snp_take,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the kind of a new entry is needed here
@@ -26,6 +25,7 @@ module bft_snoop_slot
   output snp_slot_t                                  new_slot_idx,
   output logic [SnpDataSlots-1:0]                    slot_busy_q,
   output beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q,
+  output beat_t [BeatsPerLine-1:0]                   evict_data_q,
   output snp_idx_t                                   beat_idx_q,
 
   // L2 results and data
@@ -61,6 +61,11 @@ module bft_snoop_slot
   snp_slot_t               look_slot;
   snp_slot_t               act_slot;
   snp_slot_t               beat_slot;
+  logic                    new_forward;
+  logic                    act_forward;
+  logic                    act_evict;
+  logic                    beat_forward;
+  logic                    beat_evict;
   logic                    look_wb_q;
   snp_slot_t               look_wb_slot_q;
 
@@ -89,14 +94,18 @@ module bft_snoop_slot
   assign act_slot  = req_q[l1_snp_act_i.tag].slot;
   assign beat_slot = req_q[beat_idx_q].slot;
 
+  // Only forwards take a slot
+  assign new_forward  = snp_take && (new_req.kind inside {KindFwdGetS, KindFwdGetX});
+  assign act_forward  = req_q[l1_snp_act_i.tag].kind inside {KindFwdGetS, KindFwdGetX};
+  assign act_evict    = req_q[l1_snp_act_i.tag].kind == KindEvict;
+  assign beat_forward = req_q[beat_idx_q].kind inside {KindFwdGetS, KindFwdGetX};
+  assign beat_evict   = req_q[beat_idx_q].kind == KindEvict;
+
   always_comb begin
-    slot_take = '0;
-    if (accept && !(snp_take && (new_req.kind == KindInv))) begin
-      slot_take = new_slot;
-    end
+    slot_take = new_forward ? new_slot : '0;
     slot_free = '0;
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      if (finish[entry] && (req_q[entry].kind != KindInv)) begin
+      if (finish[entry] && (req_q[entry].kind inside {KindFwdGetS, KindFwdGetX})) begin
         slot_free[req_q[entry].slot] = 1'b1;
       end
     end
@@ -133,11 +142,26 @@ module bft_snoop_slot
       slot_data_q[look_wb_slot_q][0] <= l2m_snp_look_i.wb_data[BeatWidth-1:0];
       slot_data_q[look_wb_slot_q][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
     end
-    if (l1_snp_act_valid_i && l1_snp_act_i.dirty && (req_q[l1_snp_act_i.tag].kind != KindInv)) begin
+    if (l1_snp_act_valid_i && l1_snp_act_i.dirty && act_forward) begin
       slot_data_q[act_slot][0] <= l1_snp_act_i.data;
     end
-    if (beat_next_q && (req_q[beat_idx_q].kind != KindInv)) begin
+    if (beat_next_q && beat_forward) begin
       slot_data_q[beat_slot][1] <= l1_snp_act_beat_i;
+    end
+  end
+
+  // ===========================================================================
+  // Eviction buffer
+  // ===========================================================================
+
+  // The L1 data of an eviction goes only to its L2 update pass, never to RSP.
+  // The entry table lets one eviction in at a time, so one line is enough.
+  always_ff @(posedge clk_i) begin
+    if (l1_snp_act_valid_i && l1_snp_act_i.dirty && act_evict) begin
+      evict_data_q[0] <= l1_snp_act_i.data;
+    end
+    if (beat_next_q && beat_evict) begin
+      evict_data_q[1] <= l1_snp_act_beat_i;
     end
   end
 
