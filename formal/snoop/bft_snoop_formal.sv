@@ -450,6 +450,25 @@ module bft_snoop_formal
   end
 
   // ===========================================================================
+  // SNP hold
+  // ===========================================================================
+
+  // Held only for a full entry table, four forwards in the answer slots, or in
+  // the cycle an eviction enters
+  logic [SnpEntries-1:0] forward_held;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      forward_held[entry] = u_snoop.valid_q[entry]
+                         && (u_snoop.req_q[entry].kind inside {KindFwdGetS, KindFwdGetX});
+    end
+  end
+
+  snp_hold_allowed : assert property (@(posedge clk)
+    !(rst_n && !snp_ready && (u_snoop.valid_q != '1) && ($countones(forward_held) < SnpDataSlots)
+      && !(evict_valid_q && evict_ready)));
+
+  // ===========================================================================
   // No other core reads a write-set line before commit
   // ===========================================================================
 
