@@ -661,11 +661,17 @@ conflicting answer finds a boundary. Conflicting answers go in entry order.
 Two of them are ready in one cycle only when a Nack has waited for the second
 beat of a data answer while the next decision was taken, because the CRU
 takes one decision per cycle and an abort ends the transaction before the
-aborting answer is ready. The later one then waits a cycle. The handler has
-8 snoop entries and 4 data answer slots, and an Inv takes no slot. SNP is
-held while every entry or every slot is in use, and in a cycle in which an L2
-eviction enters. CompAck from the L2 MSHRs is merged into RSP at message
-boundaries.
+aborting answer is ready. The later one then waits a cycle. CompAck from the
+L2 MSHRs is merged into RSP at message boundaries.
+
+The handler has 8 snoop entries and 4 data answer slots. A forward takes a
+slot at its entry and frees it when the entry ends, while an Inv and an L2
+eviction take none. The L1 data of an eviction is kept in a separate
+eviction buffer, which feeds only the L2 update pass, so the RSP data path
+reads the 4 slots alone. An eviction enters only while no other eviction is
+in the table, which costs nothing because the L2 pipeline has one eviction
+outstanding at a time. SNP is held while every entry is in use or every slot
+is taken by a forward, and in a cycle in which an L2 eviction enters.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other
@@ -833,6 +839,7 @@ Writeback line data (8 x 512)          L2 MSHRs       4,096     1R1W
 Writeback lines and flags (8 x 45)     L2 MSHRs       360       flops
 Put read stage beat                    L2 MSHRs       256       flops
 Snoop answer slots (4 x 512)           snoop handler  2,048     flops
+Snoop eviction buffer                  snoop handler  512       flops
 Snoop entries (8 x 60)                 snoop handler  480       flops
 Snoop entry fields and flags           snoop handler  184       flops
 ====================================== ============== ========= =============

@@ -969,9 +969,9 @@ Tests                                            Case
 ``abort_misses_behind_fills``                    the same with L2 misses, which must not reach
                                                  REQ after the abort
 ``snoop_random_seed1`` and seven more            random SNP streams, Section 3.6, also SR-5
-``snp_hold_eviction_slot``                       SNP offered while an L2 eviction probe takes the
-                                                 fourth answer slot and three forward answers wait
-                                                 for RSP
+``snp_hold_eviction_slot``                       SNP offered while an L2 eviction probe is in the
+                                                 snoop handler and three forward answers wait for
+                                                 RSP, held at most in the cycle the probe enters
 ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``   FwdGetX and Inv of a read-set line after the Grant
                                                  of its Upgrade, Section 3.7
 ``fill_drain_fwdgets``                           FwdGetS of a line after the Grant of its
@@ -1714,6 +1714,7 @@ No wait-for cycle of two or three cores      three CRUs on one fabric       prov
                                                                             by any number of cycles
 No core reads a write-set line before commit snoop handler, one-line L1     bounded, depth 18, passes
 No lookup of an ended transaction is decided snoop handler, one-line L1     bounded, depth 18, passes
+SNP is held only under the fabric rules      snoop handler, one-line L1     bounded, depth 18, passes
 No Nacked request is lost or duplicated      two L1 MSHR entries with an L2 proved, abc pdr
                                              and pipeline environment
 An abort leaves no speculative data visible  abort engine, reduced L1       proved, abc pdr
@@ -1722,7 +1723,9 @@ An abort leaves no speculative data visible  abort engine, reduced L1       prov
 The snoop harness moves the epoch by a free amount at each commit or abort,
 so a transaction can run under the epoch value of an earlier one. With the
 entries' live flags replaced by the former compare of stored 8-bit epochs,
-the decision property fails at step 6.
+the decision property fails at step 6. With the RTL before the eviction
+buffer, in which an L2 eviction took a data answer slot, the hold property
+fails at step 7.
 
 The wait-for proof leaves the delay from a Nack to the L1 MSHRs' stall free.
 It relies on the L2 MSHRs' pending mark, which holds the stall from the
@@ -2124,8 +2127,10 @@ Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 coherence order of Section 2 in every test
 Directed tests                  94 tests, every one passing under both
                                 simulators in the same ``make test`` except
-                                ``snp_hold_eviction_slot``, which the known
-                                issues list
+                                ``snp_hold_eviction_slot``. On the RTL with
+                                the eviction buffer of the snoop handler that
+                                test passes under both simulators, and all 94
+                                pass under Verilator
 Top-level tests                 ``tb_top`` with 66 lines, every one passing in
                                 the same ``make test``, the two full-size lines
                                 under the simulator only. ``zipf_mix_seed17``
@@ -2135,7 +2140,9 @@ Top-level tests                 ``tb_top`` with 66 lines, every one passing in
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passed in the
                                 ``.ci/run`` of revision f6d3453, the snoop job
-                                bounded at depth 18
+                                bounded at depth 18. The snoop job alone, with
+                                its hold property, passed on the RTL with the
+                                eviction buffer
 Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
                                 Two acts due at once are reached only in a
