@@ -60,6 +60,7 @@ module bft_tb_home
     fab_hdr_t            nack_hdr;
     bit                  owner_answered_data;
     bit                  wait_comp_ack;
+    bit                  requester_gone;
     dir_state_e          next_state;
     logic [NumCores-1:0] next_sharers;
     int                  next_owner;
@@ -80,6 +81,10 @@ module bft_tb_home
   bit         put_hold[NumCores];
   message_t   put_parked[NumCores][$];
 
+  // A test may also hold the SNP messages of a core, as the home may delay
+  // its own flits
+  bit         snp_hold[NumCores];
+
   function automatic dir_entry_t empty_entry();
     dir_entry_t entry;
     entry.state               = DirI;
@@ -92,6 +97,7 @@ module bft_tb_home
     entry.nack_hdr            = '0;
     entry.owner_answered_data = 0;
     entry.wait_comp_ack       = 0;
+    entry.requester_gone      = 0;
     entry.next_state          = DirI;
     entry.next_sharers        = '0;
     entry.next_owner          = -1;
@@ -110,6 +116,29 @@ module bft_tb_home
       if (directory[line].busy) return 0;
     end
     return 1;
+  endfunction
+
+  // What the resets of single cores cleared
+  int unsigned cleared_answers;
+  int unsigned cleared_queued;
+  int unsigned cleared_served;
+  int unsigned cleared_sharers;
+  int unsigned cleared_owners;
+  int unsigned cleared_flits;
+
+  // Probes for tests that hold a core's snoops
+  function automatic bit waits_on(line_addr_t line, int core);
+    return directory.exists(line) && directory[line].busy && directory[line].waiting[core];
+  endfunction
+
+  function automatic bit serves(line_addr_t line, int core);
+    return directory.exists(line) && directory[line].busy && directory[line].request.sender == core;
+  endfunction
+
+  function automatic int unsigned queued(line_addr_t line, int core);
+    int unsigned count = 0;
+    foreach (pending[i]) if (pending[i].hdr.addr == line && pending[i].sender == core) count++;
+    return count;
   endfunction
 
   // ===========================================================================
@@ -174,6 +203,7 @@ module bft_tb_home
     entry.owner_answered_data = 0;
     entry.waiting             = '0;
     entry.grant_only          = 0;
+    entry.requester_gone      = 0;
 
     case (request.hdr.msg)
       MsgPutM, MsgPutE: begin
@@ -335,23 +365,119 @@ module bft_tb_home
       end
     endcase
 
-    if (entry.waiting == '0) begin
-      if (entry.nacked) begin
-        // Relay the lowest-ranked Nacker and leave sharers and owner as they were
-        send_single(entry.request.sender, MsgNack, line, entry.nack_hdr);
-        entry.busy = 0;
-      end else if (entry.request.hdr.msg == MsgGetS) begin
-        send_data(entry.request, MesiS, read_memory(line));
-        entry.wait_comp_ack = 1;
-        entry.next_state    = DirS;
-        entry.next_sharers  = NumCores'(1) << entry.request.sender;
-        entry.next_sharers[entry.owner] = 1'b1;
-        entry.next_owner    = -1;
+    if (entry.waiting == '0) entry = finish_round(entry);
+    directory[line] = entry;
+  endfunction
+
+  // Every SNP message of the transaction has been answered
+  function automatic dir_entry_t finish_round(dir_entry_t entry);
+    line_addr_t line = entry.request.hdr.addr;
+
+    if (entry.nacked) begin
+      // Relay the lowest-ranked Nacker and leave sharers and owner as they were
+      if (!entry.requester_gone) send_single(entry.request.sender, MsgNack, line, entry.nack_hdr);
+      entry.busy = 0;
+    end else if (entry.requester_gone) begin
+      // The snoops took or downgraded every other copy, and nothing goes to the requester
+      if (entry.request.hdr.msg == MsgGetS && entry.owner_answered_data) begin
+        entry.sharers = NumCores'(1) << entry.owner;
+        entry.state   = DirS;
       end else begin
-        entry = finish_exclusive(entry);
+        entry.sharers = '0;
+        entry.state   = DirI;
+      end
+      entry.owner = -1;
+      entry.busy  = 0;
+    end else if (entry.request.hdr.msg == MsgGetS && entry.owner_answered_data) begin
+      send_data(entry.request, MesiS, read_memory(line));
+      entry.wait_comp_ack = 1;
+      entry.next_state    = DirS;
+      entry.next_sharers  = NumCores'(1) << entry.request.sender;
+      entry.next_sharers[entry.owner] = 1'b1;
+      entry.next_owner    = -1;
+    end else if (entry.request.hdr.msg == MsgGetS) begin
+      // The owner was reset before it answered, so the memory copy is served
+      send_data(entry.request, MesiE, read_memory(line));
+      entry.wait_comp_ack = 1;
+      entry.next_state    = DirOwned;
+      entry.next_sharers  = '0;
+      entry.next_owner    = entry.request.sender;
+    end else begin
+      entry = finish_exclusive(entry);
+    end
+    return entry;
+  endfunction
+
+  // ===========================================================================
+  // Reset of one subsystem
+  // ===========================================================================
+
+  function automatic dir_state_e state_of(int owner, logic [NumCores-1:0] sharers);
+    if (owner >= 0) return DirOwned;
+    return (sharers != '0) ? DirS : DirI;
+  endfunction
+
+  // The core is taken out of every sharer set and owner field, its queued
+  // requests and flits are dropped, and a transaction that waits on it goes on
+  // as if it had answered Ack. A copy it owned is lost: its period of the
+  // coherence order closes with the memory data, which the next grant serves.
+  function automatic void clear_core(int core);
+    line_addr_t lines[$];
+
+    for (int index = pending.size() - 1; index >= 0; index--) begin
+      if (pending[index].sender == core) begin
+        pending.delete(index);
+        cleared_queued++;
       end
     end
-    directory[line] = entry;
+    cleared_queued += put_parked[core].size();
+    cleared_flits  += snp_queue[core].size() + dat_queue[core].size();
+    put_parked[core].delete();
+    snp_queue[core].delete();
+    dat_queue[core].delete();
+    req_partial[core].hdr.beat = 1'b1;
+    rsp_partial[core].hdr.beat = 1'b1;
+    foreach (late_put[line]) late_put[line][core] = 1'b0;
+
+    foreach (directory[line]) lines.push_back(line);
+    foreach (lines[i]) begin
+      automatic line_addr_t line  = lines[i];
+      automatic dir_entry_t entry = directory[line];
+
+      order_release(line, core, read_memory(line));
+      if (entry.sharers[core]) cleared_sharers++;
+      if (entry.owner == core || entry.next_owner == core) cleared_owners++;
+      entry.sharers[core]      = 1'b0;
+      entry.next_sharers[core] = 1'b0;
+      if (entry.owner == core) entry.owner = -1;
+      if (entry.next_owner == core) entry.next_owner = -1;
+      entry.state = state_of(entry.owner, entry.sharers);
+      if (entry.wait_comp_ack) entry.next_state = state_of(entry.next_owner, entry.next_sharers);
+
+      // Its own request in service never takes its answer
+      if (entry.busy && entry.request.sender == core
+          && entry.request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}) begin
+        cleared_served++;
+        if (entry.wait_comp_ack) begin
+          entry.state         = entry.next_state;
+          entry.sharers       = entry.next_sharers;
+          entry.owner         = entry.next_owner;
+          entry.busy          = 0;
+          entry.wait_comp_ack = 0;
+        end else begin
+          entry.requester_gone = 1;
+        end
+      end
+
+      // Another core's request waiting for its answer
+      if (entry.busy && entry.waiting[core]) begin
+        cleared_answers++;
+        entry.waiting[core] = 1'b0;
+        if (entry.waiting == '0) entry = finish_round(entry);
+      end
+      directory[line] = entry;
+    end
+    if (verbose) $display("[%0d] home: core %0d cleared", cycle, core);
   endfunction
 
   // ===========================================================================
@@ -429,7 +555,7 @@ module bft_tb_home
     end
     if (directory.exists(line) && directory[line].busy && directory[line].request.sender == sender
         && directory[line].request.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade}
-        && !directory[line].wait_comp_ack) return 1;
+        && !directory[line].wait_comp_ack && !directory[line].requester_gone) return 1;
     return 0;
   endfunction
 
@@ -548,7 +674,7 @@ module bft_tb_home
       for (int core = 0; core < NumCores; core++) begin
         if (snp_valid_o[core] && snp_ready_i[core]) void'(snp_queue[core].pop_front());
         if (dat_valid_o[core] && dat_ready_i[core]) void'(dat_queue[core].pop_front());
-        snp_valid_o[core] <= snp_queue[core].size() != 0;
+        snp_valid_o[core] <= snp_queue[core].size() != 0 && !snp_hold[core];
         dat_valid_o[core] <= dat_queue[core].size() != 0;
         if (snp_queue[core].size() != 0) snp_o[core] <= snp_queue[core][0];
         if (dat_queue[core].size() != 0) dat_o[core] <= dat_queue[core][0];

@@ -38,11 +38,15 @@ module bft_tb_net
   input  fab_flit_t [NumCores-1:0] home_dat_i
 );
 
+  // A test may reset the channels of one core alone, which discards every
+  // flit in flight to and from it
+  logic [NumCores-1:0] core_rst_n = '1;
+
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
 
     bft_tb_chan u_req (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_ni && core_rst_n[core]),
       .in_valid_i  (core_req_valid_i[core]),
       .in_ready_o  (core_req_ready_o[core]),
       .in_flit_i   (core_req_i[core]),
@@ -53,7 +57,7 @@ module bft_tb_net
 
     bft_tb_chan u_snp (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_ni && core_rst_n[core]),
       .in_valid_i  (home_snp_valid_i[core]),
       .in_ready_o  (home_snp_ready_o[core]),
       .in_flit_i   (home_snp_i[core]),
@@ -64,7 +68,7 @@ module bft_tb_net
 
     bft_tb_chan u_rsp (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_ni && core_rst_n[core]),
       .in_valid_i  (core_rsp_valid_i[core]),
       .in_ready_o  (core_rsp_ready_o[core]),
       .in_flit_i   (core_rsp_i[core]),
@@ -75,7 +79,7 @@ module bft_tb_net
 
     bft_tb_chan u_dat (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_ni && core_rst_n[core]),
       .in_valid_i  (home_dat_valid_i[core]),
       .in_ready_o  (home_dat_ready_o[core]),
       .in_flit_i   (home_dat_i[core]),
