@@ -34,6 +34,11 @@ module tb_top;
   logic clk;
   logic rst_n;
 
+  // One subsystem can also be reset alone, and its initialized-port checks
+  // then wait for its own sweep
+  logic [NumCores-1:0] core_rst_n   = '1;
+  logic [NumCores-1:0] core_settled = '1;
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 
@@ -87,7 +92,7 @@ module tb_top;
 `endif
     ) u_dut (
       .clk_i                (clk),
-      .rst_ni               (rst_n),
+      .rst_ni               (rst_n && core_rst_n[core]),
       .core_id_i            (core_id_t'(core)),
       .core_ld_valid_i      (ld_valid_core[core]),
       .core_ld_ready_o      (ld_ready_core[core]),
@@ -132,7 +137,7 @@ module tb_top;
       .ApbAddrWidth (ApbAddrWidth)
     ) u_core (
       .clk_i           (clk),
-      .rst_ni          (rst_n),
+      .rst_ni          (rst_n && core_rst_n[core]),
       .ld_valid_o      (ld_valid_core[core]),
       .ld_ready_i      (ld_ready_core[core]),
       .ld_req_o        (ld_req[core]),
@@ -288,7 +293,9 @@ module tb_top;
     // DAT is always ready once initialization is done
     if (rst_n && since_release > TbL2Sets + 18) begin
       for (int core = 0; core < NumCores; core++) begin
-        if (!dat_ready[core]) fail($sformatf("subsystem %0d holds DAT ready low", core));
+        if (!dat_ready[core] && core_settled[core]) begin
+          fail($sformatf("subsystem %0d holds DAT ready low", core));
+        end
       end
     end
 
@@ -531,6 +538,10 @@ module tb_top;
       return 0;
     end
     final_store_checked++;
+
+    // A one-subsystem reset may have lost the line, and -1 is no core's own
+    if (order_lost.exists(word_to_line(addr))) return check_plain_load(-1, addr, cycle, data, why);
+
     for (int b = 0; b < ByteMaskWidth; b++) begin
       automatic byte youngest[int];
       automatic bit  hit = 0;
@@ -1362,6 +1373,7 @@ module tb_top;
   `include "tb_top_levels.svh"
   `include "tb_top_put.svh"
   `include "tb_top_backoff.svh"
+  `include "tb_top_onereset.svh"
 
   // ===========================================================================
   // Main
@@ -1433,6 +1445,9 @@ module tb_top;
       "backoff_wide":     test_backoff("backoff_wide", 3, 400, 1600);
       "backoff_random":   test_backoff_random();
       "apb_edges":        test_apb_edges();
+      "reset_one_sharer": test_reset_one_sharer();
+      "reset_one_owner":  test_reset_one_owner();
+      "reset_one_random": test_reset_one_random();
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
