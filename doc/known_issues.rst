@@ -31,7 +31,7 @@ no failing test yet. Each is a line and a reason.
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
 - a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx``, with their ``_wins`` lines, count these rounds for a FwdGetS, FwdGetX and Inv (Section 3.7 of the verification plan). Under both simulators every cancelled plain store was sent again once and was carried by the next reader, every cancelled transactional store came with an abort and never reached the home, and no store took more than two requests. The ports do not show the cancel, so the tests read it from the snoop handler through the hierarchy and cannot run on a netlist. The home of these tests never Nacks the new request, and the Interface Specification does not bound the retries of a Nacked one
 - the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
-- no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
+- one subsystem is reset alone while the other cores use its lines only in ``reset_one_sharer``, ``reset_one_owner`` and ``reset_one_random`` (Section 3.2 of the verification plan), always subsystem 5, one reset at a time, for 4 to 24 cycles. Their seed-1 lines were run under the simulator only, through the test runner of ``make test``, and the Verilator model with them has not been built. In those three runs the home clean-up of Section 11 of the Interface Specification took 17 answers of the reset core as Ack, dropped 2 of its queued requests, ended 2 of its own requests in service, one of them waiting for an Inv answer, and removed 18 sharer and 12 owner entries, and the lost-order rule of Section 2.2 of the verification plan checked 74 plain loads. A reset is applied only while no command of the core is in flight, so a commit point whose response the reset drops is never met, and no APB transfer of the reset core is cut by a reset. Every line that the reset core had stored to is then checked by the lost-order rule alone, on every core for the rest of the test, and in the final memory against any store or the memory at reset. After the release only the load and store ports and DAT ready are held to the first-access window of Section 11, not SNP, the command port or APB. The reset core of ``reset_one_random`` never writes word 7 of a pool line and runs its transactions without retries or the fallback lock, so they are not replayed for serializability. The core models still drop every valid at the assertion, so no transfer is offered to a block in reset at the top level, which only ``reset_inputs_held`` does, beside a one-core home
 - the rules that were once run only below the top level now have top-level tests, each narrow. ``capacity_l1`` and ``capacity_l2`` run one capacity abort each on one core with no other traffic, and the conflict model's prediction of an L2 capacity abort has not been seen to fire. ``status_fields``, ``level_saturate`` and the capacity tests read ``STATUS`` inside transactions, and ``level_underflow`` and the capacity tests read ``LAST_ABORT`` after an abort. ``level_saturate`` runs one receiver saturating at 63 and one rising from 62 to 63, ``level_underflow`` each Underflow row once, and ``random_levels`` one short random test with ``INIT_LEVEL`` at 1. ``ownership_nack`` runs one Nacked ownership request, and its check that the request is not retried takes the stores of a core to drain in program order, which the specification does not require of transactional stores. The retry delay of a Nacked request is timed for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only while REQ stayed ready with no other transfer of the core (``backoff_narrow``, ``backoff_reversed``, ``backoff_wide``, and ``backoff_random`` with the lower bound only). ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. The six ``put_`` tests run a forward meeting a waiting Put on one evicted line of core 2, never with a transaction of the evicting core and never with several waiting Puts. The resolution cases with exact levels run in ``case_levels``, ``case_ties`` and ``case_low_ties`` only in short chains of a few cores, and counter saturation is not reached. ``dv/top`` now checks in every test that a valid and its payload are held until the transfer on every valid/ready channel, and that APB answers without wait states after initialization. The full size runs only ``full_smoke`` and ``full_random``, under the simulator only
 - in ``capacity_l1`` (``make test``, under the simulator) the reads of ``ABORTS_3`` place the abort point of the L1 capacity abort in cycles 790 to 792, 129 to 131 cycles after the last DAT flit of the aborted transaction (cycle 661). The wait lies in the store drain, not in the abort. The ownership requests of the nine stores left REQ in cycles 621 to 645 and were answered by cycle 661, but they install their lines in the L2 only, and the L1 held the eight older lines in S after the loads of core 1, so each store drained as a miss that the L2 answered from its own copy. The store buffer drains in program order and sends nothing after a miss until its wake, so the nine drain misses came one after another, the first in cycle 650, the second in cycle 667 and the rest every 16 cycles (2 cycles to the L2 request, 5 to the first fill beat, 5 to the install that writes the store and wakes the store buffer, and 4 to the next permission check). The ninth miss, in cycle 779, gave the only fill that could find the set full. Its first beat arrived in cycle 786, its way choice found all eight ways with W set in cycle 788, the abort was applied in cycle 790 and the restart raised in cycle 793. These cycles were read from a run of the test under the simulator with a trace bound into the hierarchy, which is not kept in the repository. A waiting COMMIT cannot end the transaction sooner, because the commit waits until every transactional store has been written. The Interface Specification sets no limit on how long a store waits, and the restart came within 24 cycles of the later of the abort point and the last DAT flit, so this is the intended behaviour and no test fails. Letting several drain misses wait at once would shorten it
 - a drain miss waits for a free L1 miss entry, and load misses take a freed entry first, because the drain is the last of the three hand-offs to the L1 miss entries and comes back only once in the seven cycles of its retry loop, while a refused load is offered again within a few cycles. In a ``random_seed1`` run under the simulator of a testbench copy that loaded the memory after 100 quiet cycles in place of the commit fence, a plain store of core 15 to a line held only in its L2 waited 405 cycles from the head of its store buffer to its Upgrade. For 175 of them its drain was refused with all 16 entries taken by load misses, a reader's FwdGetS took the line meanwhile, and its request then took 97 cycles from the entry to the L2 miss entry, a part that was not traced further. ``l1_drain_behind_loads``, run alone under the simulator, keeps all 16 entries taken by load misses answered one in 6 cycles and saw the Upgrade 746 cycles after the line was lost, with 96 load answers between, so the wait ended while the loads went on. Nothing bounds it other than a freed entry meeting the drain, and the Interface Specification sets no limit on how long a store may wait, so no test fails

@@ -95,8 +95,13 @@ so the load must take its value from the store buffer. Committed stores are
 logged at the COMMIT response, which can follow a release of the line, and
 they are left out of the last two cases. The earlier check, which accepts the
 value of any store of another core made at any time, is kept for a line whose
-order is lost. That happens only in a testbench that resets one subsystem
-alone (Interface Specification, Section 11), which ``tb_top`` does not do.
+order is lost. That happens only when one subsystem is reset alone
+(Interface Specification, Section 11), as in the ``reset_one_`` tests of
+Section 3.2. The ports do not show which stores of the reset core had reached
+memory, so every line that it had stored to loses its order for the rest of
+the test, and its earlier stores count as those of another core, also for its
+own later loads. In the final memory check each byte of such a line may hold
+any store of any core or the memory at reset.
 A load accepted after its core gave up its copy and answered before a new
 copy arrived also fails. ``tb_top`` checks the own-store case a second time
 at the load port of each core, from its own record of the stores that each
@@ -385,7 +390,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 65 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 68 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
@@ -400,6 +405,20 @@ Test                 Checks
 ``reset_seed2``      with both load ports, the store port and an APB read waiting from the
                      first cycle after it, then the registers and the serializability of
                      the transactions that follow
+``reset_one_sharer`` subsystem 5 holds four lines in S beside cores 1 to 3 and four in E,
+                     and is reset alone while the home holds an Inv or a FwdGetS of each
+                     line for it with requests queued behind, then again at a random point
+                     of an unheld burst. Checks that every waiting request completes, the
+                     data of every store on every core, and the first access of the reset
+                     core (Section 11 of the specification)
+``reset_one_owner``  subsystem 5 holds four lines in M and is reset while a forward of each
+                     waits on it, with loads, stores and a transaction of other cores queued
+                     behind, its own GetS queued behind another core and its own GetX in
+                     service. Checks that all of them complete, the lost-order rule on the
+                     M lines, that its buffered store is gone, and the data of every store
+                     made after the reset
+``reset_one_random`` a short random test on 16 cores in which subsystem 5 is reset alone two
+                     or three times, then serializability, the final memory and the counters
 ``registers``        register map, reset values, errors and a clearing write
 ``restart_window``   commands and transactional accesses between abort and restart
 ``unused_op``        command op value 3 inside and outside a transaction
@@ -540,6 +559,30 @@ load, store, command and APB requests that the testbench drives. The load
 and command responses have no ready and are not checked. After cycle
 ``L2Sets + 16`` every APB access phase must find ``apb_pready_o`` high. Each
 run prints the cycles it saw held on each channel.
+
+The ``reset_one_`` tests hold ``rst_ni`` of subsystem 5 low for 4 to 24
+cycles while the other subsystems run, asserting and releasing it at a falling
+clock edge. At the assertion the network discards every flit in flight to and
+from the core, and its core model drops its requests in flight and its
+program. The home carries out the clean-up of Section 11 of the
+specification. The core leaves every sharer set and owner field, its queued
+requests are dropped, and a transaction that waits on its answer goes on as
+if it had answered Ack, so a GetS whose owner was reset is served E from
+memory. A request of the core itself that is in service ends without an
+answer, once the other cores have answered its SNP messages. A period of the
+coherence order that the core held closes with the memory data. Its conflict
+model, register model and counters start again from their reset values. No
+ready or valid of the core may be high in its reset and in cycles 0 to 16
+after the release. In ``reset_one_sharer`` and ``reset_one_owner`` its two
+loads and a store wait from cycle 0 and must be accepted by cycle 32, with DAT
+ready by then. The home holds the SNP messages of a core on request, as a home
+may delay its own flits, which keeps a forward or an Inv waiting on the core
+at the assertion. The reset is applied only while no command of the core is in
+flight, because a commit point whose response the reset drops would not be
+seen by the models. In ``reset_one_random`` the reset core stores only to
+words 0 to 6 of pool lines 0 to 7 and to its own lines, and its transactions
+are plain BEGIN and COMMIT without the fallback lock, so the transactions of
+the other cores on word 7 keep their values across its resets.
 
 In the first four ``put_`` tests the home holds the Put, and every later REQ
 message of core 2, until the forwards have been answered, as a home may delay REQ
