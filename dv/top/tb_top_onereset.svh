@@ -28,11 +28,10 @@
     always @(negedge core_rst_n[core]) gen_core[core].u_core.tx_stores.delete();
   end
 
-  // Monitors of tb_top and its includes keep per-core state across the
-  // messages of a port, and a reset cuts those messages short. The block
-  // drops its copies, so the reference model no longer knows which stores of
-  // the core reached memory: every line it stored to loses its order, and
-  // its stores count as those of another core from now on.
+  // The monitors keep per-core state across the flits of a message, which
+  // the reset cuts short. The ports never showed which stores of the core
+  // reached memory, so every line it stored to loses its order, and its
+  // earlier stores count as those of another core from now on.
   function automatic void forget_subsystem(int core);
     int ghost = NumCores + core;
 
@@ -76,21 +75,25 @@
       if (!own) continue;
       order_lost[word_to_line(addr)] = 1;
       if (own_stores[addr].exists(core)) begin
-        foreach (own_stores[addr][core][n]) own_stores[addr][ghost].push_back(own_stores[addr][core][n]);
+        foreach (own_stores[addr][core][n]) begin
+          own_stores[addr][ghost].push_back(own_stores[addr][core][n]);
+        end
         own_stores[addr].delete(core);
       end
     end
   endfunction
 
-  // Reset is asserted and released at a falling clock edge, so every
-  // process of the next rising edge sees the same state
   // Flits of the reset core still in the network
   function automatic int unsigned net_flits(int core);
     if (core != OneResetCore) return 0;
-    return u_net.gen_core[OneResetCore].u_req.queue.size() + u_net.gen_core[OneResetCore].u_snp.queue.size()
-           + u_net.gen_core[OneResetCore].u_rsp.queue.size() + u_net.gen_core[OneResetCore].u_dat.queue.size();
+    return u_net.gen_core[OneResetCore].u_req.queue.size()
+           + u_net.gen_core[OneResetCore].u_snp.queue.size()
+           + u_net.gen_core[OneResetCore].u_rsp.queue.size()
+           + u_net.gen_core[OneResetCore].u_dat.queue.size();
   endfunction
 
+  // Reset is asserted and released at a falling clock edge, so every
+  // process of the next rising edge sees the same state
   task automatic assert_subsystem_reset(int core, bit timed = 0);
     @(negedge clk);
     one_reset_net_flits += net_flits(core);
@@ -244,7 +247,8 @@
              name, lost_lines, one_reset_ghosts, one_reset_lost_loads);
     $display("RESULT %s: home clean-up took %0d answers as Ack, dropped %0d queued requests, ended %0d own requests in service, removed %0d sharer and %0d owner entries, dropped %0d flits in the home and %0d in the network",
              name, u_home.cleared_answers, u_home.cleared_queued, u_home.cleared_served,
-             u_home.cleared_sharers, u_home.cleared_owners, u_home.cleared_flits, one_reset_net_flits);
+             u_home.cleared_sharers, u_home.cleared_owners, u_home.cleared_flits,
+             one_reset_net_flits);
   endfunction
 
   // ===========================================================================
@@ -261,6 +265,10 @@
 
   function automatic word_addr_t line_word(line_addr_t line, int unsigned word);
     return {line, 3'(word)};
+  endfunction
+
+  function automatic void expect_init(int core, word_addr_t addr);
+    push_expect_load(core, addr, init_word(addr));
   endfunction
 
   localparam int unsigned OneLines = 4;
@@ -283,8 +291,8 @@
 
     // S copies shared with cores 1 to 3, and E copies of lines no other core has read
     for (int n = 0; n < OneLines; n++) begin
-      push_expect_load(Reset, line_word(one_shared_line(n), 0), init_word(line_word(one_shared_line(n), 0)));
-      push_expect_load(Reset, line_word(one_alone_line(n), 0), init_word(line_word(one_alone_line(n), 0)));
+      expect_init(Reset, line_word(one_shared_line(n), 0));
+      expect_init(Reset, line_word(one_alone_line(n), 0));
     end
     wait_idle_within(OneResetWait, "reset_one_sharer copies");
     for (int core = 1; core <= 3; core++) begin
@@ -327,7 +335,7 @@
       push_expect_load(Reset, addr, written[addr]);
     end
     for (int n = 0; n < OneLines; n++) begin
-      push_expect_load(Reset, line_word(one_alone_line(n), 1), init_word(line_word(one_alone_line(n), 1)));
+      expect_init(Reset, line_word(one_alone_line(n), 1));
     end
     wait_idle_within(OneResetWait, "reset_one_sharer loads after the reset");
 
@@ -496,7 +504,9 @@
       push_store(Reset, line_word(owned[n], 6), written[line_word(owned[n], 6)]);
     end
     fence_core(Reset, "reset_one_owner");
-    for (int n = 0; n < OneLines; n++) push_expect_load(2, line_word(owned[n], 6), written[line_word(owned[n], 6)], 1'b0, 1);
+    for (int n = 0; n < OneLines; n++) begin
+      push_expect_load(2, line_word(owned[n], 6), written[line_word(owned[n], 6)], 1'b0, 1);
+    end
     wait_idle_within(OneResetWait, "reset_one_owner reads of the new data");
 
     for (int n = 0; n < OneLines; n++) begin
@@ -521,7 +531,8 @@
   function automatic void one_reset_traffic(int core, int unsigned ops);
     for (int unsigned n = 0; n < ops; n++) begin
       automatic int unsigned choice = $urandom_range(99, 0);
-      automatic word_addr_t  target = ($urandom_range(3, 0) == 0) ? private_word(core, $urandom_range(63, 0))
+      automatic word_addr_t  target = ($urandom_range(3, 0) == 0)
+                                      ? private_word(core, $urandom_range(63, 0))
                                       : pool_word($urandom_range(7, 0), $urandom_range(6, 0));
       if (choice < 5) begin
         push_cmd(core, CmdBegin);
