@@ -390,7 +390,7 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 68 lines of ``dv/top/tests.list`` are listed below. The
+fixed ``+seed``. The 69 lines of ``dv/top/tests.list`` are listed below. The
 five tests from ``contention`` to ``snoop_latency`` measure the targets of the
 specification.
 
