@@ -160,7 +160,8 @@ module bft_l1_bank_ports
     end
   end
 
-  // A drain write has the bank write ports, and a fill beat waits a cycle
+  // A drain write has the bank write ports. A fill beat it refuses holds off new
+  // drains, so the beat waits at most three cycles.
   always_comb begin
     for (int unsigned bank = 0; bank < L1Banks; bank++) begin
       bank_wr_en_o[bank]   = 1'b0;

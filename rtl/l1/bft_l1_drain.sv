@@ -17,6 +17,7 @@ module bft_l1_drain
   input  epoch_t                          tx_epoch_i,
   input  logic                            abort_clear_i,
   input  logic                            commit_clear_i,
+  input  logic                            fill_wr_refused_i,
 
   // Store buffer drain
   input  logic                            sb_l1_drain_valid_i,
@@ -132,9 +133,13 @@ module bft_l1_drain
 
   logic       d1_valid_q;
   drain_req_t d1_req_q;
+  logic       ready_q;
   logic       accept;
 
-  assign l1_sb_drain_ready_o = init_done_i;
+  // Ready is low in the cycle after a drain write refused a fill beat. The two
+  // drains already past D0 can refuse it twice more, and then the fill writes.
+  // Ready comes straight from a flop to keep the store buffer send path short.
+  assign l1_sb_drain_ready_o = ready_q;
   assign accept              = sb_l1_drain_valid_i && l1_sb_drain_ready_o;
   assign tag_rd_en_o         = accept;
   assign tag_rd_set_o        = sb_l1_drain_i.addr[WordIdxWidth +: SetWidth];
@@ -142,8 +147,10 @@ module bft_l1_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
+      ready_q    <= 1'b0;
     end else begin
       d1_valid_q <= accept;
+      ready_q    <= init_done_i && !fill_wr_refused_i;
     end
   end
 

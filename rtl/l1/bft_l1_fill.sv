@@ -71,6 +71,7 @@ module bft_l1_fill
 
   // Bank and tag writes
   input  logic                           bank_wr_stall_i,
+  output logic                           bank_wr_pending_o,
   output logic                           bank_wr_valid_o,
   output logic                           bank_wr_half_o,
   output l1_way_t                        bank_wr_way_o,
@@ -271,6 +272,9 @@ module bft_l1_fill
   // A cancelled fill writes nothing and only steps through to its done.
   assign write_fire = (state_q == FillWrite) && beat1_have_q
                       && (cancel_q || (!bank_wr_stall_i && !(second_q && line_locked_q_i)));
+
+  // Beat due for its bank write
+  assign bank_wr_pending_o = (state_q == FillWrite) && beat1_have_q && !cancel_q;
 
   // ===========================================================================
   // Cancel by a probe that took the held line

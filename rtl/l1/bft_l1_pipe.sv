@@ -159,6 +159,8 @@ module bft_l1_pipe
   way_mask_t   fill_ways_locked;
   way_mask_t   fill_ways_busy;
   logic        fill_bank_wr_valid;
+  logic        fill_wr_pending;
+  logic        fill_wr_refused;
   logic        fill_bank_wr_half;
   l1_way_t     fill_bank_wr_way;
   beat_t       fill_bank_wr_data;
@@ -502,6 +504,7 @@ module bft_l1_pipe
     .l2_l1_victim_ready_i     (l2_l1_victim_ready_i),
     .l1_l2_victim_o           (l1_l2_victim_o),
     .bank_wr_stall_i          (drain_wr_valid),
+    .bank_wr_pending_o        (fill_wr_pending),
     .bank_wr_valid_o          (fill_bank_wr_valid),
     .bank_wr_half_o           (fill_bank_wr_half),
     .bank_wr_way_o            (fill_bank_wr_way),
@@ -527,6 +530,9 @@ module bft_l1_pipe
 
   assign line_rd_req_set[LineRdFill] = fill_set;
 
+  // A fill beat refused by a drain write holds off new drains for a cycle
+  assign fill_wr_refused = fill_wr_pending && drain_wr_valid;
+
   // ===========================================================================
   // Store drain and push
   // ===========================================================================
@@ -550,6 +556,7 @@ module bft_l1_pipe
     .tx_epoch_i              (tx_state_i.epoch),
     .abort_clear_i           (ac_gang_i.abort_clear),
     .commit_clear_i          (ac_gang_i.commit_clear),
+    .fill_wr_refused_i       (fill_wr_refused),
     .sb_l1_drain_valid_i     (sb_l1_drain_valid_i),
     .l1_sb_drain_ready_o     (l1_sb_drain_ready_o),
     .sb_l1_drain_i           (sb_l1_drain_i),

@@ -92,7 +92,13 @@ module bft_l1_pipe_chk
   input logic                           merge_kill,
   input logic                           drop_valid,
   input logic                           drain_d1_valid,
-  input logic                           drain_d2_valid
+  input logic                           drain_d2_valid,
+
+  // Fill beat writes against drain writes
+  input logic                           fill_wr_pending,
+  input logic                           fill_wr_valid,
+  input logic                           fill_second,
+  input logic                           fill_line_locked_q
 );
 
   localparam int unsigned NumIds = 1 << LoadIdWidth;
@@ -303,6 +309,56 @@ module bft_l1_pipe_chk
 
   capacity_all_write_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l1_ac_capacity_o |-> (write_set_q[fill_set] == '1));
+
+  // ===========================================================================
+  // Fill beat wait for the bank write ports
+  // ===========================================================================
+
+  // Cycles in a row that a due fill beat waits for drain writes alone. The wait
+  // of the install beat for a probe lock is not counted and restarts the count.
+  localparam int unsigned FillWrWaitMax = 3;
+
+  logic       fill_wr_blocked;
+  logic [2:0] fill_wr_wait_q;
+
+  assign fill_wr_blocked = fill_wr_pending && !fill_wr_valid
+                           && !(fill_second && fill_line_locked_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_wr_wait_q <= '0;
+    end else if (!fill_wr_blocked) begin
+      fill_wr_wait_q <= '0;
+    end else if (fill_wr_wait_q != '1) begin
+      fill_wr_wait_q <= fill_wr_wait_q + 1'b1;
+    end
+  end
+
+  fill_write_wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_wr_blocked |-> (fill_wr_wait_q < 3'(FillWrWaitMax)));
+
+  // The hold of new drains is as short, so drains keep going under a fill stream
+  localparam int unsigned DrainHoldMax = 3;
+
+  logic       drain_ready_seen_q;
+  logic [2:0] drain_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_ready_seen_q <= 1'b0;
+      drain_hold_q       <= '0;
+    end else begin
+      drain_ready_seen_q <= drain_ready_seen_q || l1_sb_drain_ready_o;
+      if (l1_sb_drain_ready_o || !drain_ready_seen_q) begin
+        drain_hold_q <= '0;
+      end else if (drain_hold_q != '1) begin
+        drain_hold_q <= drain_hold_q + 1'b1;
+      end
+    end
+  end
+
+  drain_hold_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_ready_seen_q && !l1_sb_drain_ready_o |-> (drain_hold_q < 3'(DrainHoldMax)));
 
   // ===========================================================================
   // Probe locks
@@ -516,5 +572,9 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .merge_kill              (merge_kill),
   .drop_valid              (drop_valid),
   .drain_d1_valid          (u_drain.d1_valid_q),
-  .drain_d2_valid          (u_drain.d2_valid_q)
+  .drain_d2_valid          (u_drain.d2_valid_q),
+  .fill_wr_pending         (fill_wr_pending),
+  .fill_wr_valid           (fill_bank_wr_valid),
+  .fill_second             (u_fill.second_q),
+  .fill_line_locked_q      (fill_line_locked_q)
 );
