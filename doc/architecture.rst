@@ -90,7 +90,12 @@ has two words in each bank, and one 256-bit beat is one word in every bank.
 Each bank is a 1R1W RAM with a write mask and one row per pair (set, address
 bit 5), holding that word for all eight ways. Loads and the data reads of
 victims and pushes use the read ports. Store drains and fills use the write
-ports, so a drain never takes a load's slot.
+ports, so a drain never takes a load's slot. A drain write goes ahead of a
+fill beat. A beat that a drain write refuses lowers the drain ready for the
+next cycle, so only the two drains already accepted can refuse it again, and
+the beat waits at most three cycles. Each refusal comes from a drain accepted
+two cycles earlier, so the drain ready is low for at most three cycles in a
+row.
 
 The tags are held in four 1R1W copies, one for each load pipeline, one for the
 drain and one for probes, all written together by a fill. The line state (I,

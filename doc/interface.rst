@@ -883,6 +883,10 @@ Probe and load                     A probe (snoop or L2 eviction) locks the line
 Probe and store drain              A drain past its permission check writes before the probe reads the
                                    state, so the probe sees the store. A drain before its check waits and
                                    checks again after the probe. No store is lost.
+Fill and store drain               A drain write has the L1 bank write ports ahead of a fill beat. A fill
+                                   beat that a drain write refuses holds off new drains, so the beat waits
+                                   at most three cycles for drain writes. New drains are held off for at
+                                   most three cycles in a row.
 Drain miss and its fill            The store of a missed drain is written into its line by the L1 install
                                    of the Data or Grant that answers the miss, or of the fill that the L2
                                    answers from its own copy. The CompAck of a Data or Grant follows that

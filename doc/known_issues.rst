@@ -17,7 +17,6 @@ built".
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The models hold neither the pinned way nor the writeback reservation of an L2 fill (revision b448277), and ``make model`` was not run after that change
 - pnr: ``make pnr`` has not passed. On the final RTL (revision b448277), with the settings of the run on revision 5648d7d below, the router left 1,573 violations, most of them spacing faults and shorts on M4 at pins hemmed in by the RAM macros and the supply wires, and the extraction of the final step stopped at 228 faults of the layout, so no slack was read. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on that RTL. ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of the final RTL equal to their RTL
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
-- ``progress_fill_behind_drains``: an L1 fill writes its beats only in a cycle without a drain write, because the drain has the bank write ports, so plain stores that hit a line held in M, accepted one per cycle, keep a fill with both beats in the L1 from installing for as long as they come. Every later fill then waits in the L2 fill queue, and once that queue is full no L1 miss passes the L2 pipeline. In the test a transactional load was Nacked and its retry answered with Data behind the Data of a plain load miss while such a stream ran. ``STATUS`` still showed the transaction stalled 43 cycles after the last DAT flit of the granted miss, where Section 10.3 of the Interface Specification ends the stall within 32 cycles, and the stall and both loads lasted the whole 600 cycles of the stream (the test run alone under the simulator, listed for ``make test``). Without the stream both loads were answered within 15 cycles of that flit. Holding off new drains while a fill has both beats and waits to write would bound the wait at three cycles
 
 2. Weaknesses Found by Analysis
 ===============================
