@@ -337,7 +337,7 @@ module bft_l1_pipe_chk
   fill_write_wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_wr_blocked |-> (fill_wr_wait_q < 3'(FillWrWaitMax)));
 
-  // The hold of new drains is as short, so drains keep going under a fill stream
+  // New drains are held off for as few cycles in a row, so fills cannot stop them
   localparam int unsigned DrainHoldMax = 3;
 
   logic       drain_ready_seen_q;
