@@ -73,6 +73,7 @@ module bft_l1_mshr
 
   localparam int unsigned NumHandoffs = 3;
   localparam int unsigned Slots       = NumLoadPorts * LoadIds;
+  localparam int unsigned KeepCycles  = 16;
 
   typedef logic [Entries-1:0]     entry_vec_t;
   typedef logic [Slots-1:0]       slot_vec_t;
@@ -201,6 +202,8 @@ module bft_l1_mshr
   miss_t                        alloc_miss [Entries];
   logic                         drain_tx;
   epoch_t                       drain_epoch;
+  logic                         drain_starved;
+  logic                         drain_kept_q;
 
   bft_l1_mshr_merge #(
     .Entries (Entries)
@@ -215,9 +218,11 @@ module bft_l1_mshr
     .load_ok_i           (load_ok),
     .drain_ok_i          (drain_ok),
     .drain_held_i        (drain_held),
+    .drain_kept_i        (drain_kept_q),
     .is_load_o           (is_load),
     .ack_o               (ack),
     .target_o            (target),
+    .drain_starved_o     (drain_starved),
     .alloc_now_o         (alloc_now),
     .set_ntx_o           (set_ntx),
     .set_tx_o            (set_tx),
@@ -228,6 +233,33 @@ module bft_l1_mshr
   );
 
   assign l1m_l1_miss_ack_o = ack;
+
+  // ===========================================================================
+  // Entry kept for a starved drain
+  // ===========================================================================
+
+  // Each drain offer sets the keep if it finds no entry free and clears it otherwise.
+  // A refused drain is offered again once per retry loop of the store drain, so the
+  // keep lapses after KeepCycles cycles without an offer, when the store has been
+  // written or dropped or waits for something other than an entry.
+  typedef logic [$clog2(KeepCycles)-1:0] keep_count_t;
+
+  keep_count_t keep_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_kept_q <= 1'b0;
+      keep_idle_q  <= '0;
+    end else if (l1_l1m_miss_valid_i[2]) begin
+      drain_kept_q <= drain_starved;
+      keep_idle_q  <= '0;
+    end else if (drain_kept_q) begin
+      if (keep_idle_q == keep_count_t'(KeepCycles - 1)) begin
+        drain_kept_q <= 1'b0;
+      end
+      keep_idle_q <= keep_idle_q + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Request to the L2

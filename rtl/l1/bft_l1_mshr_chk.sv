@@ -5,9 +5,10 @@
 module bft_l1_mshr_chk
   import bft_pkg::*;
 #(
-  parameter int unsigned Entries = L1MshrEntries,
-  parameter int unsigned LoadIds = 1 << LoadIdWidth,
-  parameter int unsigned Slack   = Entries + 4
+  parameter int unsigned Entries    = L1MshrEntries,
+  parameter int unsigned LoadIds    = 1 << LoadIdWidth,
+  parameter int unsigned Slack      = Entries + 4,
+  parameter int unsigned KeepCycles = 16
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -40,6 +41,9 @@ module bft_l1_mshr_chk
   input  logic [Entries-1:0]          live_ntx,
   input  line_addr_t [Entries-1:0]    line_q,
   input  logic                        has_drain_q [Entries],
+  input  logic [Entries-1:0]          alloc_now,
+  input  logic [Entries-1:0]          set_drain,
+  input  logic                        drain_kept_q,
   input  logic [NumLoadPorts*LoadIds-1:0] slot_valid_q,
   input  logic [NumLoadPorts*LoadIds-1:0] slot_ready_q,
   input  l1_mshr_idx_t [NumLoadPorts*LoadIds-1:0] slot_entry_q
@@ -248,6 +252,81 @@ module bft_l1_mshr_chk
     l1m_sb_wake_o |-> (drain_vec != '0));
 
   // ===========================================================================
+  // Drain wait for a free entry
+  // ===========================================================================
+
+  logic [Entries-1:0] free_vec;
+  logic [Entries-1:0] load_alloc;
+  logic               drain_offer;
+  logic               drain_taken;
+  logic               drain_line_busy;
+  logic               drain_line_loaded;
+  logic               starved;
+
+  assign free_vec    = ~busy;
+  assign load_alloc  = alloc_now & ~set_drain;
+  assign drain_offer = l1_l1m_miss_valid_i[2];
+  assign drain_taken = drain_offer && l1m_l1_miss_ack_o[2];
+
+  always_comb begin
+    drain_line_busy   = 1'b0;
+    drain_line_loaded = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      drain_line_busy |= busy[entry] && (line_q[entry] == l1_l1m_miss_i[2].line);
+    end
+    for (int unsigned handoff = 0; handoff < NumLoadPorts; handoff++) begin
+      drain_line_loaded |= l1_l1m_miss_valid_i[handoff] && l1m_l1_miss_ack_o[handoff] &&
+                           (l1_l1m_miss_i[handoff].line == l1_l1m_miss_i[2].line);
+    end
+  end
+
+  // Refused only because the loads of the cycle left no entry free
+  assign starved = drain_offer && !l1m_l1_miss_ack_o[2] && !drain_line_busy &&
+                   !drain_line_loaded && (drain_vec == '0) && ((free_vec & ~load_alloc) == '0);
+
+  logic        wait_q;
+  int unsigned wait_free_q;
+  int unsigned wait_idle_q;
+
+  // From a starved drain to its allocation, counting the cycles in which an entry was free
+  // and the drain took none. A gap of more than KeepCycles between offers ends the wait.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q      <= 1'b0;
+      wait_free_q <= 0;
+      wait_idle_q <= 0;
+    end else if (drain_offer) begin
+      wait_q      <= starved;
+      wait_idle_q <= 0;
+      if (!wait_q || !starved) begin
+        wait_free_q <= 0;
+      end else if (free_vec != '0) begin
+        wait_free_q <= wait_free_q + 1;
+      end
+    end else if (wait_q) begin
+      if (free_vec != '0) begin
+        wait_free_q <= wait_free_q + 1;
+      end
+      wait_idle_q <= wait_idle_q + 1;
+      if (wait_idle_q + 1 == KeepCycles) begin
+        wait_q <= 1'b0;
+      end
+    end
+  end
+
+  drain_wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wait_q |-> (wait_free_q <= KeepCycles));
+
+  kept_after_starved : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    starved |=> drain_kept_q);
+
+  kept_no_load_alloc : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_kept_q |-> (load_alloc == '0));
+
+  kept_drain_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_kept_q && drain_offer && (free_vec != '0) && !drain_line_busy |-> l1m_l1_miss_ack_o[2]);
+
+  // ===========================================================================
   // Cover points
   // ===========================================================================
 
@@ -265,12 +344,15 @@ module bft_l1_mshr_chk
   request_returned    : cover property (@(posedge clk_i) disable iff (!rst_ni)
     l2_l1m_cancel_valid_i);
   request_taken_back  : cover property (@(posedge clk_i) disable iff (!rst_ni) req_withdraw);
+  kept_drain          : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_kept_q && drain_taken);
 
 endmodule
 
 bind bft_l1_mshr bft_l1_mshr_chk #(
-  .Entries (Entries),
-  .LoadIds (LoadIds)
+  .Entries    (Entries),
+  .LoadIds    (LoadIds),
+  .KeepCycles (KeepCycles)
 ) u_l1_mshr_chk (
   .clk_i                    (clk_i),
   .rst_ni                   (rst_ni),
@@ -303,6 +385,9 @@ bind bft_l1_mshr bft_l1_mshr_chk #(
   .live_ntx                 (live_ntx),
   .line_q                   (line_q),
   .has_drain_q              (has_drain_q),
+  .alloc_now                (alloc_now),
+  .set_drain                (set_drain),
+  .drain_kept_q             (drain_kept_q),
   .slot_valid_q             (slot_valid_q),
   .slot_ready_q             (slot_ready_q),
   .slot_entry_q             (slot_entry_q)

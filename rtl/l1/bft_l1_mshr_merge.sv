@@ -26,11 +26,13 @@ module bft_l1_mshr_merge
   input  logic     [Entries-1:0]        load_ok_i,
   input  logic     [Entries-1:0]        drain_ok_i,
   input  logic                          drain_held_i,
+  input  logic                          drain_kept_i,
 
   // Decision of each hand-off
   output logic     [NumHandoffs-1:0]    is_load_o,
   output logic     [NumHandoffs-1:0]    ack_o,
   output logic     [Entries-1:0]        target_o [NumHandoffs],
+  output logic                          drain_starved_o,
 
   // Effect on each entry
   output logic     [Entries-1:0]        alloc_now_o,
@@ -85,7 +87,11 @@ module bft_l1_mshr_merge
   logic       [NumHandoffs-1:0] ack;
 
   // Hand-offs are taken in index order. A later one that names the line of an earlier
-  // allocation merges into it when both are loads and waits otherwise.
+  // allocation merges into it when both are loads and waits otherwise. While an entry is
+  // kept for a drain, load misses join existing entries only, so the drain takes the next
+  // entry to free instead of losing it to loads that come back sooner.
+  logic starved;
+
   for (genvar handoff = 0; handoff < NumHandoffs; handoff++) begin : gen_handoff
     line_addr_t line;
     logic       hit;
@@ -136,7 +142,8 @@ module bft_l1_mshr_merge
 
     assign ack_hit   = is_load[handoff] ? ((match[handoff] & load_ok_i) != '0) :
                                           (!drain_held_i && ((match[handoff] & drain_ok_i) != '0));
-    assign ack_alloc = !sibling_block && (free_pick != '0) && (is_load[handoff] || !drain_held_i);
+    assign ack_alloc = !sibling_block && (free_pick != '0) &&
+                       (is_load[handoff] ? !drain_kept_i : !drain_held_i);
 
     assign alloc[handoff]     = free_pick;
     assign allocates[handoff] = l1_l1m_miss_valid_i[handoff] && !hit && !sibling_merge &&
@@ -145,6 +152,11 @@ module bft_l1_mshr_merge
                                 (hit ? ack_hit : (sibling_merge || ack_alloc));
     assign target[handoff]    = hit           ? match[handoff] :
                                 sibling_merge ? sibling_target : free_pick;
+
+    if (handoff == NumHandoffs - 1) begin : gen_starved
+      assign starved = l1_l1m_miss_valid_i[handoff] && !hit && !sibling_block && !drain_held_i &&
+                       (free_pick == '0);
+    end
   end
 
   // ===========================================================================
@@ -192,15 +204,16 @@ module bft_l1_mshr_merge
   // Outputs
   // ===========================================================================
 
-  assign is_load_o     = is_load;
-  assign ack_o         = ack;
-  assign target_o      = target;
-  assign alloc_now_o   = alloc_now;
-  assign set_ntx_o     = set_ntx;
-  assign set_tx_o      = set_tx;
-  assign set_drain_o   = set_drain;
-  assign alloc_miss_o  = alloc_miss;
-  assign drain_tx_o    = drain_tx;
-  assign drain_epoch_o = drain_epoch;
+  assign is_load_o       = is_load;
+  assign ack_o           = ack;
+  assign target_o        = target;
+  assign drain_starved_o = starved;
+  assign alloc_now_o     = alloc_now;
+  assign set_ntx_o       = set_ntx;
+  assign set_tx_o        = set_tx;
+  assign set_drain_o     = set_drain;
+  assign alloc_miss_o    = alloc_miss;
+  assign drain_tx_o      = drain_tx;
+  assign drain_epoch_o   = drain_epoch;
 
 endmodule
