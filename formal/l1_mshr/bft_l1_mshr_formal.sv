@@ -289,6 +289,72 @@ module bft_l1_mshr_formal
 
   stalled_mirror : assert property (@(posedge clk) !rst_n || (stalled == (between_q != '0)));
 
+  // ===========================================================================
+  // Drain kept entry
+  // ===========================================================================
+
+  localparam int unsigned KeepCycles = 16;
+
+  logic [Entries-1:0] free_vec;
+  logic [Entries-1:0] load_alloc;
+  logic               drain_line_busy;
+  logic               starved;
+  logic               drain_wait_q;
+  logic [4:0]         drain_free_q;
+  logic [4:0]         drain_idle_q;
+
+  assign free_vec   = ~u_dut.busy;
+  assign load_alloc = u_dut.alloc_now & ~u_dut.set_drain;
+
+  always_comb begin
+    drain_line_busy = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      drain_line_busy |= u_dut.busy[entry] && (u_dut.line_q[entry] == miss[2].line);
+    end
+  end
+
+  assign starved = miss_valid[2] && !miss_ack[2] && !drain_line_busy && !u_dut.drain_held &&
+                   !(miss_valid[0] && miss_ack[0] && (miss[0].line == miss[2].line)) &&
+                   !(miss_valid[1] && miss_ack[1] && (miss[1].line == miss[2].line)) &&
+                   ((free_vec & ~load_alloc) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait_q <= 1'b0;
+      drain_free_q <= '0;
+      drain_idle_q <= '0;
+    end else if (miss_valid[2]) begin
+      drain_wait_q <= starved;
+      drain_idle_q <= '0;
+      if (!drain_wait_q || !starved) begin
+        drain_free_q <= '0;
+      end else if ((free_vec != '0) && (drain_free_q != '1)) begin
+        drain_free_q <= drain_free_q + 1'b1;
+      end
+    end else if (drain_wait_q) begin
+      if ((free_vec != '0) && (drain_free_q != '1)) begin
+        drain_free_q <= drain_free_q + 1'b1;
+      end
+      drain_idle_q <= drain_idle_q + 1'b1;
+      if (drain_idle_q == 5'(KeepCycles - 1)) begin
+        drain_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // A starved drain offered at least once per KeepCycles cycles takes the first entry to free
+  drain_wait_bound : assert property (@(posedge clk)
+    !rst_n || !drain_wait_q || (drain_free_q <= 5'(KeepCycles)));
+
+  kept_no_load_alloc : assert property (@(posedge clk)
+    !rst_n || !u_dut.drain_kept_q || (load_alloc == '0));
+
+  kept_drain_taken : assert property (@(posedge clk)
+    !rst_n || !(u_dut.drain_kept_q && miss_valid[2] && (free_vec != '0) && !drain_line_busy) ||
+    miss_ack[2]);
+
+  kept_drain : cover property (@(posedge clk) rst_n && u_dut.drain_kept_q && miss_valid[2] && miss_ack[2]);
+
   abort_meets_retry_and_fill : cover property (@(posedge clk)
     rst_n && gang.abort_clear && (waiting_q != '0) && fill_fire);
 

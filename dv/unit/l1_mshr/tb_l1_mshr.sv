@@ -14,6 +14,7 @@ module tb_l1_mshr;
   int unsigned lines_used  = 6;
   int unsigned load_pct    = 50;
   int unsigned drain_pct   = 10;
+  int unsigned drop_pct    = 0;
   int unsigned nack_pct    = 20;
   int unsigned abort_pct   = 1;
   int unsigned ready_pct   = 70;
@@ -24,6 +25,7 @@ module tb_l1_mshr;
   bit          exact_retry = 0;
   int unsigned need_steps  = 0;
   int unsigned need_merges = 0;
+  int unsigned need_kept   = 0;
   int unsigned resets      = 1;
 
   localparam int unsigned NumIds = 1 << LoadIdWidth;
@@ -197,6 +199,7 @@ module tb_l1_mshr;
   bit          drain_ended;
   miss_t       drain_miss;
   int unsigned drains_done;
+  int unsigned drains_dropped;
 
   task automatic l1_step();
     for (int port = 0; port < NumLoadPorts; port++) begin
@@ -242,6 +245,11 @@ module tb_l1_mshr;
       drain_miss.epoch = tx_state.epoch;
       drain_busy       = 1;
       drain_acked      = 0;
+    end
+    // A drain not yet taken may stop, as when its store gets permission another way
+    if (drain_busy && !drain_acked && chance(drop_pct)) begin
+      drain_busy = 0;
+      drains_dropped++;
     end
     if (drain_busy && !drain_acked && chance(70)) begin
       miss_valid[2] = 1'b1;
@@ -297,6 +305,10 @@ module tb_l1_mshr;
   int unsigned  step_seen [BackoffSteps];
   int unsigned  exact_retries;
   int unsigned  drain_merges;
+  int unsigned  kept_drains;
+  int unsigned  keeps_ended;
+  bit           prev_kept;
+  bit           prev_drain_taken;
   int unsigned  wake_cycle;
   int unsigned  requests;
   int unsigned  nacks;
@@ -523,7 +535,11 @@ module tb_l1_mshr;
         foreach (entry_out[entry]) begin
           if (entry_out[entry] && (entry_line[entry] == miss[2].line)) drain_merges++;
         end
+        if (u_dut.drain_kept_q) kept_drains++;
       end
+      if (prev_kept && !u_dut.drain_kept_q && !prev_drain_taken) keeps_ended++;
+      prev_kept        = u_dut.drain_kept_q;
+      prev_drain_taken = miss_valid[2] && miss_ack[2];
 
       // Requests: a retry appears only for work that still needs the line, and not
       // before its delay has run out while the transaction of the Nack goes on
@@ -786,6 +802,7 @@ module tb_l1_mshr;
     void'($value$plusargs("lines=%d", lines_used));
     void'($value$plusargs("load_pct=%d", load_pct));
     void'($value$plusargs("drain_pct=%d", drain_pct));
+    void'($value$plusargs("drop_pct=%d", drop_pct));
     void'($value$plusargs("nack_pct=%d", nack_pct));
     void'($value$plusargs("abort_pct=%d", abort_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
@@ -795,6 +812,7 @@ module tb_l1_mshr;
     void'($value$plusargs("load_getx_pct=%d", load_getx_pct));
     void'($value$plusargs("need_steps=%d", need_steps));
     void'($value$plusargs("need_merges=%d", need_merges));
+    void'($value$plusargs("need_kept=%d", need_kept));
     exact_retry = $test$plusargs("exact_retry");
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("need_corner=%d", need_corner));
@@ -840,8 +858,11 @@ module tb_l1_mshr;
       if (step_seen[step] < need_steps) fail($sformatf("%0d Nacks at step %0d", step_seen[step], step));
     end
     if (drain_merges < need_merges) fail($sformatf("%0d drains merged into an entry", drain_merges));
+    if (kept_drains < need_kept) fail($sformatf("%0d drains took a kept entry", kept_drains));
     $display("Nacks by step %0d %0d %0d %0d, retries at exactly their delay %0d, drain merges %0d",
              step_seen[0], step_seen[1], step_seen[2], step_seen[3], exact_retries, drain_merges);
+    $display("drains taken from a keep %0d, drains dropped %0d, keeps ended without a take %0d", kept_drains,
+             drains_dropped, keeps_ended);
     $display("loads %0d, aborted answers %0d, drains %0d, requests %0d, nacks %0d, retries %0d, aborts %0d, commits %0d, abort corners %0d",
              loads_made, aborted_answers, drains_done, requests, nacks, retries_seen, aborts, commits,
              corner_hits);
