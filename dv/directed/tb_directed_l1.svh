@@ -166,12 +166,17 @@
   // loads queued on both ports, while a plain store waits for an entry for its
   // drain miss. Its ownership request takes the store line to the L2 in M, and
   // a reader's FwdGetS then takes it away, so the drain needs an Upgrade. The
-  // home answers the oldest load miss every StreamGap cycles. The Upgrade must
-  // leave while the loads go on, because a drain that only wins an entry once
-  // the loads stop can wait for as long as the core keeps missing.
+  // home answers the oldest load miss every StreamGap cycles from StreamGap
+  // cycles after the answer to the FwdGetS, and the first entry frees about 20
+  // cycles after that answer. The drain must take that entry, so its request
+  // must leave REQ within DrainWait cycles of the answer, which allows one
+  // keep window of the L1 MSHRs (16 cycles) and about 10 cycles from the
+  // allocation to REQ. A drain that only wins an entry once the loads stop can
+  // wait for as long as the core keeps missing.
   localparam int unsigned StreamCycles = 3000;
   localparam int unsigned StreamGap    = 6;
   localparam int unsigned StreamBusy   = 12;
+  localparam int unsigned DrainWait    = 48;
 
   bit stream_on;
   int stream_answered;
@@ -275,6 +280,10 @@
     if (sent) begin
       note($sformatf("%s of the store line %0d cycles after the line was lost, with %0d load answers between",
                      m.msg.name(), m.cycle - lost, stream_answered));
+      if (m.cycle - lost > int'(DrainWait)) begin
+        fail($sformatf("%s of the store line %0d cycles after the line was lost, limit %0d",
+                       m.msg.name(), m.cycle - lost, DrainWait));
+      end
     end else begin
       fail($sformatf("no request of the store line in %0d cycles of load misses (%0d answered)",
                      StreamCycles, stream_answered));
