@@ -277,7 +277,21 @@ cases:
 - a drain in the cycle of the entry's install,
 - a drain while another entry holds a drain,
 - a drain that meets a GetS entry of its line,
+- a load that needs a new entry while an entry is kept for a drain,
 - any hand-off to an entry in the cycle after its install.
+
+The drain is the last of the three hand-offs and comes back once per retry
+loop of the drain stages, while a refused load is offered again within a few
+cycles. To keep a stream of load misses from taking every freed entry, a
+drain that finds no entry free after the loads of its cycle have allocated
+sets a keep flag (``drain_kept_q``). While the flag is set, loads still merge
+into entries of their lines but allocate none, so the next entry to free
+waits for the drain. Each drain offer sets the flag again if it finds no
+entry free and clears it otherwise. The flag also clears after 16 cycles
+without a drain offer, because the store has then been written or dropped
+or waits for something other than an entry. The flag is a register and gates
+only the allocation of the load hand-offs, so it adds no logic to the path
+from the load request to the forward register of the store buffer.
 
 The unit also reports whether any entry of the current transaction is
 outstanding, whether any fill of an ended transaction is still due, and
@@ -316,7 +330,7 @@ and the epoch test that they share is defined in ``bft_l1_mshr_pkg``.
 ======================= ==========================================================
 Module                  Contents
 ======================= ==========================================================
-``bft_l1_mshr``         entry state, backoff counts, release, status
+``bft_l1_mshr``         entry state, backoff counts, release, drain keep, status
 ``bft_l1_mshr_merge``   hand-off merge and allocation, free entry picks
 ``bft_l1_mshr_req``     request register to the L2, withdraw at a transaction end
 ``bft_l1_mshr_load``    load slots, fill words, load answers

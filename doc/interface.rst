@@ -967,6 +967,12 @@ Nested BEGIN and abort             A BEGIN or COMMIT in the restart window is an
 Load miss and drain miss of a line A drain that meets a GetS miss of its line either waits for it to end or
                                    is merged and upgraded after the fill. Either way one request per line is
                                    outstanding, and which of the two happens is free.
+Drain miss and load misses         A drain miss that finds all 16 L1 miss entries taken keeps the next entry
+                                   that frees. From that refusal on, load misses merge into the entries of
+                                   their lines but allocate none, until a drain miss takes an entry or none
+                                   has been offered for 16 cycles. A refused drain that is offered again
+                                   within every 16 cycles takes the first entry that frees at most 16
+                                   cycles after it frees.
 Read-set victim and tx end         The L2 marks an L1 victim with R set as a tracked line only if its epoch
                                    is still the current one, so a victim that reaches the L2 after a commit
                                    or abort tracks nothing.

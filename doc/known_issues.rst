@@ -34,7 +34,7 @@ no failing test yet. Each is a line and a reason.
 - no test resets one subsystem while other cores use its lines. ``tb_top`` resets all sixteen subsystems, the home and the network together, and its core models drop every valid at the assertion, so no transfer is offered to a block in reset at the top level. ``reset_inputs_held`` resets one subsystem alone with every input held, but beside a one-core home, so the clean-up of the home's record that Section 11 of the Interface Specification asks for (sharer sets, owner fields, queued requests, and transactions that wait on the core ended as if it had answered Ack) never meets another core, and the coherence-order check of a line whose order is lost (Section 2.2 of the verification plan) is never used
 - the rules that were once run only below the top level now have top-level tests, each narrow. ``capacity_l1`` and ``capacity_l2`` run one capacity abort each on one core with no other traffic, and the conflict model's prediction of an L2 capacity abort has not been seen to fire. ``status_fields``, ``level_saturate`` and the capacity tests read ``STATUS`` inside transactions, and ``level_underflow`` and the capacity tests read ``LAST_ABORT`` after an abort. ``level_saturate`` runs one receiver saturating at 63 and one rising from 62 to 63, ``level_underflow`` each Underflow row once, and ``random_levels`` one short random test with ``INIT_LEVEL`` at 1. ``ownership_nack`` runs one Nacked ownership request, and its check that the request is not retried takes the stores of a core to drain in program order, which the specification does not require of transactional stores. The retry delay of a Nacked request is timed for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only while REQ stayed ready with no other transfer of the core (``backoff_narrow``, ``backoff_reversed``, ``backoff_wide``, and ``backoff_random`` with the lower bound only). ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. The six ``put_`` tests run a forward meeting a waiting Put on one evicted line of core 2, never with a transaction of the evicting core and never with several waiting Puts. The resolution cases with exact levels run in ``case_levels``, ``case_ties`` and ``case_low_ties`` only in short chains of a few cores, and counter saturation is not reached. ``dv/top`` now checks in every test that a valid and its payload are held until the transfer on every valid/ready channel, and that APB answers without wait states after initialization. The full size runs only ``full_smoke`` and ``full_random``, under the simulator only
 - in ``capacity_l1`` the abort point of the L1 capacity abort, which the reads of ``ABORTS_3`` place within three cycles, came about 130 cycles after the last DAT flit of the aborted transaction, and the same gap was seen in a run whose COMMIT was waiting. The Interface Specification bounds the restart only from the abort point and lets a store wait for any time, so no test fails, and the cause of the wait was not traced
-- a drain miss waits for a free L1 miss entry, and load misses take a freed entry first, because the drain is the last of the three hand-offs to the L1 miss entries and comes back only once in the seven cycles of its retry loop, while a refused load is offered again within a few cycles. In a ``random_seed1`` run under the simulator of a testbench copy that loaded the memory after 100 quiet cycles in place of the commit fence, a plain store of core 15 to a line held only in its L2 waited 405 cycles from the head of its store buffer to its Upgrade. For 175 of them its drain was refused with all 16 entries taken by load misses, a reader's FwdGetS took the line meanwhile, and its request then took 97 cycles from the entry to the L2 miss entry, a part that was not traced further. ``l1_drain_behind_loads``, run alone under the simulator, keeps all 16 entries taken by load misses answered one in 6 cycles and saw the Upgrade 746 cycles after the line was lost, with 96 load answers between, so the wait ended while the loads went on. Nothing bounds it other than a freed entry meeting the drain, and the Interface Specification sets no limit on how long a store may wait, so no test fails
+- in a ``random_seed1`` run under the simulator of a testbench copy that loaded the memory after 100 quiet cycles in place of the commit fence, the request of a drain miss of core 15 took 97 cycles from its L1 miss entry to the L2 miss entry, a part that was not traced. That run was made before the L1 MSHRs kept a freed entry for a drain refused for want of one, and it has not been repeated since
 - the live flag of a queued load is set when the load is accepted and never cleared, so a transactional load of a transaction that has ended, still in stage L0 or L1 after a new BEGIN, counts as R for a snoop of its line and can draw a Nack or an abort that was not needed. Section 8.1 of the Interface Specification leaves the counting of such loads free. It needs a load held in its queue across an abort, the restart and a BEGIN. Such a load is answered ``LdAborted`` at its first pass, because its epoch is no longer current, and counts as R only in the one or two cycles of that pass, so each one can cost at most one Nack or abort and cannot hold up progress. It was found by reading the RTL, with no test
 - the unit splits were proved equal to the units before them on a split revision that is not in the history of this repository (Section 6.1 of the verification plan). The commit that holds them also holds the change to snoops of held lines, so ``make eq-unit`` and ``make eq-split`` cannot repeat those proofs from a revision here: ``make eq-unit`` of ``bft_l1_mshr`` against 092c0c7 on the present RTL stopped with a port of another width (``l2_l1_fill_i``) and gave no proof
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses

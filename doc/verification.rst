@@ -318,9 +318,12 @@ Testbench           Tests                            Checks
                     ``l1m_drain_wake``,              ``l1m_backoff_growth``), a drain taken by an
                     ``l1m_backpressure``,            entry of its line that asks for write
                     ``l1m_backoff_growth``,          permission (``l1m_drain_merge``), requests of
-                    ``l1m_drain_merge``              ended transactions handed back by the L2 or
-                                                     taken back from the request register, and the
-                                                     fill status of an ended transaction
+                    ``l1m_drain_merge``,             ended transactions handed back by the L2 or
+                    ``l1m_drain_kept``               taken back from the request register, the
+                                                     fill status of an ended transaction, and at
+                                                     least 20 drains that take an entry kept for
+                                                     them while loads fill the table
+                                                     (``l1m_drain_kept``)
 ``tb_l2_snoop``     ``l2_random``, ``l2_random_tx``, L2 pipeline and snoop handler, transactional
                     ``l2_random_reset``,             snoops, reset in traffic from a random state,
                     ``l2_random_pressure``,          traffic on one set, the design review cases
@@ -955,7 +958,8 @@ Tests                                            Case
                                                  CompAck of each request of a missed drain
 ``l1_drain_behind_loads``                        a plain store whose line a reader's FwdGetS took,
                                                  with every L1 miss entry taken by load misses,
-                                                 whose Upgrade must leave while the loads go on
+                                                 whose Upgrade must leave within 48 cycles of the
+                                                 answer to the FwdGetS while the loads go on
 ``abort_conflict_tx`` and seven more             restart latency of each abort cause, Section 3.5
 ``abort_conflict_tx_late_fill``                  the same with the fills 12 cycles after the SNP
 ``abort_l1_capacity_fill_in_flight``             the capacity tests with the fills a few cycles
@@ -1716,6 +1720,8 @@ No core reads a write-set line before commit snoop handler, one-line L1     boun
 No lookup of an ended transaction is decided snoop handler, one-line L1     bounded, depth 18, passes
 No Nacked request is lost or duplicated      two L1 MSHR entries with an L2 proved, abc pdr
                                              and pipeline environment
+A drain refused for want of an entry takes   two L1 MSHR entries with an L2 proved, abc pdr
+the first entry that frees, within 16 cycles and pipeline environment
 An abort leaves no speculative data visible  abort engine, reduced L1       proved, abc pdr
 ============================================ ============================== ==============================
 
@@ -1728,6 +1734,11 @@ The wait-for proof leaves the delay from a Nack to the L1 MSHRs' stall free.
 It relies on the L2 MSHRs' pending mark, which holds the stall from the
 Nack's intake on DAT until the pipeline has passed the Nack on. With that mark
 tied low the proof fails at step 8.
+
+The drain proof leaves the offers of the drain free. A gap of more than 16
+cycles between two offers ends the wait that it bounds, because the keep flag
+of the L1 MSHRs lapses then. With the load hand-offs allowed to allocate
+while the flag is set, the proof fails at step 4.
 
 6.1 Unit splits
 ---------------
