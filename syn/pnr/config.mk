@@ -44,10 +44,18 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION    = 40
+# The hold chains at the macro read-data pins crowd the channels between
+# macros, so the core is sized for 30 % and the cells spread to half density.
+export CORE_UTILIZATION    = 30
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.60
+export PLACE_DENSITY       = 0.50
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/pnr/macro_pin_routing.tcl
 
 # -----------------------------------------------------------------------------
 # Reports
