@@ -12,14 +12,21 @@ set core_period      2500
 set core_uncertainty 50
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
-set_clock_uncertainty -setup $core_uncertainty [get_clocks core_clk]
-set_clock_uncertainty -hold  20                [get_clocks core_clk]
+
+# The neighbours take core_clk from the same chip tree, so their registers see
+# the edge about as late as the registers of this block. Their edge is a
+# virtual clock of the same period, and the router gives it the insertion
+# delay of this block's own tree once that tree is built.
+create_clock -name core_clk_ports -period $core_period
+
+set_clock_uncertainty -setup $core_uncertainty [get_clocks {core_clk core_clk_ports}]
+set_clock_uncertainty -hold  20                [get_clocks {core_clk core_clk_ports}]
 
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
 
-# Neighbours launch and capture on core_clk; a fifth of the period is theirs
+# A fifth of the period is the neighbours'
 set input_delay_max  500
 set input_delay_min  100
 set output_delay_max 500
@@ -27,10 +34,10 @@ set output_delay_min 50
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
-set_input_delay  -clock core_clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock core_clk -min $input_delay_min  $data_inputs
-set_output_delay -clock core_clk -max $output_delay_max [all_outputs]
-set_output_delay -clock core_clk -min $output_delay_min [all_outputs]
+set_input_delay  -clock core_clk_ports -max $input_delay_max  $data_inputs
+set_input_delay  -clock core_clk_ports -min $input_delay_min  $data_inputs
+set_output_delay -clock core_clk_ports -max $output_delay_max [all_outputs]
+set_output_delay -clock core_clk_ports -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

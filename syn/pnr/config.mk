@@ -30,6 +30,7 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 # The RAM wrappers size their macro choice with this halo
 export MACRO_PLACE_HALO    = 2 2
+export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/pnr/macro_track_phase.tcl
 
 # -----------------------------------------------------------------------------
 # Corners
