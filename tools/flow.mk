@@ -78,16 +78,19 @@ PNR_MACRO_ARGS = -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
 
 # The clock tree of laypnr left 364 ps of skew between the RAM macros and the
 # deepest registers (run 7), and the hold repair then put 62,000 buffers on the
-# read data. -max_skew bounds it at 100 ps. PNR_ALIGN_VIRTUAL_CLOCKS=1 gives
-# core_clk_ports of syn/bft_top.sdc the latency of the built tree at each step.
+# read data. -max_skew bounds it at 100 ps.
 PNR_CTS_ARGS = -max_skew 100
+
+# The flow does not read PNR_ALIGN_VIRTUAL_CLOCKS of laypnr, so a hook after the
+# floorplan gives core_clk_ports of syn/bft_top.sdc the latency of the tree.
+PNR_PORT_CLOCK_TCL = $(CURDIR)/tools/align_ports.tcl
 
 # The flow's router is laypnr. $(1): work folder, $(2): netlist, $(3): goals,
 # $(4): further make words. MAKEFLAGS of this make must not reach the flow.
 PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(1)) \
   OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(PNR_CORES) \
-  RTLMP_ARGS='$(PNR_MACRO_ARGS)' CTS_ARGS='$(PNR_CTS_ARGS)' PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  RTLMP_ARGS='$(PNR_MACRO_ARGS)' CTS_ARGS='$(PNR_CTS_ARGS)' POST_FLOORPLAN_TCL=$(PNR_PORT_CLOCK_TCL) \
   SYNTH_NETLIST_FILES=$(abspath $(2)) $(4) $(3)
 
 # -----------------------------------------------------------------------------
