@@ -3,13 +3,13 @@
 # =============================================================================
 
 # The RAM macros have their signal pins on M4 along one edge, one on every
-# other track, and each pin wire has to turn onto M3 or M5 within the halo.
-# Global routes that run through that strip on the vertical layers leave those
-# turns no tracks, so the strip keeps only part of its M3 and M5 capacity. The
-# strip is as wide as the macro halo of config.mk, which this step cannot read.
+# other track. Global routes through the strip beside that edge on the vertical
+# layers take the tracks that the pin wires need to leave it, so the strip
+# keeps 40 % of its M3 and M5 capacity. The strip is as wide as the macro halo
+# of config.mk, which the flow does not pass to this step.
 
-set strip_width 2.0
-set strip_layers {M3 M5}
+set strip_width      2.0
+set strip_layers     {M3 M5}
 set strip_adjustment 0.6
 
 set block [ord::get_db_block]
