@@ -15,7 +15,7 @@ built".
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision f6d3453 (the final RTL) in its ``.ci/run``, passed with 2,948 of 2,951 lines, 1,227 of 1,232 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data
 - mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision f6d3453 (the final RTL), and every unit's rows run in CI
 - model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The models hold neither the pinned way nor the writeback reservation of an L2 fill (revision b448277), and ``make model`` was not run after that change
-- pnr: ``make pnr`` has not passed. On the final RTL (revision b448277), with the settings of the run on revision 5648d7d below, the router left 1,573 violations, most of them spacing faults and shorts on M4 at pins hemmed in by the RAM macros and the supply wires, and the extraction of the final step stopped at 228 faults of the layout, so no slack was read. On revision 5648d7d, with a whole macro halo of 2 um, the router left no violation and no unrouted net and the final step extracted the parasitics, but setup was missed at WC by 220.6 ps (54,031.2 ps in total) from ``core_ld_req_i[10]`` to ``u_store_buffer/fwd_q[1][52]``, and hold at WC by 45.3 ps (2,136.2 ps in total) from the read data of a 64x64 register file in ``u_l1_pipe`` (``g_bank[0]``, ``rdata_out[43]``) to its hold register ``gen_hold.hold_q[171]``, with setup and hold met at BC. The worst setup path passes 29 hold buffers (1,007 ps), and the worst output path misses by 158.7 ps at ``fab_rsp_o[43]`` (timing report read by hand from the routed design). The best setup figure of a routed run is still -44.3 ps at WC (1,395.0 ps in total), from ``u_snoop/answer_q[2]`` to ``fab_rsp_o[160]``, on RTL b4098af with the same halo, 21 router violations at the M4 pins of the L2 tag RAM macros (fakeregfile_128x64) and the estimates of the global router. Two attempts at the macro halo settings were made on RTL 871de20 after it, a halo of 4 um at the pin edges (1,083 violations, setup missed by 145.2 ps) and the halo of 2 um again (635 violations and unrouted nets), and the miss stands. The outputs lose the insertion delay of the clock tree (about 660 ps) against their output delay of 500 ps, and the inputs gain it in hold. The flow inserted 69,482 hold buffers on that RTL. ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of the final RTL equal to their RTL
+- pnr: ``make pnr`` has not passed. On the final RTL (revision b448277) with the settings of run 8 in Section 3.1 of the README, which are the present settings with the RAM macros also moved onto the M3 tracks, the worst setup slack at WC was -7.5 ps (18.8 ps in total) from ``u_l2_mshr/u_msg.ack_out_line_q[41]`` through the answer logic of ``u_snoop`` to ``fab_rsp_o[60]``, hold was met at WC, and hold at BC was missed by 0.2 ps at ``fab_rsp_o[161]``, all on the estimates of the global router. The router left 731 violations, 724 of them M4 spacing faults at the pin edges of two L2 tag RAM macros (``fakeregfile_128x64``), where the pin wires run about 40 nm into the macro, and the flow stopped on unrouted nets after detailed routing. Run 7 (core at 30 %, M3 and M5 capacity cut beside the macro pins, ports on ``core_clk``) left 406 violations of the same kind at two other tag macros and missed setup at WC by 241.6 ps at ``fab_rsp_o[84]``. The tag macros have also been the place of the violations of runs 1 to 4. The outputs at BC are held against the latency of the clock tree at WC, so the hold repair puts buffers on output paths (five, 133 ps, on the worst setup path). ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of run 6 on the final RTL equal to their RTL, and the routed netlist of run 7 was not checked
 - ``snp_hold_eviction_slot``: the snoop handler holds SNP while an L2 eviction probe keeps the fourth data answer slot, with three slots taken by forwards and four of the eight entries in use. Section 6.5 of the Interface Specification allows the hold only while all four slots are taken by forwards, or in the cycle the eviction enters, but the eviction keeps its slot from its entry to its end, and the test saw SNP held for 5 cycles (``make test``, both simulators). No data is lost and nothing hangs: the Inv is accepted once the eviction ends. Giving evictions a slot of their own would widen the answer path to RSP, one of the longest paths of the snoop handler, and would change the RTL that synthesis, layout and the seed sweep were run on, so it was not done
 
 2. Weaknesses Found by Analysis
