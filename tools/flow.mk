@@ -76,12 +76,21 @@ PNR_SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) syn/bft_top.sdc $(PNR_COR
 PNR_MACRO_ARGS = -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
   -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -target_util $$(PLACE_DENSITY) -use_full_halo
 
+# Unbounded, the clock tree of laypnr had 364 ps of skew on the final RTL and
+# the hold repair inserted 62,415 buffers. -max_skew bounds it at 100 ps.
+PNR_CTS_ARGS = -max_skew 100
+
+# The flow does not read PNR_ALIGN_VIRTUAL_CLOCKS of laypnr, so a hook after the
+# floorplan gives core_clk_ports of syn/bft_top.sdc the latency of the tree.
+PNR_PORT_CLOCK_TCL = $(CURDIR)/tools/align_ports.tcl
+
 # The flow's router is laypnr. $(1): work folder, $(2): netlist, $(3): goals,
 # $(4): further make words. MAKEFLAGS of this make must not reach the flow.
 PNR_FLOW_CMD = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(1)) \
   OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(PNR_CORES) \
-  RTLMP_ARGS='$(PNR_MACRO_ARGS)' SYNTH_NETLIST_FILES=$(abspath $(2)) $(4) $(3)
+  RTLMP_ARGS='$(PNR_MACRO_ARGS)' CTS_ARGS='$(PNR_CTS_ARGS)' POST_FLOORPLAN_TCL=$(PNR_PORT_CLOCK_TCL) \
+  SYNTH_NETLIST_FILES=$(abspath $(2)) $(4) $(3)
 
 # -----------------------------------------------------------------------------
 # Presence check
