@@ -28,11 +28,24 @@ import run_tests  # noqa: E402
 DEFAULT_TESTS = ("random_seed1,reset_seed1,randinit,bank_transfer,hot_counter,zipf_mix,"
                  "contention,throughput,hot_counter_rw,layout_random")
 
+# Directed and measuring tests whose delays follow the simulator's seed.
+# registers and unused_op are left out, because they drive only APB and
+# command transfers, which the core models send without a random draw.
+NEWER_TESTS = ("smoke,layout_smoke,restart_window,store_forwarding,commit_latency,"
+               "abort_latency,snoop_latency,capacity_l1,capacity_l2,status_fields,"
+               "level_saturate,level_underflow,ownership_nack,random_levels,case_levels,"
+               "case_ties,case_low_ties,policy_rules,counter_clear,put_fwdgets_m,"
+               "put_fwdgetx_m,put_fwdgets_e,put_fwdgetx_e,put_offer_gets_m,"
+               "put_offer_getx_e,backoff_narrow,backoff_reversed,backoff_wide,"
+               "backoff_random,apb_edges")
+GROUPS = {"default": DEFAULT_TESTS, "newer": NEWER_TESTS}
+
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--tests", default=DEFAULT_TESTS,
-                        help="comma-separated names from dv/top/tests.list")
+    parser.add_argument("--tests", default="default",
+                        help="comma-separated names from dv/top/tests.list, or a group: "
+                             + ", ".join(GROUPS))
     parser.add_argument("--seeds", type=int, default=20)
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--sim", choices=["verilator", "simulator", "both"], default="both")
@@ -45,9 +58,12 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=4 * 3600,
                         help="seconds of each Verilator build, which a loaded machine stretches")
     parser.add_argument("--build", default="build/sweep")
+    parser.add_argument("--summary", default=None,
+                        help="file that receives one line per run: test, seed, simulator, "
+                             "result, seconds")
     args = parser.parse_args()
 
-    names = args.tests.split(",")
+    names = GROUPS.get(args.tests, args.tests).split(",")
     listed = {test["name"]: test for test in run_tests.read_tests(r"^(" + "|".join(names) + r")$")}
     missing = [name for name in names if name not in listed]
     if missing:
@@ -75,13 +91,19 @@ def main():
     failures = []
     failed_builds = []
     started = time.monotonic()
+    summary = None
+    if args.summary:
+        summary = open(args.summary, "a", buffering=1)
+        summary.write(f"{'test':<20} {'seed':>4} {'simulator':<10} {'result':<6} {'seconds':>8}\n")
 
     def report(name, seed, simulator, passed, log, seconds, reason):
         word = "PASS " if passed else "FAIL "
         detail = (f"{seconds:6.1f} s" if passed
-                  else f"{reason} ({log.relative_to(run_tests.ROOT)})")
+                  else f"{reason} after {seconds:.1f} s ({log.relative_to(run_tests.ROOT)})")
         elapsed = (time.monotonic() - started) / 60
         print(f"{word} {name} seed {seed} [{simulator}] {detail} at {elapsed:.0f} min", flush=True)
+        if summary:
+            summary.write(f"{name:<20} {seed:>4} {simulator:<10} {word:<6} {seconds:8.1f}\n")
         if not passed:
             failures.append((name, seed, simulator))
 
