@@ -29,10 +29,12 @@ DEFAULT_TESTS = ("random_seed1,reset_seed1,randinit,bank_transfer,hot_counter,zi
                  "contention,throughput,hot_counter_rw,layout_random")
 
 # Directed and measuring tests whose delays follow the simulator's seed.
-# registers and unused_op are left out, because they drive only APB and
-# command transfers, which the core models send without a random draw.
+# registers and unused_op are left out, because the core models send APB and
+# command transfers without a random draw. snoop_latency is left out too,
+# because it turns every network and core stall off and none of its
+# transactions is retried, so no draw changes its trace.
 NEWER_TESTS = ("smoke,layout_smoke,restart_window,store_forwarding,commit_latency,"
-               "abort_latency,snoop_latency,capacity_l1,capacity_l2,status_fields,"
+               "abort_latency,capacity_l1,capacity_l2,status_fields,"
                "level_saturate,level_underflow,ownership_nack,random_levels,case_levels,"
                "case_ties,case_low_ties,policy_rules,counter_clear,put_fwdgets_m,"
                "put_fwdgetx_m,put_fwdgets_e,put_fwdgetx_e,put_offer_gets_m,"
