@@ -10,7 +10,7 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- sweep: the 20-seed sweep of the ten top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) was completed on revision 4ec05c5, all 400 runs (Section 3.2 of the verification plan). 399 passed, three of them only when run again with a longer wall-clock limit, and ``zipf_mix`` at seed 17 failed under Verilator on a fault of the conflict model, which is fixed and kept as ``zipf_mix_seed17``. The RTL of that revision is older than the final RTL, whose L2 fill reservation and kept push mark came in revision b448277, and its testbench is older than the top-level tests and checks added since, so neither the final RTL nor those tests have been swept
+- sweep: the 20-seed sweep of the ten top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) was completed on revision 4ec05c5, all 400 runs (Section 3.2 of the verification plan). 399 passed, three of them only when run again with a longer wall-clock limit, and ``zipf_mix`` at seed 17 failed under Verilator on a fault of the conflict model, which is fixed and kept as ``zipf_mix_seed17``. The RTL of that revision is older than the final RTL, whose L2 fill reservation and kept push mark came in revision b448277, so the ten tests have not been swept on the final RTL. The top-level tests added since were swept on revision 5185d73 (the final RTL) under the simulator alone, 30 tests on seeds 2 to 20, and all 570 runs passed. ``registers`` and ``unused_op`` draw from no seed and were not swept, and ``snoop_latency``, one of the 30, was found to draw from none either. None of the 30 was run under Verilator at another seed, and ``full_smoke`` and ``full_random`` have not been swept
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision f6d3453 with an empty HOME it passed on this 8-core machine in 60.4 minutes (3,621 s, 15,842 s of CPU), while the seed sweep, ``make pnr`` and Verilator runs of the top-level tests ran beside it at load averages of 11 to 45. Its ``make test`` passed 480 runs and failed the 2 listed runs. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although many tests have been added
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision f6d3453 (the final RTL) in its ``.ci/run``, passed with 2,948 of 2,951 lines, 1,227 of 1,232 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data
 - mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision f6d3453 (the final RTL), and every unit's rows run in CI

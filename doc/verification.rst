@@ -847,6 +847,67 @@ last Nack on RSP, so its fix keeps the earlier level allowed for 16 cycles
 (Section 2.3). The failing triple is kept as ``zipf_mix_seed17``. The same seed
 passed under the simulator, whose delays differ.
 
+The top-level tests added since were swept on revision 5185d73, which holds
+the final RTL, under the simulator alone. ``registers`` and ``unused_op``
+were not swept, because they drive only APB and command transfers, which the
+core models send without a random draw, and their traces with ``+verbose``
+were the same at seeds 2 and 3. The full-size tests and the lines that repeat
+a test at a fixed seed were not run. Each of the other 30 tests takes the
+delays and backpressure of the network and the stalls of the core models from
+the simulator's seed. ``random_levels`` and ``backoff_random`` also draw their
+operations and addresses from ``+seed``, and the ``put_``, ``backoff_`` and
+``apb_edges`` tests their store data. ``snoop_latency`` was swept, but it turns
+every stall and delay off and retries no transaction, so its fabric trace with
+``+verbose`` was the same at seeds 2 and 3 and its results at all 19 seeds.
+It has since been left out of the ``newer`` group of ``sweep_seeds.py``, which
+holds the other 29.
+
+The command was ``dv/top/sweep_seeds.py --tests newer --sim simulator --jobs 2
+--timeout 1800``, on seeds 2 to 4 and then on seeds 5 to 20, with the
+simulator given one thread for the run and one for its build. The one-minute
+load average of the shared machine lay between 5 and 35. The 570 runs took 70
+minutes, and every one passed, as the next table gives. Over all of them the
+worst conflicting forward was answered with a Nack after 7 cycles (limit 8),
+and the worst restart that the conflict model timed came 6 cycles after its
+event (limit 24 or 30 by cause, Section 2.3).
+``commit_latency`` measured 2 cycles (target 3) and ``abort_latency`` 4 cycles
+at every seed.
+
+===================== ================ ================
+Test                  Runs passed      Seconds per run
+===================== ================ ================
+``smoke``             19 of 19         3.6 to 36.5
+``layout_smoke``      19 of 19         5.2 to 40.2
+``restart_window``    19 of 19         2.8 to 20.9
+``store_forwarding``  19 of 19         4.2 to 40.3
+``abort_latency``     19 of 19         3.2 to 19.8
+``commit_latency``    19 of 19         10.2 to 80.5
+``snoop_latency``     19 of 19         6.2 to 66.9
+``capacity_l2``       19 of 19         4.2 to 19.6
+``status_fields``     19 of 19         2.5 to 15.2
+``capacity_l1``       19 of 19         9.6 to 47.6
+``level_saturate``    19 of 19         3.0 to 18.2
+``level_underflow``   19 of 19         2.6 to 11.7
+``ownership_nack``    19 of 19         2.6 to 15.8
+``random_levels``     19 of 19         6.3 to 68.9
+``case_levels``       19 of 19         4.8 to 31.4
+``case_low_ties``     19 of 19         2.4 to 17.5
+``policy_rules``      19 of 19         3.2 to 15.6
+``case_ties``         19 of 19         6.8 to 52.5
+``counter_clear``     19 of 19         3.8 to 24.6
+``put_fwdgets_m``     19 of 19         5.8 to 20.1
+``put_fwdgetx_m``     19 of 19         4.4 to 22.9
+``put_fwdgetx_e``     19 of 19         3.0 to 13.2
+``put_fwdgets_e``     19 of 19         3.4 to 16.4
+``put_offer_getx_e``  19 of 19         2.4 to 23.6
+``put_offer_gets_m``  19 of 19         4.0 to 21.9
+``backoff_narrow``    19 of 19         5.8 to 29.6
+``backoff_reversed``  19 of 19         5.0 to 26.1
+``backoff_wide``      19 of 19         8.8 to 113.9
+``apb_edges``         19 of 19         5.3 to 55.4
+``backoff_random``    19 of 19         21.9 to 224.1
+===================== ================ ================
+
 3.2.1 Build sizes
 ~~~~~~~~~~~~~~~~~
 
