@@ -1153,6 +1153,7 @@ module tb_directed;
   `include "tb_directed_reset.svh"
   `include "tb_directed_liveness.svh"
   `include "tb_directed_progress.svh"
+  `include "tb_directed_snooppick.svh"
 
   // ===========================================================================
   // Main

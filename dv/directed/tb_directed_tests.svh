@@ -1329,6 +1329,7 @@
       "abort_misses_behind_fills": abort_hits_behind_fills(1'b1);
       "snoop_random":              snoop_random();
       "snp_hold_eviction_slot":    snp_hold_eviction_slot();
+      "snoop_update_behind_stream": snoop_update_behind_stream();
       "dr1_committed_increment":   dr1_committed_increment();
       "xstart":                    xstart();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
