@@ -43,6 +43,8 @@ module bft_snoop_chk
   input logic [SnpEntries-1:0]       l1_write_q,
   input logic [SnpEntries-1:0]       live_q,
   input logic [SnpEntries-1:0]       lookup_fire,
+  input logic [SnpEntries-1:0]       update_fire,
+  input logic [SnpEntries-1:0]       update_q,
   input logic [SnpEntries-1:0]       is_evict,
   input logic [SnpEntries-1:0]       fill_wait_q,
   input logic [SnpEntries-1:0]       nack_q,
@@ -216,6 +218,54 @@ module bft_snoop_chk
 
   decide_only_in_transaction : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_cru_decide_valid_o |-> tx_state_i.active);
+
+  // ===========================================================================
+  // Update passes
+  // ===========================================================================
+
+  // At most UpdateLookups lookup passes go between two update passes while an
+  // update waits, and waiting updates are taken in turn. An update therefore
+  // waits behind at most SnpEntries - 1 other update passes and
+  // SnpEntries * UpdateLookups lookup passes.
+  localparam int unsigned UpdateLookups = 8;
+
+  int unsigned lookups_between_q;
+  int unsigned update_lookups_q [SnpEntries];
+  int unsigned update_others_q  [SnpEntries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookups_between_q <= 0;
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        update_lookups_q[entry] <= 0;
+        update_others_q[entry]  <= 0;
+      end
+    end else begin
+      if (update_fire != '0) begin
+        lookups_between_q <= 0;
+      end else if ((lookup_fire != '0) && (update_q != '0)) begin
+        lookups_between_q <= lookups_between_q + 1;
+      end
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        if (!update_q[entry] || update_fire[entry]) begin
+          update_lookups_q[entry] <= 0;
+          update_others_q[entry]  <= 0;
+        end else begin
+          update_lookups_q[entry] <= update_lookups_q[entry] + ((lookup_fire != '0) ? 1 : 0);
+          update_others_q[entry]  <= update_others_q[entry] + ((update_fire != '0) ? 1 : 0);
+        end
+      end
+    end
+  end
+
+  lookups_between_updates : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookups_between_q <= UpdateLookups);
+
+  for (genvar entry = 0; entry < SnpEntries; entry++) begin : g_update
+    update_wait_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (update_lookups_q[entry] <= SnpEntries * UpdateLookups)
+      && (update_others_q[entry] < SnpEntries));
+  end
 
   // ===========================================================================
   // No other core reads a write-set line before commit

@@ -53,17 +53,22 @@ module bft_snoop_look
 );
 
   // ===========================================================================
-  // S1: lookup pass into the L2 pipeline, lookups first
+  // S1: lookup and update passes into the L2 pipeline
   // ===========================================================================
 
-  logic [SnpEntries-1:0] lookup_ready;
-  logic [SnpEntries-1:0] lookup_pick;
-  logic [SnpEntries-1:0] update_ready;
-  logic [SnpEntries-1:0] update_pick;
-  logic                  pass_fire;
-  logic                  lookup_go;
-  snp_idx_t              lookup_idx;
-  snp_idx_t              update_idx;
+  localparam int unsigned UpdateWait  = 8;
+  localparam int unsigned PassedWidth = $clog2(UpdateWait);
+
+  logic [SnpEntries-1:0]  lookup_ready;
+  logic [SnpEntries-1:0]  lookup_pick;
+  logic [SnpEntries-1:0]  update_ready;
+  logic [SnpEntries-1:0]  update_pick;
+  logic                   pass_fire;
+  logic                   lookup_go;
+  logic [PassedWidth-1:0] passed_q;
+  logic                   update_first_q;
+  snp_idx_t               lookup_idx;
+  snp_idx_t               update_idx;
 
   // A line with an L1 fill on its way waits here, with no claim on the pipeline.
   // Snoops pass a permission fill, because the L1 normally holds its line and
@@ -84,24 +89,29 @@ module bft_snoop_look
     end
   end
 
-  // The pick moves on in every cycle, also when its look or pass is refused.
-  // The L1 and the L2 pipeline hold lookups of single lines (a missed drain, a
-  // fill, a same-set pass), and such a line must not hold back the others.
+  // The pick moves on when its lookup passes or the L1 refuses its look,
+  // because the L1 can hold one line for many cycles (a missed drain, a fill).
+  // A lookup that only the pipeline refused is offered again. Under a stream
+  // of one set the pipeline refuses every other cycle, and moving on in those
+  // cycles would give every accepted pass to the same entry.
   bft_rr_arb #(
     .Num (SnpEntries)
   ) u_lookup_arb (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .req_i     (lookup_ready),
-    .advance_i (lookup_ready != '0),
+    .advance_i ((lookup_fire != '0) || ((lookup_ready != '0) && !l1_snp_look_ready_i)),
     .gnt_o     (lookup_pick)
   );
 
-  bft_fp_arb #(
+  bft_rr_arb #(
     .Num (SnpEntries)
   ) u_update_arb (
-    .req_i (update_ready),
-    .gnt_o (update_pick)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (update_ready),
+    .advance_i (update_fire != '0),
+    .gnt_o     (update_pick)
   );
 
   always_comb begin
@@ -117,11 +127,24 @@ module bft_snoop_look
     end
   end
 
-  // A lookup goes ahead of queued updates because its answer may be a
-  // conflicting forward with a latency limit. Updates cannot starve, since
-  // every entry passes its lookup once, or twice after finding its line absent
-  // while a fill of it was on its way.
-  assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i;
+  // A lookup goes ahead of waiting updates, because its answer may be a
+  // conflicting forward with a latency limit. A stream of lookups can still
+  // take every pass that the pipeline gives a set, so after UpdateWait lookup
+  // passes with an update waiting, the next pass goes to an update.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q       <= '0;
+      update_first_q <= 1'b0;
+    end else if (update_fire != '0) begin
+      passed_q       <= '0;
+      update_first_q <= 1'b0;
+    end else if ((lookup_fire != '0) && (update_ready != '0)) begin
+      passed_q       <= passed_q + 1'b1;
+      update_first_q <= passed_q == PassedWidth'(UpdateWait - 1);
+    end
+  end
+
+  assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i && !update_first_q;
 
   always_comb begin
     snp_l2p_pass_o = '0;
