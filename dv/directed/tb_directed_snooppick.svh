@@ -10,6 +10,9 @@
   localparam int unsigned PickLines       = 6;
   localparam int unsigned PickVictimSlot  = 20;
   localparam int unsigned PickStreamHold  = 400;
+
+  // The set takes one pass every two cycles under the stream, so 32 cycles
+  // are twice the 8 lookup passes after which a waiting update goes first
   localparam int unsigned PickUpdateLimit = 32;
 
   // ===========================================================================
