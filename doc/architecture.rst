@@ -609,11 +609,16 @@ look in ``bft_snoop_look``, the conflict decision and the L1 act in
 ``bft_snoop_slot``, and the RSP answer order in ``bft_snoop_rsp``.
 
 The L1 look and the L2 lookup pass are offered together, and only when both
-are ready. The L1 and the pipeline refuse lookups of single lines (a line
-with an L1 fill or a missed drain in progress, a same-set pass), so the
-lookup pick moves to the next waiting entry in every cycle, and a refused
-line holds back no other. Lookup passes go ahead of update passes at P0,
-which cannot starve because each entry makes one lookup. The conflict decision is made in the
+are ready. The L1 refuses looks of single lines (a line with an L1 fill or a
+missed drain in progress), so the lookup pick moves to the next waiting entry
+when its look is refused, and a refused line holds back no other. A lookup
+that only the pipeline refused, because its set is in P1 or P2, stays picked,
+as that refusal lasts one or two cycles. Lookup passes go ahead of update
+passes, because a lookup may be a conflicting forward. A stream of lookups of
+one set can take every pass that the pipeline gives the set, so once 8 lookup
+passes have gone while an update waits, the next pass goes to an update.
+Waiting updates are taken in turn, so an update waits behind at most 7 other
+update passes and 64 lookup passes. The conflict decision is made in the
 cycle the L2 result arrives, and the CRU is called only on a conflict. Ack and
 Nack may leave before the L1 act while the L1 line stays locked, and so may
 the AckData of a forward whose L1 copy was not M at the look, or had W set

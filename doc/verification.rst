@@ -929,7 +929,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each design review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 93 tests of
+offset between the two racing events over several cycles. The 97 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ================================================ ==================================================
@@ -993,6 +993,9 @@ Tests                                            Case
 ``snp_hold_eviction_slot``                       SNP offered while an L2 eviction probe is in the
                                                  snoop handler and three forward answers wait for
                                                  RSP, held at most in the cycle the probe enters
+``snoop_update_behind_stream``                   an Inv whose L2 update waits while Nacked Invs of
+                                                 its L2 set arrive one every two cycles, whose
+                                                 update pass must follow within 32 cycles
 ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``   FwdGetX and Inv of a read-set line after the Grant
                                                  of its Upgrade, Section 3.7
 ``fill_drain_fwdgets``                           FwdGetS of a line after the Grant of its
