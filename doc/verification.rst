@@ -1123,6 +1123,14 @@ Tests                                            Case
                                                  and the push marked clean
 ``live_compack_waits_putack``                    a fill of a line with free L2 ways while the
                                                  PutAcks of all writeback entries are held
+``progress_fill_behind_drains``                  a Nacked transactional load retried while plain
+                                                 stores that hit an M line arrive one per cycle,
+                                                 whose stall must end within 32 cycles of its
+                                                 last DAT flit (Section 10.3 of the Interface
+                                                 Specification)
+``progress_port1_behind_port0``                  load misses of port 1 while port 0 keeps
+                                                 missing, each sent on REQ behind at most 16
+                                                 misses of port 0
 ================================================ ==================================================
 
 A case marked "also with stalls" has a second line with the suffix
