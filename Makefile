@@ -235,19 +235,23 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT   := 300
-MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_acts \
-                 pipeline_three
+MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_hold \
+                 pipeline_acts pipeline_three
 MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants
 MODEL_SRC_pipeline_two   := model/pipeline.m
 MODEL_SRC_pipeline_evict := model/pipeline.m
+MODEL_SRC_pipeline_hold  := model/pipeline.m
 MODEL_SRC_pipeline_acts  := model/pipeline.m
 MODEL_SRC_pipeline_three := model/pipeline.m
 MODEL_SED_protocol_mixed :=
 MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
                             -e 's/Accesses   : 2;/Accesses   : 3;/' \
-                            -e 's/FabBudget  : 1;/FabBudget  : 0;/'
+                            -e 's/FabBudget  : 1;/FabBudget  : 0;/' \
+                            -e 's/OwnRequests : true;/OwnRequests : false;/'
+MODEL_SED_pipeline_hold  := $(MODEL_SED_pipeline_evict) \
+                            -e 's/HoldPutAcks : false;/HoldPutAcks : true;/'
 MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
                             -e 's/L2Sets     : 1;/L2Sets     : 2;/' \
                             -e 's/L2Ways     : 2;/L2Ways     : 1;/' \

@@ -25,6 +25,8 @@ const
   OtherReads  : true;  -- other cores also read
   SharedStart : true;  -- other cores may start as sharers of every line
   Stores     : Accesses;  -- stores of the core per round
+  OwnRequests : true;  -- each store sends an ownership request
+  HoldPutAcks : false; -- the home holds every PutAck until the fills are done
 
 -- =============================================================================
 -- Types
@@ -136,7 +138,7 @@ type
     value    : value_t;
   end;
 
-  op_e    : enum { OpLook, OpUpdate, OpFill, OpVictim, OpPush, OpReq };
+  op_e    : enum { OpLook, OpUpdate, OpFill, OpVictim, OpPush, OpReq, OpOwn };
   vkind_e : enum { VictimNone, VictimFree, VictimClean, VictimHinted, VictimTracked };
   dest_e  : enum { DestFill, DestSnoop, DestWb };
 
@@ -178,7 +180,17 @@ type
     line  : line_t;
     dirty : boolean;
     value : value_t;
+    held  : boolean;  -- the home holds its PutAck
   end;
+
+  own_t : record
+    valid : boolean;
+    line  : line_t;
+    tx    : boolean;
+    epoch : epoch_t;
+  end;
+
+  room_e : enum { RoomNone, RoomUpgrade, RoomClaim, RoomReserve };
 
   dat_e : enum { DatNone, DatData, DatGrant, DatNack };
 
@@ -191,6 +203,9 @@ type
     mesi    : mesi_e;
     value   : value_t;
     compack : boolean;
+    own     : boolean;  -- ownership request, no L1 fill
+    claim   : boolean;  -- a free way is pinned for the fill
+    reserve : boolean;  -- the writeback entry is reserved for the victim
   end;
 
   -- Snoop handler
@@ -325,6 +340,7 @@ type
     l1         : array [l1way_t] of l1_line_t;
     ld         : load_t;
     sb         : store_t;
+    own        : own_t;
     push       : push_t;
     fu         : fill_unit_t;
     victim     : victim_t;
@@ -418,17 +434,80 @@ begin
   return a % L2Sets = b % L2Sets;
 end;
 
--- A free way of the pool counts for a set only while the set has one left
-function set_full(o : sys_t; l : line_t) : boolean;
+-- A free way pinned for a fill is in flight and names the line of its request
+function pinned_free(w : l2_way_t) : boolean;
+begin
+  return !way_valid(w) & w.inflight;
+end;
+
+function way_used(w : l2_way_t) : boolean;
+begin
+  return way_valid(w) | w.inflight;
+end;
+
+function set_used(o : sys_t; l : line_t) : 0..L2Sets * L2Ways;
 var c : 0..L2Sets * L2Ways;
 begin
   c := 0;
   for w : way_t do
-    if way_valid(o.way[w]) then
+    if way_used(o.way[w]) then
       if same_set(o.way[w].line, l) then c := c + 1; endif;
     endif;
   endfor;
-  return c >= L2Ways;
+  return c;
+end;
+
+-- A free way of the pool counts for a set only while the set has one left
+function set_full(o : sys_t; l : line_t) : boolean;
+begin
+  return set_used(o, l) >= L2Ways;
+end;
+
+-- A line of the set that a fill could still take as its victim
+function victim_line(w : l2_way_t; l : line_t) : boolean;
+begin
+  return way_valid(w) & same_set(w.line, l) & !w.inflight & !w.kept;
+end;
+
+-- An Upgrade pins its own way only while the set keeps another way for fills
+function spare_way(o : sys_t; l : line_t; hw : way_t) : boolean;
+begin
+  return !set_full(o, l) |
+         exists w : way_t do w != hw & victim_line(o.way[w], l) endexists;
+end;
+
+-- A claim takes one free way and must leave another
+function spare_victim(o : sys_t; l : line_t) : boolean;
+begin
+  return set_used(o, l) + 2 <= L2Ways |
+         exists w : way_t do victim_line(o.way[w], l) endexists;
+end;
+
+function fill_waiting(o : sys_t; l : line_t) : boolean;
+begin
+  return exists k : line_t do
+    same_set(k, l) & o.l2m[k].valid & o.l2m[k].dat != DatNone
+  endexists;
+end;
+
+-- The one writeback entry is reserved while free, unreserved and with the
+-- writeback register empty
+function wb_spare(o : sys_t) : boolean;
+begin
+  return !o.wbe.valid & !o.wbr.busy &
+         forall k : line_t do !(o.l2m[k].valid & o.l2m[k].reserve) endforall;
+end;
+
+-- Room for the fill of a new request, decided in P2
+function room(o : sys_t; p : stage_t; upgrade : boolean) : room_e;
+begin
+  if p.hit then
+    if upgrade & !o.way[p.way].kept & spare_way(o, p.line, p.way) then return RoomUpgrade; endif;
+  elsif p.vkind = VictimFree & spare_victim(o, p.line) & !fill_waiting(o, p.line) then
+    return RoomClaim;
+  endif;
+  if wb_spare(o) then return RoomReserve; endif;
+  return RoomNone;
 end;
 
 -- Lines held by a probe lock of the L1, from the look to the act
@@ -602,6 +681,15 @@ begin
   m.valid := false;
 end;
 
+-- Fill done: the CompAck is due and the room taken for the fill is given back
+procedure fill_done(var t : sys_t; l : line_t);
+begin
+  t.l2m[l].dat := DatNone;
+  t.l2m[l].compack := true;
+  t.l2m[l].claim := false;
+  t.l2m[l].reserve := false;
+end;
+
 procedure clear_load(var l : load_t);
 begin
   undefine l;
@@ -671,6 +759,8 @@ begin
   for v : l1way_t do clear_l1(s.l1[v]); endfor;
   clear_load(s.ld);
   clear_store(s.sb);
+  undefine s.own;
+  s.own.valid := false;
   undefine s.push;
   s.push.state := PushIdle;
   undefine s.fu;
@@ -767,6 +857,12 @@ ruleset l : line_t do
     s.acc_left := s.acc_left - 1;
     -- counted only where it limits, so it adds no states otherwise
     if Stores < Accesses then s.st_left := s.st_left - 1; endif;
+    if OwnRequests & !s.own.valid then
+      s.own.valid := true;
+      s.own.line := l;
+      s.own.tx := s.active;
+      s.own.epoch := s.epoch;
+    endif;
   endrule;
 
   -- Retry of a Nacked miss after its backoff delay
@@ -824,15 +920,39 @@ endruleset;
 
 -- Requests are served per line in arrival order. A Nack goes only to a
 -- transactional request while another core holds the line.
+function is_put(m : msg_t) : boolean;
+begin
+  return m.kind = PutM | m.kind = PutE;
+end;
+
 function may_nack(m : msg_t) : boolean;
 begin
-  return m.kind != PutM & m.kind != PutE & m.tx & s.home[m.line].others != ONone;
+  return !is_put(m) & m.tx & s.home[m.line].others != ONone;
 end;
+
+-- Every request that has left on REQ is done, except one queued behind the
+-- held Put of its own line
+function fills_done(o : sys_t) : boolean;
+begin
+  return forall l : line_t do
+    o.l2m[l].valid -> (o.wbe.valid & o.wbe.line = l)
+  endforall;
+end;
+
+-- A held PutAck is released only once no fill and no CompAck is left that
+-- could wait for it. The liveness property below fails if that point cannot
+-- be reached.
+rule "release held PutAck"
+  s.wbe.valid & s.wbe.held & fills_done(s)
+==>
+  s.wbe.held := false;
+endrule;
 
 ruleset i : 0..ReqDepth-1; nack : boolean do
   rule "home request"
     i < s.req_q.count & s.home[s.req_q.slot[i].line].busy = HIdle &
     (!nack | may_nack(s.req_q.slot[i])) &
+    !(is_put(s.req_q.slot[i]) & s.wbe.valid & s.wbe.held) &
     (forall j : 0..ReqDepth-1 do j < i -> s.req_q.slot[j].line != s.req_q.slot[i].line endforall)
   ==>
   var m : msg_t; l : line_t;
@@ -939,7 +1059,8 @@ function work(o : sys_t) : boolean;
 begin
   if o.ld.stage != LdIdle & o.ld.stage != LdMiss then return true; endif;
   if o.sb.stage != SbIdle & o.sb.stage != SbMiss then return true; endif;
-  if o.push.state != PushIdle | o.fu.state != FuIdle | o.victim.valid | o.fq.count > 0 then
+  if o.push.state != PushIdle | o.fu.state != FuIdle | o.victim.valid | o.fq.count > 0 |
+     o.own.valid then
     return true;
   endif;
   if o.look.valid | o.act.valid | o.act_ans.valid | o.act_read.valid | o.act_beat.valid | o.rd_second then
@@ -965,7 +1086,7 @@ begin
   if o.sb.stage != SbIdle & o.sb.tx then return true; endif;
   for l : line_t do
     if o.l1m[l].state != MFree & o.l1m[l].tx then return true; endif;
-    if o.l2m[l].valid & o.l2m[l].tx then return true; endif;
+    if o.l2m[l].valid & o.l2m[l].tx & !o.l2m[l].own then return true; endif;
   endfor;
   return false;
 end;
@@ -1123,6 +1244,43 @@ begin
   return false;
 end;
 
+-- New L2 MSHR and its request on REQ, with the room taken for its fill
+procedure allocate(var t : sys_t; o : sys_t; p : stage_t; gets : boolean; tx : boolean;
+                   epoch : epoch_t; own : boolean);
+var l : line_t; r : room_e; msg : msg_t;
+begin
+  l := p.line;
+  r := room(o, p, !gets);
+  t.l2m[l].valid := true;
+  t.l2m[l].tx := tx;
+  t.l2m[l].epoch := epoch;
+  t.l2m[l].dat := DatNone;
+  t.l2m[l].compack := false;
+  t.l2m[l].own := own;
+  t.l2m[l].claim := r = RoomClaim;
+  t.l2m[l].reserve := r = RoomReserve;
+  t.l2m[l].req := gets ? ReqGetS : ReqGetX;
+  msg := make_msg(gets ? GetS : GetX, l);
+  switch r
+  case RoomUpgrade:
+    t.l2m[l].req := ReqUpgrade;
+    t.way[p.way].inflight := true;
+    msg.kind := Upgrade;
+  case RoomClaim:
+    clear_way(t.way[p.vway]);
+    t.way[p.vway].inflight := true;
+    t.way[p.vway].line := l;
+  else
+  endswitch;
+  msg.tx := tx;
+  push_req(t.req_q, msg);
+end;
+
+function wb_handover(o : sys_t) : boolean;
+begin
+  return o.wbr.busy & o.wbr.ready & !o.wbe.valid & o.req_q.count < ReqDepth;
+end;
+
 -- nack_pick serves the CRU decision and the requester rule of a Nack, last_way
 -- and l1_last break a tie between L2 and L1 victim ways, act_choice names the
 -- act picked for the next cycle and look_choice the lookup offered in this
@@ -1184,6 +1342,8 @@ var
   set_r        : boolean;
   cand         : array [way_t] of boolean;
   keep_retry   : boolean;
+  own          : boolean;
+  claimed      : boolean;
 begin
   o := s;
   gang_abort := false;
@@ -1575,33 +1735,36 @@ begin
           if o.l1m[l].st & o.sb.stage = SbMiss & o.sb.line = l then clear_store(s.sb); endif;
           clear_l1m(s.l1m[l]);
         endif;
-      elsif !o.l2m[l].valid & o.req_q.count < ReqDepth then
+      elsif !o.l2m[l].valid & o.req_q.count < ReqDepth &
+            room(o, p, o.l1m[l].req != ReqGetS) != RoomNone then
         s.l1m[l].state := MWait;
-        s.l2m[l].valid := true;
-        s.l2m[l].tx := o.l1m[l].tx;
-        s.l2m[l].epoch := o.l1m[l].epoch;
-        s.l2m[l].dat := DatNone;
-        s.l2m[l].compack := false;
-        s.l2m[l].req := (o.l1m[l].req = ReqGetS) ? ReqGetS : ReqGetX;
-        if p.hit & !o.way[w].kept & o.l1m[l].req != ReqGetS then
-          s.l2m[l].req := ReqUpgrade;
-          s.way[w].inflight := true;
-        endif;
-        msg := make_msg(GetS, l);
-        if s.l2m[l].req = ReqGetX then msg.kind := GetX; endif;
-        if s.l2m[l].req = ReqUpgrade then msg.kind := Upgrade; endif;
-        msg.tx := o.l1m[l].tx;
-        push_req(s.req_q, msg);
+        allocate(s, o, p, o.l1m[l].req = ReqGetS, o.l1m[l].tx, o.l1m[l].epoch, false);
+      endif;
+      -- a request without room for its fill waits before REQ
+
+    -- An ownership request is consumed in every case and dropped without room
+    case OpOwn:
+      undefine s.own;
+      s.own.valid := false;
+      if !(p.hit & !o.way[w].kept & owned(o.way[w].state)) & !o.l2m[l].valid &
+         o.req_q.count < ReqDepth & room(o, p, true) != RoomNone then
+        allocate(s, o, p, false, o.own.tx, o.own.epoch, true);
       endif;
 
     case OpFill:
+      own := o.l2m[l].own;
+      if o.l2m[l].claim & (p.hit | p.vkind != VictimFree) then
+        error "claimed fill without its pinned way";
+      endif;
       switch o.l2m[l].dat
       case DatNack:
         if p.hit then
           s.way[w].inflight := false;
           if o.way[w].kept then clear_way(s.way[w]); endif;
+        elsif o.l2m[l].claim then
+          clear_way(s.way[p.vway]);
         endif;
-        if o.l1m[l].state = MWait then
+        if !own & o.l1m[l].state = MWait then
           s.l1m[l].state := MNacked;
           if o.l2m[l].tx & tx_live(o, o.l2m[l].epoch) then
             nack_event := true;
@@ -1621,22 +1784,23 @@ begin
         endif;
         clear_l2m(s.l2m[l]);
       case DatGrant:
-        s.l2m[l].dat := DatNone;
-        s.l2m[l].compack := true;
+        fill_done(s, l);
         if p.hit then
           if o.way[w].value != o.golden[l] then error "Grant makes a stale copy M"; endif;
           s.way[w].state := MM;
           s.way[w].kept := false;
           s.way[w].inflight := false;
-          s.way[w].hint := true;
-          fill_q.line := l;
-          fill_q.mesi := ME;
-          fill_q.value := o.way[w].value;
-          fill_q.ready := false;
-          s.fq.slot[s.fq.count] := fill_q;
-          s.fq.count := s.fq.count + 1;
-          s.p3.valid := true;
-          s.p3.dest := DestFill;
+          if !own then
+            s.way[w].hint := true;
+            fill_q.line := l;
+            fill_q.mesi := ME;
+            fill_q.value := o.way[w].value;
+            fill_q.ready := false;
+            s.fq.slot[s.fq.count] := fill_q;
+            s.fq.count := s.fq.count + 1;
+            s.p3.valid := true;
+            s.p3.dest := DestFill;
+          endif;
         else
           error "Grant without a kept copy";
         endif;
@@ -1644,36 +1808,37 @@ begin
         kind := p.vkind;
         if p.hit | kind = VictimFree | (kind = VictimClean & o.way[p.vway].state = MS) then
           if !p.hit then w := p.vway; endif;
-          s.l2m[l].dat := DatNone;
-          s.l2m[l].compack := true;
+          fill_done(s, l);
           s.way[w].state := o.l2m[l].mesi;
           s.way[w].kept := false;
           s.way[w].inflight := false;
           s.way[w].line := l;
           s.way[w].value := o.l2m[l].value;
-          if p.hit then
-            s.way[w].hint := true;
-          else
-            s.way[w].hint := true;
+          if !p.hit then
+            s.way[w].hint := false;
             s.way[w].tracked := false;
           endif;
-          fill_q.line := l;
-          fill_q.mesi := owned(o.l2m[l].mesi) ? ME : MS;
-          fill_q.value := o.l2m[l].value;
-          fill_q.ready := true;
-          s.fq.slot[s.fq.count] := fill_q;
-          s.fq.count := s.fq.count + 1;
-        elsif kind = VictimClean then
-          if !o.wbr.busy then
-            s.wbr.busy := true;
-            s.wbr.ready := false;
-            s.wbr.line := o.way[p.vway].line;
-            s.wbr.dirty := o.way[p.vway].state = MM;
-            s.wbr.value := o.way[p.vway].value;
-            clear_way(s.way[p.vway]);
-            s.p3.valid := true;
-            s.p3.dest := DestWb;
+          if !own then
+            s.way[w].hint := true;
+            fill_q.line := l;
+            fill_q.mesi := owned(o.l2m[l].mesi) ? ME : MS;
+            fill_q.value := o.l2m[l].value;
+            fill_q.ready := true;
+            s.fq.slot[s.fq.count] := fill_q;
+            s.fq.count := s.fq.count + 1;
           endif;
+        elsif kind = VictimClean then
+          -- owned victim: the request holds the writeback entry, which is free
+          if !o.l2m[l].reserve then error "owned victim of a fill without a reserved entry"; endif;
+          if o.wbr.busy | o.wbe.valid then error "fill waits for a writeback entry"; endif;
+          s.wbr.busy := true;
+          s.wbr.ready := false;
+          s.wbr.line := o.way[p.vway].line;
+          s.wbr.dirty := o.way[p.vway].state = MM;
+          s.wbr.value := o.way[p.vway].value;
+          clear_way(s.way[p.vway]);
+          s.p3.valid := true;
+          s.p3.dest := DestWb;
         elsif kind = VictimHinted then
           if !o.evict & !o.fill_wait then
             s.evict := true;
@@ -1714,16 +1879,20 @@ begin
       p.counted := false;
     endif;
 
-    -- victim classes in order, a tie goes either way
+    -- victim classes in order, a tie goes either way, and a claimed fill takes
+    -- only its pinned way
+    claimed := p.op = OpFill & o.l2m[p.line].valid & o.l2m[p.line].claim;
     p.vkind := VictimNone;
     for pass : 0..3 do
       if p.vkind = VictimNone then
         for v : way_t do
-          if pass = 0 then
-            -- the pool way that a fill of another set takes in P2 is not free
-            found := !way_valid(o.way[v]) & !set_full(o, p.line) &
-                     !(o.p2.valid & o.p2.op = OpFill & !o.p2.hit & o.p2.vkind = VictimFree &
-                       o.p2.vway = v);
+          if pass = 0 & claimed then
+            found := pinned_free(o.way[v]) & o.way[v].line = p.line;
+          elsif pass = 0 then
+            -- the pool way that P2 fills or pins for another set is not free
+            found := !way_used(o.way[v]) & !set_full(o, p.line) &
+                     !(o.p2.valid & (o.p2.op = OpFill | o.p2.op = OpReq | o.p2.op = OpOwn) &
+                       !o.p2.hit & o.p2.vkind = VictimFree & o.p2.vway = v);
           elsif !way_valid(o.way[v]) then
             found := false;
           elsif same_set(o.way[v].line, p.line) & !o.way[v].inflight & !o.way[v].kept then
@@ -1855,13 +2024,24 @@ begin
         p.line := o.push.line;
       endif;
     endif;
+    -- a request waits while its line is in the writeback register, so the Put
+    -- leaves on REQ first
     for k : line_t do
-      if !pass_fire & o.l1m[k].state = MSend & credit & !snp_locked(o, k) & p0_free(o, k) then
+      if !pass_fire & o.l1m[k].state = MSend & credit & !snp_locked(o, k) & p0_free(o, k) &
+         !(o.wbr.busy & o.wbr.line = k) then
         pass_fire := true;
         p.op := OpReq;
         p.line := k;
       endif;
     endfor;
+    if !pass_fire & o.own.valid then
+      if !snp_locked(o, o.own.line) & p0_free(o, o.own.line) &
+         !(o.wbr.busy & o.wbr.line = o.own.line) then
+        pass_fire := true;
+        p.op := OpOwn;
+        p.line := o.own.line;
+      endif;
+    endif;
     if pass_fire then
       p.valid := true;
       s.p1 := p;
@@ -1925,8 +2105,9 @@ begin
   -- Writeback register to the writeback entry
   -- ===========================================================================
 
-  if o.wbr.busy & o.wbr.ready & !o.wbe.valid & o.req_q.count < ReqDepth then
+  if wb_handover(o) then
     s.wbe.valid := true;
+    s.wbe.held := HoldPutAcks;
     s.wbe.line := o.wbr.line;
     s.wbe.dirty := o.wbr.dirty;
     s.wbe.value := o.wbr.value;
@@ -2467,3 +2648,47 @@ cover "forward answered with L2 data before its act"
     s.snp[e].valid & s.snp[e].answer & s.snp[e].answer_data & !s.snp[e].act_done &
     s.snp[e].l1_hit
   endexists;
+
+-- =============================================================================
+-- Room for fills
+-- =============================================================================
+
+invariant "the writeback register never waits for a PutAck"
+  s.wbr.busy -> !s.wbe.valid;
+
+invariant "a pinned free way belongs to a claimed request of its line"
+  forall w : way_t do
+    pinned_free(s.way[w]) -> (s.l2m[s.way[w].line].valid & s.l2m[s.way[w].line].claim)
+  endforall;
+
+-- A held PutAck must be released, which needs every request that has left on
+-- REQ to finish
+liveness "no fill or CompAck waits for a held PutAck"
+  !(s.wbe.valid & s.wbe.held);
+
+cover "fill takes the way pinned by its request"
+  L2Ways < 2 |
+  s.p2.valid & s.p2.op = OpFill & s.l2m[s.p2.line].claim & s.l2m[s.p2.line].dat = DatData;
+
+cover "request without room waits before REQ"
+  s.p2.valid & s.p2.op = OpReq & !s.l2m[s.p2.line].valid &
+  !(s.p2.hit & !s.way[s.p2.way].kept &
+    (s.l1m[s.p2.line].req = ReqGetS | owned(s.way[s.p2.way].state))) &
+  !(s.l1m[s.p2.line].tx & !tx_live(s, s.l1m[s.p2.line].epoch)) &
+  room(s, s.p2, s.l1m[s.p2.line].req != ReqGetS) = RoomNone;
+
+cover "ownership request dropped without room"
+  !OwnRequests |
+  s.p2.valid & s.p2.op = OpOwn & !s.l2m[s.p2.line].valid &
+  !(s.p2.hit & !s.way[s.p2.way].kept & owned(s.way[s.p2.way].state)) &
+  room(s, s.p2, true) = RoomNone;
+
+cover "owned victim written back with the reserved entry"
+  NumLines <= L2Sets * L2Ways |
+  s.p2.valid & s.p2.op = OpFill & !s.p2.hit & s.p2.vkind = VictimClean &
+  s.l2m[s.p2.line].dat = DatData & owned(s.way[s.p2.vway].state);
+
+cover "fill of another line pending while a PutAck is held"
+  NumLines <= L2Sets * L2Ways | !HoldPutAcks |
+  s.wbe.valid & s.wbe.held &
+  exists l : line_t do l != s.wbe.line & s.l2m[l].valid endexists;
