@@ -250,7 +250,11 @@ MODEL_SED_pipeline_evict := -e 's/NumLines   : 2;/NumLines   : 3;/' \
                             -e 's/Accesses   : 2;/Accesses   : 3;/' \
                             -e 's/FabBudget  : 1;/FabBudget  : 0;/' \
                             -e 's/OwnRequests : true;/OwnRequests : false;/'
-MODEL_SED_pipeline_hold  := $(MODEL_SED_pipeline_evict) \
+MODEL_SED_pipeline_hold  := -e 's/NumLines   : 2;/NumLines   : 3;/' \
+                            -e 's/L2Ways     : 2;/L2Ways     : 1;/' \
+                            -e 's/Accesses   : 2;/Accesses   : 3;/' \
+                            -e 's/FabBudget  : 1;/FabBudget  : 0;/' \
+                            -e 's/OwnRequests : true;/OwnRequests : false;/' \
                             -e 's/HoldPutAcks : false;/HoldPutAcks : true;/'
 MODEL_SED_pipeline_acts  := -e 's/FabBudget  : 1;/FabBudget  : 2;/' \
                             -e 's/L2Sets     : 1;/L2Sets     : 2;/' \

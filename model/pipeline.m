@@ -2589,7 +2589,8 @@ invariant "a held probe lock keeps its line out of the drain write"
 -- locks at once only with two requests of other cores, and without requests
 -- of other cores there are no forwards, no aborts by conflict and no miss
 -- waits behind a snoop pass, and without transactions no Nack, so those
--- covers hold trivially in smaller configurations.
+-- covers hold trivially in smaller configurations. The configuration with
+-- held PutAcks has one L2 way, so it has no granted fill of a held line.
 -- =============================================================================
 
 -- Two acts are due at once only when a line read holds the first act in the
@@ -2631,13 +2632,13 @@ cover "dirty L1 data answered beat by beat"
   s.rsp_beat.valid & s.snp[s.rsp_beat.idx].dirty;
 
 cover "snoop of a held line decided with its granted fill queued"
-  FabBudget = 0 |
+  FabBudget = 0 | HoldPutAcks |
   exists e : entry_t do
     s.snp[e].valid & s.snp[e].decided & s.snp[e].fill & !s.snp[e].nack
   endexists;
 
 cover "Nack leaves a granted fill with a transactional store"
-  NumTx = 0 | FabBudget = 0 |
+  NumTx = 0 | FabBudget = 0 | HoldPutAcks |
   exists e : entry_t do
     s.snp[e].valid & s.snp[e].decided & s.snp[e].fill & s.snp[e].nack & s.snp[e].fill_w
   endexists;
