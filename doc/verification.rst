@@ -1828,9 +1828,9 @@ the PutAck of its Put, so a request that follows its own Put on REQ is not
 modelled.
 
 Both configurations were run by ``make model`` with no error found. In the
-last run the mixed configuration explored 3,213,693 states in 125 s of CPU,
+last run the mixed configuration explored 3,213,693 states in 127 s of CPU,
 with the forward, Inv and Put covers hit 93,674, 50,238 and 582,756 times, and
-the configuration of three transactional cores 4,008,539 states in 138 s. The
+the configuration of three transactional cores 4,008,539 states in 148 s. The
 model was also run on copies with deliberate faults. A Nack that leaves a kept
 Upgrade copy readable (SR-2 of the design review) broke the single-writer
 invariant. A staller whose level still rises while it is stalled was not
@@ -1877,6 +1877,36 @@ probe waits for an install while it holds a lock. A snoop of a line that the
 L1 does not hold, and every L2 eviction probe, wait until a fill of that line
 has installed.
 
+Each GetS or GetX sets aside room for its fill in P2, as Section 6.5 of the
+Interface Specification requires. A free way of its set is pinned for the fill
+when the set keeps another way that a fill can take and no fill of the set
+waits to enter the L2. The pinned way names the line of its request, counts
+against the ways of its set and is the only free way that the claimed fill
+can take. A Nack frees it. Otherwise the request reserves the writeback
+entry. The model has one writeback entry beside one writeback register, so
+the entry is reserved only while it is free, not reserved and the register
+is empty. It is given back when the fill is done. A request that finds neither
+stays in its L1 MSHR and is offered again. An Upgrade pins its own way only
+while the set keeps another way for fills, and is otherwise sent as GetX,
+which then needs room like any other request. A request also waits at P0
+while its line is in the writeback register, so the Put leaves on REQ first.
+
+With ``OwnRequests`` set, a store that enters the store buffer loads an
+ownership request into a register of one entry if the register is empty. The
+L2 takes it after the L1 misses and drops it when the L2 holds the line
+owned, when the line has an L2 MSHR or when there is no room for its fill.
+Otherwise it sends GetX, or Upgrade under the rule above. Its fill is
+installed in the L2 only, its CompAck follows at once, and its Nack changes
+nothing. A drain miss that meets it waits and then looks up the L2 again.
+
+With ``HoldPutAcks`` set, the home holds the PutAck of every Put until every
+request that has left on REQ is done, except a request of the Put's own line,
+which the home serves after the Put. A Rumur liveness property requires the
+release to be reachable from every state, so a fill or a CompAck that can
+only go ahead after a PutAck is an error. The deadlock check alone would not
+show it, because a fill that waits for its victim passes from P0 to P2 again
+and again.
+
 Probe acts name the lock of their entry. The act of the next cycle is picked
 from the entries decided by then, including those deciding in that cycle, and
 the pick is a free choice among them, limited to entries with a conflicting
@@ -1915,43 +1945,85 @@ Read set and tracking                           R and counted tracked bits only 
                                                 read set
 Probe lock                                      an act names a held lock whose look has answered, and a held
                                                 lock keeps its line out of the drain write
+Room for fills                                  a claimed fill finds its pinned way, a fill whose victim is
+                                                owned holds the reservation and finds the writeback register
+                                                and entry free, the register never waits for a PutAck, and a
+                                                pinned free way belongs to a claimed request of its line
+No fill waits for a PutAck                      liveness, with ``HoldPutAcks``: a held PutAck can always be
+                                                released
 Progress                                        Rumur's deadlock check
 =============================================== ===========================================================
 
 ``make model`` runs the pipeline model in the configurations below, each with
 one transaction per round except ``pipeline_three``, which has none. Each run
-counts states and the CPU time of the verifier on one core, and nine covers
-must be hit: acts due for two entries at once, a missed drain written with the
-install of its fill, a look waiting for that install, a miss of an ended
-transaction handed back, an operation waiting behind a snoop pass of another
-line, dirty L1 data answered by beat, a forward answered from the L2 before
-its act, a snoop of a held line decided and not Nacked while its granted fill
-is queued, and a Nack that leaves a granted fill with a transactional store. A
-cover that a configuration cannot reach holds trivially there.
+counts states and the CPU time of the verifier on one core, and fourteen
+covers must be hit: acts due for two entries at once, a missed drain written
+with the install of its fill, a look waiting for that install, a miss of an
+ended transaction handed back, an operation waiting behind a snoop pass of
+another line, dirty L1 data answered by beat, a forward answered from the L2
+before its act, a snoop of a held line decided and not Nacked while its
+granted fill is queued, a Nack that leaves a granted fill with a
+transactional store, a fill that takes the way pinned by its request, a
+request without room waiting before REQ, an ownership request dropped
+without room, an owned victim written back with the reserved entry, and a
+fill of another line pending while a PutAck is held. A cover that a
+configuration cannot reach holds trivially there.
 
 =================== ============================================== ============ ========
 Configuration       Size                                           States       CPU
 =================== ============================================== ============ ========
-``pipeline_two``    two lines, one L1 way, one L2 set of two ways,   217,528    70 s
-                    two accesses, one other request
-``pipeline_evict``  three lines, one L1 way, one L2 set of two       578,219    191 s
-                    ways, three accesses, no other request
-``pipeline_acts``   two lines, two L1 ways, two L2 sets of one       630,052    173 s
-                    way, two accesses, two transactional other
+``pipeline_two``    two lines, one L1 way, one L2 set of two ways,   415,756    191 s
+                    two accesses, one other request, ownership
                     requests
-``pipeline_three``  three lines, two L1 ways, three L2 sets of one   533,245    156 s
+``pipeline_evict``  three lines, one L1 way, one L2 set of two       698,778    227 s
+                    ways, three accesses, no other request, no
+                    ownership request
+``pipeline_hold``   three lines, one L1 way, one L2 set of one       596,081    181 s
+                    way, three accesses, no other request, no
+                    ownership request, every PutAck held
+``pipeline_acts``   two lines, two L1 ways, two L2 sets of one       890,379    272 s
+                    way, two accesses, two transactional other
+                    requests, ownership requests
+``pipeline_three``  three lines, two L1 ways, three L2 sets of one   758,437    273 s
                     way, three accesses with one store, two other
-                    writes, no transaction
+                    writes, no transaction, ownership requests
 =================== ============================================== ============ ========
 
 The figures come from one ``make model`` run of every configuration on the
-final model, one configuration at a time, with the user CPU time of the
-verifier. Rumur's own figure is wall time, which was longer on the loaded
-machine. Every configuration found no error and hit every cover that it can
-reach. The two message model configurations passed in the same run. A tie
-between L2 victims is taken only with more than one way per set, because free
-ways are alike. That leaves every count unchanged and fires fewer rules in
-``pipeline_acts`` and ``pipeline_three``.
+model with the room for fills, one configuration at a time, with the user CPU
+time of the verifier. Rumur's own figure is wall time. Every configuration
+found no error and hit every cover that it can reach. The two message model
+configurations passed in the same run. A tie between L2 victims is taken
+only with more than one way per set, because free ways are alike.
+``pipeline_acts`` and ``pipeline_three`` used 91 % of the limit on a machine
+loaded by other work. If either runs past it, the ownership requests are the
+part to cut, which ``pipeline_two`` keeps.
+
+The room for fills and the ownership requests made the configurations
+larger. ``pipeline_evict`` with ownership requests, and with the home free to
+hold the PutAck of each Put or not, ran past five minutes of CPU. Without
+the ownership requests it still did, and both runs were stopped by the limit
+after more than 450,000 states. It was therefore cut to run without ownership
+requests, and held PutAcks got a configuration of their own in which the home
+holds every PutAck. Two sizes were run with held PutAcks before it and
+passed: that of ``pipeline_evict`` (696,482 states in 162 s) and two lines in
+one L2 way with ownership requests and one other request (392,860 states in
+106 s). With two ways, or with two lines, a round of three accesses has at
+most one writeback that a fill of another line could wait behind, so
+``pipeline_hold`` has three lines in an L2 set of one way.
+
+A copy of ``pipeline_hold`` with the rule of the design before revision
+b448277 shows that the liveness property can fail. In the copy every request
+reserves the entry, a fill whose victim is owned waits until the entry is
+free, and the checks of the reservation are taken out. The property failed
+after 745,481 states in 297 s of CPU. A load of line 0 and a store to line 1
+miss together, and the fill of line 1 evicts line 0, whose PutE is held. A
+store to line 2 then misses, and its fill chooses line 1, now M, as its
+victim. The fill waits for the entry, so its CompAck is never sent and the
+held PutAck is never released. With the rule in place the store to line 2
+waits before REQ until the PutAck. The same copy with two lines in one L2
+way and three accesses passed (132,079 states), because there the third
+fill is of the line whose Put is held, and the home serves it after the Put.
 
 ``pipeline_acts`` is the configuration with two probes in flight. Its two
 lines are in different L2 sets, so the second lookup enters P0 in the cycle
@@ -2090,10 +2162,27 @@ snoops and fills on their way: a FwdGetS of a held line whose Upgrade is
 granted but not installed (``model_snoop_granted_fill``), and an Inv of a line
 not held while its fill waits for an L1 victim (``model_inv_queued_fill``).
 
-The pipeline model leaves out the ownership requests of the store buffer, the
-second load port and the depths of the load queue and store buffer (one load
-and one store are in flight), all but one L1 MSHR per line and one writeback
-entry, the L1 and L2 recent-use bits (a tie between victims goes either way), the
+The room for fills is held with one writeback entry, so at most one request
+holds a reservation, and neither several reserved entries nor all 32 request
+entries in use are explored. A claim needs a second way in the set, so it is
+made only in ``pipeline_two`` and ``pipeline_evict``. With L2 sets of one way
+every GetS or GetX reserves the entry and every drain of an S line is sent as
+GetX, so ``pipeline_hold``, ``pipeline_acts`` and ``pipeline_three`` have no
+Upgrade, no Grant and no kept copy. Writebacks occur only in
+``pipeline_evict`` and ``pipeline_hold``, which have no request of another
+core. A snoop therefore never meets a waiting Put in the pipeline model, and
+a request of another core that waits for this core's CompAck while a PutAck
+is held is not explored. The model counts every fill of the set that waits
+to enter the L2 against a claim, as the Interface Specification words the
+rule, where the design looks only at the fill held for the pipeline. The
+message model has no L2 and no fill victim, because its cores evict lines by
+choice, and it was left as it was.
+
+The pipeline model leaves out the queue of ownership requests (a store that
+finds the register full sends none), the second load port and the depths of
+the load queue and store buffer (one load and one store are in flight), all
+but one L1 MSHR per line, all but one writeback entry, the limit of 32
+request entries, the L1 and L2 recent-use bits (a tie between victims goes either way), the
 CRU levels (a decision is Nack or abort by free choice), backoff timing,
 restart, reset and the sweep. It also leaves out the cycle between the
 install of a missed drain's store and its report to the store buffer, the L1
@@ -2140,8 +2229,8 @@ Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
                                 Two acts due at once are reached only in a
                                 configuration without transactions (Section 7).
-                                It does not hold the L2 fill reservation of
-                                revision b448277 and was not run after it
+                                It holds the room for L2 fills of revision
+                                b448277 with one writeback entry
 Mutation runs                   table of 30 rows, all run by ``make mutants`` in
                                 the ``.ci/run`` of revision f6d3453 and all
                                 killed
