@@ -14,7 +14,7 @@ built".
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision f6d3453 with an empty HOME it passed on this 8-core machine in 60.4 minutes (3,621 s, 15,842 s of CPU), while the seed sweep, ``make pnr`` and Verilator runs of the top-level tests ran beside it at load averages of 11 to 45. Its ``make test`` passed 480 runs and failed the 2 listed runs. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although many tests have been added
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision f6d3453 (the final RTL) in its ``.ci/run``, passed with 2,948 of 2,951 lines, 1,227 of 1,232 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data
 - mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision f6d3453 (the final RTL), and every unit's rows run in CI
-- model: ``make model`` passes in all six configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The models hold neither the pinned way nor the writeback reservation of an L2 fill (revision b448277), and ``make model`` was not run after that change
+- model: ``make model`` passes in all seven configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The pipeline model holds the room that a GetS or GetX sets aside for its fill (revision b448277), a pinned way or the one writeback entry of the model, and the ownership requests that are dropped without room. In ``pipeline_hold`` a liveness property shows that no fill and no CompAck waits for a held PutAck, and a copy with the rule of the design before that revision fails it
 - pnr: ``make pnr`` has not passed. On the final RTL (revision b448277) with the settings of run 8 in Section 3.1 of the README, which are the present settings with the RAM macros also moved onto the M3 tracks, the worst setup slack at WC was -7.5 ps (18.8 ps in total) from ``u_l2_mshr/u_msg.ack_out_line_q[41]`` through the answer logic of ``u_snoop`` to ``fab_rsp_o[60]``, hold was met at WC, and hold at BC was missed by 0.2 ps at ``fab_rsp_o[161]``, all on the estimates of the global router. The router left 731 violations, 724 of them M4 spacing faults at the pin edges of two L2 tag RAM macros (``fakeregfile_128x64``), where the pin wires run about 40 nm into the macro, and the flow stopped on unrouted nets after detailed routing. Run 7 (core at 30 %, M3 and M5 capacity cut beside the macro pins, ports on ``core_clk``) left 406 violations of the same kind at two other tag macros and missed setup at WC by 241.6 ps at ``fab_rsp_o[84]``. The tag macros have also been the place of the violations of runs 1 to 4. The outputs at BC are held against the latency of the clock tree at WC, so the hold repair puts buffers on output paths (five, 133 ps, on the worst setup path). ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of run 6 on the final RTL equal to their RTL, and the routed netlist of run 7 was not checked
 
 2. Weaknesses Found by Analysis
@@ -29,7 +29,7 @@ no failing test yet. Each is a line and a reason.
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers three forwards waiting for their line reads and four Invs in 64 arrangements under each policy. In 16 rounds of each policy four or five probe locks of other snoops were held at the look of the conflicting forward, which a block with four locks would have held back, though only one of them was a forward's, because the act of a forward of an M line follows its look by about three cycles, so three forwards still waiting for their reads are not reached. A copy with four locks was not run. The test measured 7 cycles at worst under both simulators (``make test``, Section 3.7 of the verification plan). Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
 - a drain miss that the L2 answers from its own copy can be cancelled by a snoop that takes the line before the L1 install. The store then drains again and is sent to the home, and the CompAck of that answer waits for the install, so the store lands at the second request at the latest. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx``, with their ``_wins`` lines, count these rounds for a FwdGetS, FwdGetX and Inv (Section 3.7 of the verification plan). Under both simulators every cancelled plain store was sent again once and was carried by the next reader, every cancelled transactional store came with an abort and never reached the home, and no store took more than two requests. The ports do not show the cancel, so the tests read it from the snoop handler through the hierarchy and cannot run on a netlist. The home of these tests never Nacks the new request, and the Interface Specification does not bound the retries of a Nacked one
-- the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model
+- the pipeline model (``make model``) has two probe acts due at once only in ``pipeline_three``, the configuration of three lines and two L1 ways, which was cut to fit the five-minute limit. It has no transaction, no read of another core, no start with other cores as sharers, one store per round and no L2 victim, so acts out of look order are explored only without conflicts, and the pick that puts the act of a conflicting decision first is never tried with two acts due. Its configuration with two probes and transactions (``pipeline_acts``) has only transactional requests of other cores and neither an L1 nor an L2 victim. A copy in which an L2 eviction probe does not wait for a fill of a held line passed in the configuration it was run in (two lines, one L2 way, no other request), where a granted fill is installed before any eviction probe of its line can be looked up, so the L2 capacity abort of ``fr4_l2_evict_capacity`` is not shown by the model. The room for fills is modelled with one writeback entry, so at most one reservation is outstanding. Writebacks occur only in ``pipeline_evict`` and ``pipeline_hold``, which have no request of another core, so no snoop meets a waiting Put in that model and a request of another core that waits for a CompAck while a PutAck is held is not explored. The configurations with L2 sets of one way send every drain of an S line as GetX, so only ``pipeline_two`` and ``pipeline_evict`` have Upgrades and Grants, and ``pipeline_evict`` was cut to run without ownership requests
 - one subsystem is reset alone while the other cores use its lines only in ``reset_one_sharer``, ``reset_one_owner`` and ``reset_one_random`` (Section 3.2 of the verification plan), always subsystem 5, one reset at a time, for 4 to 24 cycles. Their seed-1 lines were run under the simulator only, through the test runner of ``make test``, and the Verilator model with them has not been built. In those three runs the home clean-up of Section 11 of the Interface Specification took 17 answers of the reset core as Ack, dropped 2 of its queued requests, ended 2 of its own requests in service, one of them waiting for an Inv answer, and removed 18 sharer and 12 owner entries, and the lost-order rule of Section 2.2 of the verification plan checked 74 plain loads. A reset is applied only while no command of the core is in flight, so a commit point whose response the reset drops is never met, and no APB transfer of the reset core is cut by a reset. Every line that the reset core had stored to is then checked by the lost-order rule alone, on every core for the rest of the test, and in the final memory against any store or the memory at reset. After the release only the load and store ports and DAT ready are held to the first-access window of Section 11, not SNP, the command port or APB. The reset core of ``reset_one_random`` never writes word 7 of a pool line and runs its transactions without retries or the fallback lock, so they are not replayed for serializability. The core models still drop every valid at the assertion, so no transfer is offered to a block in reset at the top level, which only ``reset_inputs_held`` does, beside a one-core home
 - the rules that were once run only below the top level now have top-level tests, each narrow. ``capacity_l1``, ``capacity_l2`` and ``capacity_l2_sure`` run one capacity abort each on one core with no other traffic, and ``capacity_l1_busy`` runs the L1 one beside plain traffic of three other cores, followed by a transaction within the ways that commits. The conflict model predicts the abort in ``capacity_l1``, ``capacity_l2_sure`` and ``capacity_l1_busy``, and the last two require it, but not in ``capacity_l2``, whose last store can be accepted before its loads are answered. No capacity abort is run beside transactions of other cores or snoops of its own lines. ``status_fields``, ``level_saturate`` and the capacity tests read ``STATUS`` inside transactions, and ``level_underflow`` and the capacity tests read ``LAST_ABORT`` after an abort. ``level_saturate`` runs one receiver saturating at 63 and one rising from 62 to 63, ``level_underflow`` each Underflow row once, and ``random_levels`` one short random test with ``INIT_LEVEL`` at 1. ``ownership_nack`` runs one Nacked ownership request, beside a store to a line no other core holds, and no Nack of a drain miss. The home holds that Nack until the Nacker has committed, so its checks hold in either drain order of the two stores. Its check that the request is not retried needs the drain of the line to ask within ``BACKOFF_MIN`` of the Nack, and fails otherwise, and an ownership request sent again sooner than that, after which the drain finds the line owned, would not be told apart from the drain's own request. The retry delay of a Nacked request is timed for GetS only, because the ports cannot tell an ownership request from a drain miss, and its upper bound of ``BACKOFF_MAX`` plus 32 cycles only while REQ stayed ready with no other transfer of the core (``backoff_narrow``, ``backoff_reversed``, ``backoff_wide``, and ``backoff_random`` with the lower bound only). ``apb_edges`` runs misaligned and unmapped APB addresses on 4 of the 16 cores. The six ``put_`` tests run a forward meeting a waiting Put on one evicted line of core 2 with no transaction on that core. ``put_several`` holds three Puts of one L2 set at the home at once, meets them with two FwdGetS, a FwdGetX and an Inv from four other cores, and runs a transaction of core 2 on lines of other sets that commits before the Puts are served. The home holds the fills of its three GetS on DAT until all three have left, because it holds every later REQ message of core 2 behind the first Put, and several Puts are never held at the REQ port as the ``put_offer_`` tests hold one. The resolution cases with exact levels run in ``case_levels``, ``case_ties`` and ``case_low_ties`` only in short chains of a few cores, and counter saturation is not reached. ``dv/top`` now checks in every test that a valid and its payload are held until the transfer on every valid/ready channel, and that APB answers without wait states after initialization. The full size runs only ``full_smoke`` and ``full_random``, under the simulator only
 - in ``capacity_l1`` (``make test``, under the simulator) the reads of ``ABORTS_3`` place the abort point of the L1 capacity abort in cycles 790 to 792, 129 to 131 cycles after the last DAT flit of the aborted transaction (cycle 661). The wait lies in the store drain, not in the abort. The ownership requests of the nine stores left REQ in cycles 621 to 645 and were answered by cycle 661, but they install their lines in the L2 only, and the L1 held the eight older lines in S after the loads of core 1, so each store drained as a miss that the L2 answered from its own copy. The store buffer drains in program order and sends nothing after a miss until its wake, so the nine drain misses came one after another, the first in cycle 650, the second in cycle 667 and the rest every 16 cycles (2 cycles to the L2 request, 5 to the first fill beat, 5 to the install that writes the store and wakes the store buffer, and 4 to the next permission check). The ninth miss, in cycle 779, gave the only fill that could find the set full. Its first beat arrived in cycle 786, its way choice found all eight ways with W set in cycle 788, the abort was applied in cycle 790 and the restart raised in cycle 793. These cycles were read from a run of the test under the simulator with a trace bound into the hierarchy, which is not kept in the repository. A waiting COMMIT cannot end the transaction sooner, because the commit waits until every transactional store has been written. The Interface Specification sets no limit on how long a store waits, and the restart came within 24 cycles of the later of the abort point and the last DAT flit, so this is the intended behaviour and no test fails. Letting several drain misses wait at once would shorten it
