@@ -39,3 +39,4 @@ no failing test yet. Each is a line and a reason.
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
 - the snoop handler gives an update pass the pass ahead of lookups once 8 lookup passes have gone while an update waits, and takes waiting updates in turn, so an update waits behind at most 7 other update passes and 64 lookup passes (``update_wait_bounded`` in the snoop checker). Before this, a home that sent Invs of read-set lines answered Nack at one every two cycles, all in one L2 set, used every pass that the pipeline gave that set, and an Inv of another line of the set waited for its update for as long as the stream lasted. ``snoop_update_behind_stream`` (``make test``) runs that stream and failed on the RTL of revision 47063b7 under the simulator, with the update issued only after the 400-cycle stream had ended, 199 lookup passes later. On revision 4ccc68b it sees the update 17 cycles after it became ready, behind 8 lookup passes, under both simulators. In a run of that test with the update change alone (not kept as a revision), the lookup that the update displaced then waited 12 cycles while the newer lookups of the stream went first, because the lookup pick moved on also in the cycles in which the pipeline refused the set. A lookup that only the pipeline refused therefore now stays picked. The pass given to an update delays the lookup it displaces by one or two cycles. None of ``fill_four_locks``, ``sr5_*`` or ``snoop_random_*`` gave an update the pass ahead of a lookup in a run under the simulator with a trace of that case added (not kept). On revision 4ccc68b they measured at worst 7 cycles (``fill_four_locks`` and ``snoop_random_*``), 6 cycles (``sr5_two_conflict_nack``) and 8 cycles (``sr5_two_conflict_abort``) under both simulators, so the effect of such a pass on the 8-cycle limit of a conflicting forward is not measured. The bound is not part of the snoop formal job, because a cover run at the job's depth of 16 cycles (outside the job) reached only one lookup pass while an update waited
 - in ``snoop_update_behind_stream`` the plain load of the victim line, issued after its Inv was answered, was answered only after the stream had ended (under the simulator). The L2 pipeline gives snoop lookups the first pass at P0 and holds an operation whose set is in P1, so under a stream of one SNP every two cycles to one L2 set no L1 miss of that set enters the pipeline. Fills of the set are held in the same way by that arbitration (read from the RTL, not run). Nothing bounds the wait other than the end of the stream, and the test does not fail on it
+- Section 6.5 of the Interface Specification lets a GetS or GetX pin a free way of its L2 set only while no fill of the set is waiting to enter the L2, but the L2 looks only at the one fill held for its pipeline, not at fills of the set further back in the fill queue, so it can pin a way where the specification would reserve a writeback entry. The pipeline model follows the specification and passes (``make model``), and the design's rule was not modelled. It was found by reading the RTL while the model was written, and no test tells the two rules apart
