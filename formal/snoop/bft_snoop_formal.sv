@@ -138,6 +138,7 @@ module bft_snoop_formal
     .l2m_snp_compack_i       (LineY),
     .snp_l2p_pass_valid_o    (pass_valid),
     .l2p_snp_pass_ready_i    (pass_ready),
+    .l2p_snp_hold_i          (1'b0),
     .snp_l2p_pass_o          (pass),
     .snp_l2p_lock_o          (locks),
     .l2p_snp_look_valid_i    (look_l2_valid),

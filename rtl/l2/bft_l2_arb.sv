@@ -9,6 +9,8 @@ module bft_l2_arb
   parameter  int unsigned L2Sets   = L2SetsFull,
   localparam int unsigned NumOps   = 6
 ) (
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
   input  logic                        init_done_i,
 
   // Candidates
@@ -43,7 +45,8 @@ module bft_l2_arb
   output logic                        p0_fire_o,
   output l2_op_e                      p0_op_o,
   output line_addr_t                  p0_line_o,
-  output logic                        pass_ready_o
+  output logic                        pass_ready_o,
+  output logic                        lookup_hold_o
 );
 
   localparam int unsigned SetWidth = $clog2(L2Sets);
@@ -167,5 +170,63 @@ module bft_l2_arb
 
   assign p0_fire_o    = grant_o != '0;
   assign pass_ready_o = init_done_i && !cand_same_set[OpSnoop];
+
+  // ===========================================================================
+  // Starved fills and L1 requests
+  // ===========================================================================
+
+  // Snoop passes go first at P0, and a steady stream of lookups to one set
+  // keeps that set in P1 and under a lock, so a fill or L1 request of the set
+  // can wait for as long as the stream lasts. Once StarvePasses snoop passes
+  // have been granted past a waiting candidate, the snoop handler holds its
+  // lookups until the candidate is granted. Updates still pass, because they
+  // release the locks that a fill waits on.
+  localparam int unsigned StarveWidth = $clog2(StarvePasses + 1);
+
+  logic [StarveWidth-1:0] fill_starve_q;
+  logic [StarveWidth-1:0] req_starve_q;
+  logic [StarveWidth-1:0] fill_starve_d;
+  logic [StarveWidth-1:0] req_starve_d;
+  logic                   fill_waiting;
+  logic                   req_waiting;
+  logic                   hold_q;
+
+  assign fill_waiting = cand_valid[OpFill] && !grant_o[OpFill];
+  assign req_waiting  = cand_valid[OpReq] && !req_in_wb && !grant_o[OpReq];
+
+  always_comb begin
+    fill_starve_d = fill_starve_q;
+    if (grant_o[OpFill] || !fill_valid_i) begin
+      fill_starve_d = '0;
+    end else if (fill_waiting && grant_o[OpSnoop]
+                 && (fill_starve_q != StarveWidth'(StarvePasses))) begin
+      fill_starve_d = fill_starve_q + 1'b1;
+    end
+
+    req_starve_d = req_starve_q;
+    if (grant_o[OpReq] || !req_valid_i) begin
+      req_starve_d = '0;
+    end else if (req_waiting && grant_o[OpSnoop]
+                 && (req_starve_q != StarveWidth'(StarvePasses))) begin
+      req_starve_d = req_starve_q + 1'b1;
+    end
+  end
+
+  // The hold drops while the candidate is not valid or its line waits in the
+  // writeback register, because that wait may need a snoop answered first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_starve_q <= '0;
+      req_starve_q  <= '0;
+      hold_q        <= 1'b0;
+    end else begin
+      fill_starve_q <= fill_starve_d;
+      req_starve_q  <= req_starve_d;
+      hold_q        <= (fill_waiting && (fill_starve_d == StarveWidth'(StarvePasses)))
+                    || (req_waiting && (req_starve_d == StarveWidth'(StarvePasses)));
+    end
+  end
+
+  assign lookup_hold_o = hold_q;
 
 endmodule

@@ -87,6 +87,7 @@ module bft_l2_pipe
   input  logic                        snp_l2p_pass_valid_i,
   output logic                        l2p_snp_pass_ready_o,
   input  snp_pass_t                   snp_l2p_pass_i,
+  output logic                        l2p_snp_hold_o,
   input  line_mark_t [SnpEntries-1:0] snp_l2p_lock_i,
   output logic                        l2p_snp_look_valid_o,
   output snp_look_t                   l2p_snp_look_o,
@@ -251,6 +252,8 @@ module bft_l2_pipe
   bft_l2_arb #(
     .L2Sets (L2Sets)
   ) u_arb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
     .init_done_i    (init_done_q),
     .snoop_valid_i  (snp_l2p_pass_valid_i),
     .snoop_line_i   (snp_l2p_pass_i.line),
@@ -279,7 +282,8 @@ module bft_l2_pipe
     .p0_fire_o      (p0_fire),
     .p0_op_o        (p0_op),
     .p0_line_o      (p0_line),
-    .pass_ready_o   (l2p_snp_pass_ready_o)
+    .pass_ready_o   (l2p_snp_pass_ready_o),
+    .lookup_hold_o  (l2p_snp_hold_o)
   );
 
   // ===========================================================================

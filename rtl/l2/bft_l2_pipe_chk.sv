@@ -45,6 +45,14 @@ module bft_l2_pipe_chk
   input logic [$clog2(FillQueueDepth+1)-1:0] fq_free,
   input busy_mark_t [FillMarks-1:0]          fq_busy,
   input logic        p0_fire,
+  input logic [5:0]  grant,
+  input logic        l2m_l2p_fill_valid_i,
+  input logic        fill_wait_q,
+  input logic        fq_credit,
+  input logic        req_cand_valid,
+  input line_addr_t  req_cand_line,
+  input logic        wb_busy_q,
+  input line_addr_t  wb_line_q,
   input l2_op_e      p0_op,
   input line_addr_t  p0_line,
   input l2_op_e      p2_op_q,
@@ -158,6 +166,40 @@ module bft_l2_pipe_chk
 
   snoop_behind_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
     p0_fire && (p0_op == OpSnoop) && (snp_l2p_pass_i.op == SnpPassLookup) |-> !fill_of_line);
+
+  // ===========================================================================
+  // Fills and L1 requests behind snoop passes
+  // ===========================================================================
+
+  // Lookups are held once StarvePasses snoop passes have gone past a waiting
+  // candidate, and then only the updates of the snoop entries pass. One more
+  // lookup can go in the first cycle of a wait that resumes after a gap.
+  localparam int unsigned StarveBound = StarvePasses + SnpEntries + 1;
+
+  logic       fill_waiting;
+  logic       req_waiting;
+  logic [7:0] fill_passes_q;
+  logic [7:0] req_passes_q;
+
+  assign fill_waiting = l2m_l2p_fill_valid_i && !fill_wait_q && fq_credit && !grant[OpFill];
+  assign req_waiting  = req_cand_valid && fq_credit && !grant[OpReq]
+                     && !(wb_busy_q && (wb_line_q == req_cand_line));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_passes_q <= '0;
+      req_passes_q  <= '0;
+    end else begin
+      fill_passes_q <= !fill_waiting ? '0 : fill_passes_q + 8'(grant[OpSnoop]);
+      req_passes_q  <= !req_waiting ? '0 : req_passes_q + 8'(grant[OpSnoop]);
+    end
+  end
+
+  fill_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_passes_q <= 8'(StarveBound));
+
+  req_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_passes_q <= 8'(StarveBound));
 
   // ===========================================================================
   // Ways and writeback entries of new lines

@@ -57,6 +57,7 @@ module bft_snoop
   output logic                        snp_l2p_pass_valid_o,
   input  logic                        l2p_snp_pass_ready_i,
   output snp_pass_t                   snp_l2p_pass_o,
+  input  logic                        l2p_snp_hold_i,
   output line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
   input  logic                        l2p_snp_look_valid_i,
   input  snp_look_t                   l2p_snp_look_i,
@@ -245,6 +246,7 @@ module bft_snoop
     .snp_l1_look_o        (snp_l1_look_o),
     .snp_l2p_pass_valid_o (snp_l2p_pass_valid_o),
     .l2p_snp_pass_ready_i (l2p_snp_pass_ready_i),
+    .l2p_snp_hold_i       (l2p_snp_hold_i),
     .snp_l2p_pass_o       (snp_l2p_pass_o),
     .snp_l2p_lock_o       (snp_l2p_lock_o),
     .l2p_snp_busy_i       (l2p_snp_busy_i)

@@ -48,6 +48,7 @@ module bft_snoop_look
   output logic                                       snp_l2p_pass_valid_o,
   input  logic                                       l2p_snp_pass_ready_i,
   output snp_pass_t                                  snp_l2p_pass_o,
+  input  logic                                       l2p_snp_hold_i,
   output line_mark_t [SnpEntries-1:0]                snp_l2p_lock_o,
   input  busy_mark_t [BusyLines-1:0]                 l2p_snp_busy_i
 );
@@ -144,7 +145,10 @@ module bft_snoop_look
     end
   end
 
-  assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i && !update_first_q;
+  // The pipeline holds every lookup while a fill or L1 request it has passed
+  // over too often waits, and updates then take the passes
+  assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i && !update_first_q
+                  && !l2p_snp_hold_i;
 
   always_comb begin
     snp_l2p_pass_o = '0;

@@ -121,6 +121,9 @@ package bft_l2_pkg;
     OpOwn    = 3'd5
   } l2_op_e;
 
+  // Snoop passes granted past a waiting fill or L1 request before lookups are held
+  localparam int unsigned StarvePasses = 16;
+
   // ===========================================================================
   // Data beats read in P3 and P4
   // ===========================================================================

@@ -485,6 +485,7 @@ module bft_top
   // (BEGIN l2p-snp signals)
   logic                                  snp_l2p_pass_valid;
   logic                                  l2p_snp_pass_ready;
+  logic                                  l2p_snp_hold;
   bft_l2_pkg::snp_pass_t                 snp_l2p_pass;
   bft_l2_pkg::line_mark_t [bft_l2_pkg::SnpEntries-1:0] snp_l2p_lock;
   logic                                  l2p_snp_look_valid;
@@ -555,6 +556,7 @@ module bft_top
     ,
     .snp_l2p_pass_valid_i      (snp_l2p_pass_valid),
     .l2p_snp_pass_ready_o      (l2p_snp_pass_ready),
+    .l2p_snp_hold_o            (l2p_snp_hold),
     .snp_l2p_pass_i            (snp_l2p_pass),
     .snp_l2p_lock_i            (snp_l2p_lock),
     .l2p_snp_look_valid_o      (l2p_snp_look_valid),
@@ -649,6 +651,7 @@ module bft_top
     ,
     .snp_l2p_pass_valid_o    (snp_l2p_pass_valid),
     .l2p_snp_pass_ready_i    (l2p_snp_pass_ready),
+    .l2p_snp_hold_i          (l2p_snp_hold),
     .snp_l2p_pass_o          (snp_l2p_pass),
     .snp_l2p_lock_o          (snp_l2p_lock),
     .l2p_snp_look_valid_i    (l2p_snp_look_valid),
