@@ -15,6 +15,13 @@
   // are twice the 8 lookup passes after which a waiting update goes first
   localparam int unsigned PickUpdateLimit = 32;
 
+  // The load misses in the L1 and the L2 and waits at P0 twice, once as an L1
+  // request and once as the fill of the answer. Each wait ends within
+  // StarvePasses + SnpEntries + 1 snoop passes, one every two cycles, and 40
+  // cycles cover the miss path and the home round trip without the stream.
+  localparam int unsigned PickLoadLimit =
+    2 * 2 * (bft_l2_pkg::StarvePasses + bft_l2_pkg::SnpEntries + 1) + 40;
+
   // ===========================================================================
   // Update pass of the watched line
   // ===========================================================================
@@ -63,6 +70,8 @@
   int pick_stream_first;
   int pick_stream_sent;
   int pick_stream_skips;
+  int pick_late_skips;
+  int pick_load_issued;
   int pick_victim_number;
 
   // Every stream Inv meets a read-set line from a requester without a level,
@@ -104,7 +113,8 @@
           pick_victim_number = send_snp(MsgInv, victim, LowerId, '0, 1'b0);
           pick_stream_sent++;
         end else if (open[next]) begin
-          pick_stream_skips++;
+          if (pick_load_issued < 0) pick_stream_skips++;
+          else pick_late_skips++;
         end else begin
           number = send_snp(MsgInv, lines[next], HigherId, '0, 1'b1);
           if (pick_stream_first < 0) pick_stream_first = number;
@@ -127,8 +137,8 @@
   // snoop pass of the set in every other cycle only, and the stream lookups
   // use each of them. The Inv of the victim line is answered Ack at once, and
   // its update pass must follow within PickUpdateLimit cycles while the stream
-  // goes on. A load of the victim line after the answer must be served once
-  // the stream has ended.
+  // goes on. A load of the victim line after the answer must be served within
+  // PickLoadLimit cycles, also while the stream goes on.
   task automatic snoop_update_behind_stream();
     line_addr_t lines [PickLines];
     line_addr_t victim = line_at(530, PickSet);
@@ -139,6 +149,7 @@
     int         answered;
     int         id;
     int         gaps;
+    int         issued;
     word_t      data;
     ld_status_e status;
 
@@ -182,6 +193,8 @@
     pick_stream_first  = -1;
     pick_stream_sent   = 0;
     pick_stream_skips  = 0;
+    pick_late_skips    = 0;
+    pick_load_issued   = -1;
     pick_victim_number = -1;
     pick_stream_done   = 1'b0;
     pick_stream_on     = 1'b1;
@@ -196,11 +209,22 @@
 
     // Load of the victim line while the stream runs
     issue_load(0, word_at(victim, 0), 1'b0, id);
+    issued = cycle;
+    pick_load_issued = issued;
     while (cycle < answered + int'(PickStreamHold)) tick();
-    note($sformatf("victim Ack in cycle %0d, update ready in %0d, issued in %0d after %0d lookup passes, load %s, %0d entries at most, SNP held %0d cycles",
-                   answered, pick_ready, pick_issued, pick_passed,
+    note($sformatf("victim Ack in cycle %0d, update ready in %0d, issued in %0d after %0d lookup passes, load issued in %0d and %s, %0d entries at most, SNP held %0d cycles",
+                   answered, pick_ready, pick_issued, pick_passed, issued,
                    ld_done[0][id] ? $sformatf("answered in %0d", ld_cycle[0][id]) : "not answered",
                    pick_peak, pick_held));
+
+    // Load bound under the stream
+    if (!ld_done[0][id]) begin
+      fail($sformatf("load of the victim line not answered in %0d cycles of the stream, limit %0d",
+                     cycle - issued, PickLoadLimit));
+    end else if (ld_cycle[0][id] - issued > int'(PickLoadLimit)) begin
+      fail($sformatf("load of the victim line answered %0d cycles after its issue, limit %0d",
+                     ld_cycle[0][id] - issued, PickLoadLimit));
+    end
 
     // Stream ends
     pick_stream_on = 1'b0;
@@ -210,12 +234,13 @@
     if (status != LdOk || data != word_of(memory_of(victim), 0)) begin
       fail($sformatf("load of the victim line: %s 0x%0h", status.name(), data));
     end
-    note($sformatf("stream of %0d SNP messages, %0d slots skipped, load answered in cycle %0d",
-                   pick_stream_sent, pick_stream_skips, ld_cycle[0][id]));
+    note($sformatf("stream of %0d SNP messages, %0d slots skipped, %0d after the load issue, load answered in cycle %0d",
+                   pick_stream_sent, pick_stream_skips, pick_late_skips, ld_cycle[0][id]));
 
-    // Stream cadence
+    // Stream cadence up to the load, after which held lookups slow the stream
     gaps = 0;
     for (int k = pick_stream_first + 1; k < pick_stream_first + pick_stream_sent; k++) begin
+      if (snp_accept_q[k] > issued) break;
       if (snp_accept_q[k] - snp_accept_q[k - 1] != 2) begin
         note($sformatf("stream SNP %0d accepted %0d cycles after the one before", k,
                        snp_accept_q[k] - snp_accept_q[k - 1]));
