@@ -419,6 +419,18 @@ writeback and lock checks in P0 do not yet see. Fills to the L1 leave
 through a four-entry fill queue outside the pipeline, so a stalled L1 fill
 never stalls the pipeline.
 
+Under a stream of snoop lookups to one set, the fixed order alone would keep
+L1 misses and fills of that set out of P0 for as long as the stream lasts,
+because each lookup puts the set in P1 and takes a lock on one of its lines.
+The arbiter therefore counts the snoop passes granted while a fill or L1 miss
+is valid and refused. At 16 passes it raises a registered hold, and the snoop
+handler then offers update passes only, which release the locks a fill waits
+on. The hold is dropped when the waiting operation is granted, and also while
+it is not valid or its line is in the writeback register, because those
+waits can depend on a snoop answer. A waiting fill or L1 miss is therefore
+passed by at most 25 snoop passes (16 lookups, one more in the first cycle of
+a resumed wait, and one update of each of the 8 snoop entries).
+
 The unit is made of the modules listed below, under ``bft_l2_pipe``, which
 holds the stage registers, the P2 answers and the inclusion probes.
 

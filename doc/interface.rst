@@ -565,6 +565,12 @@ The block obeys the following rules on the fabric.
   flit per cycle. It holds SNP only while all 8 snoop entries are in use,
   while all 4 data answer slots are taken by forwards (an Inv takes no slot),
   or for a cycle in which an L2 eviction takes the snoop path.
+- Snoops do not hold back the block's own misses and fills for longer than
+  a fixed number of L2 pipeline passes. An L1 miss or fabric fill that waits
+  to enter the L2 pipeline is passed by at most 25 snoop passes, after which
+  it enters. Once 16 passes have gone by, no snoop of the block starts its
+  lookup until the waiting operation has entered, so SNP can then be held
+  because all 8 snoop entries are in use.
 - Answers without data (Ack and Nack) pass queued data answers of forwards
   without a conflict at message boundaries on RSP, so answers for different
   lines may leave in another order than their SNP messages arrived. CompAck

@@ -1103,7 +1103,9 @@ Tests                                            Case
                                                  RSP, held at most in the cycle the probe enters
 ``snoop_update_behind_stream``                   an Inv whose L2 update waits while Nacked Invs of
                                                  its L2 set arrive one every two cycles, whose
-                                                 update pass must follow within 32 cycles
+                                                 update pass must follow within 32 cycles, and a
+                                                 load of its line that must be answered within
+                                                 140 cycles while the stream goes on
 ``fill_upgrade_fwdgetx``, ``fill_upgrade_inv``   FwdGetX and Inv of a read-set line after the Grant
                                                  of its Upgrade, Section 3.7
 ``fill_drain_fwdgets``                           FwdGetS of a line after the Grant of its
