@@ -39,4 +39,4 @@ no failing test yet. Each is a line and a reason.
 - the core port has no atomic operation, so the core models take the fallback lock inside a small transaction before running the body as plain accesses
 - the snoop handler gives an update pass the pass ahead of lookups once 8 lookup passes have gone while an update waits, and takes waiting updates in turn, so an update waits behind at most 7 other update passes and 64 lookup passes (``update_wait_bounded`` in the snoop checker). Before this, a home that sent Invs of read-set lines answered Nack at one every two cycles, all in one L2 set, used every pass that the pipeline gave that set, and an Inv of another line of the set waited for its update for as long as the stream lasted. ``snoop_update_behind_stream`` (``make test``) runs that stream and failed on the RTL of revision 47063b7 under the simulator, with the update issued only after the 400-cycle stream had ended, 199 lookup passes later. On revision 4ccc68b it sees the update 17 cycles after it became ready, behind 8 lookup passes, under both simulators. In a run of that test with the update change alone (not kept as a revision), the lookup that the update displaced then waited 12 cycles while the newer lookups of the stream went first, because the lookup pick moved on also in the cycles in which the pipeline refused the set. A lookup that only the pipeline refused therefore now stays picked. The pass given to an update delays the lookup it displaces by one or two cycles. None of ``fill_four_locks``, ``sr5_*`` or ``snoop_random_*`` gave an update the pass ahead of a lookup in a run under the simulator with a trace of that case added (not kept). On revision 4ccc68b they measured at worst 7 cycles (``fill_four_locks`` and ``snoop_random_*``), 6 cycles (``sr5_two_conflict_nack``) and 8 cycles (``sr5_two_conflict_abort``) under both simulators, so the effect of such a pass on the 8-cycle limit of a conflicting forward is not measured. The bound is not part of the snoop formal job, because a cover run at the job's depth of 16 cycles (outside the job) reached only one lookup pass while an update waited
 - the L2 arbiter holds the lookups of the snoop handler once 16 snoop passes have been granted while a fill or L1 miss was valid and refused, so such an operation is passed by at most 25 snoop passes (``fill_starve_bounded`` and ``req_starve_bounded`` in the L2 pipeline checker). Before this, in ``snoop_update_behind_stream`` the plain load of the victim line, issued in cycle 313 after its Inv was answered, was answered only in cycle 736, after the stream had ended. The test now fails when that load takes more than 140 cycles, and it failed in that way on the RTL of revision ffaccfb under the simulator. With the hold the load was answered in cycle 405, 92 cycles after its issue, under the simulator. The stream then skipped 7 slots after the load, because held lookups delay the Nack answers, so the test checks the stream cadence only up to the load. On this RTL ``fill_four_locks``, the ``sr5_`` tests, ``snoop_random_seed1`` to ``snoop_random_seed8`` and the L2 unit tests passed under the simulator with the worst conflicting forward figures unchanged (6 to 8 cycles), and ``make synth`` met 2.5 ns by 68.4 ps at full size and 162.4 ps at layout size. The hold is not part of any formal job, whose harness ties it low, and a trace under the simulator saw it never raised in ``sr5_conflict_data_latency`` and ``sr5_conflict_l1_data_latency``, while the other latency tests were not traced, so its effect on the 8-cycle limit is not measured
-- Section 6.5 of the Interface Specification lets a GetS or GetX pin a free way of its L2 set only while no fill of the set is waiting to enter the L2, but the L2 looks only at the one fill held for its pipeline, not at fills of the set further back in the fill queue, so it can pin a way where the specification would reserve a writeback entry. The pipeline model follows the specification and passes (``make model``), and the design's rule was not modelled. It was found by reading the RTL while the model was written, and no test tells the two rules apart
+- Section 6.5 of the Interface Specification lets a GetS or GetX pin a free way of its L2 set only while no fill of the set is waiting to enter the L2, but the L2 looks only at the one fill held for its pipeline, not at fills of the set further back in the fill queue, so it can pin a way where the specification would reserve a writeback entry. The held fill is the one in the hand-off register of the L2 MSHRs, which keeps a fill that has written its victim back until it installs, and every other fill of the set has a pinned way, its own kept or pinned line, or an unused writeback reservation, so by a reading of the L2 RTL the narrower check does not make a fill or a CompAck wait for a PutAck, and the difference shows only as a request that leaves on REQ where the specification would have it wait or reserve. That argument was not checked by a run or a proof. The pipeline model follows the specification and passes (``make model``), and the design's rule was not modelled. No test tells the two rules apart
