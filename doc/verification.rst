@@ -914,8 +914,8 @@ last Nack on RSP, so its fix keeps the earlier level allowed for 16 cycles
 (Section 2.3). The failing triple is kept as ``zipf_mix_seed17``. The same seed
 passed under the simulator, whose delays differ.
 
-The top-level tests added since were swept on revision 5185d73, which holds
-the final RTL, under the simulator alone. ``registers`` and ``unused_op``
+The top-level tests added since were swept on revision 5185d73, whose RTL is
+that of revision b448277, under the simulator alone. ``registers`` and ``unused_op``
 were not swept, because they drive only APB and command transfers, which the
 core models send without a random draw, and their traces with ``+verbose``
 were the same at seeds 2 and 3. The full-size tests and the lines that repeat
@@ -974,6 +974,19 @@ Test                  Runs passed      Seconds per run
 ``apb_edges``         19 of 19         5.3 to 55.4
 ``backoff_random``    19 of 19         21.9 to 224.1
 ===================== ================ ================
+
+The RTL then changed five times: the snoop handler buffers the L1 data of an
+L2 eviction outside its answer slots, an L1 fill beat waits at most three
+cycles for drain writes, the L1 MSHRs keep a freed entry for a starved drain
+miss, the snoop handler bounds the wait of an update pass, and the L2 arbiter
+holds snoop lookups behind a starved fill or L1 request (revision 15c87a3, the
+final RTL). The ten default tests were run on revision ffaccfb, which holds
+the first four changes but not the last, under the simulator alone, with the
+command ``dv/top/sweep_seeds.py --tests default --sim simulator --jobs 2
+--timeout 2400``. Seeds 1 and 2 of all ten and seed 3 of ``random_seed1`` and
+``reset_seed1`` passed, 22 runs of 21 to 496 s, and the sweep was then stopped
+to leave the machine to the check of the final RTL. The final RTL has been
+run only at the seeds of ``make test``.
 
 3.2.1 Build sizes
 ~~~~~~~~~~~~~~~~~
