@@ -16,11 +16,12 @@
   localparam int unsigned PickUpdateLimit = 32;
 
   // The load misses in the L1 and the L2 and waits at P0 twice, once as an L1
-  // request and once as the fill of the answer. Each wait ends within
-  // StarvePasses + SnpEntries + 1 snoop passes, one every two cycles, and 40
-  // cycles cover the miss path and the home round trip without the stream.
-  localparam int unsigned PickLoadLimit =
-    2 * 2 * (bft_l2_pkg::StarvePasses + bft_l2_pkg::SnpEntries + 1) + 40;
+  // request and once as the fill of the answer. Each wait ends within 25 snoop
+  // passes, one every two cycles, and 40 cycles cover the miss path and the
+  // home round trip without the stream. The netlist build has no RTL package,
+  // so the bound is written out.
+  localparam int unsigned PickStarvePasses = 25;
+  localparam int unsigned PickLoadLimit    = 2 * 2 * PickStarvePasses + 40;
 
   // ===========================================================================
   // Update pass of the watched line
