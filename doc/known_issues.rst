@@ -24,7 +24,7 @@ The points below were found by reading the design or by the models and have
 no failing test yet. Each is a line and a reason.
 
 - the top-level conflict model sees only the ports, so it cannot tell when a store drains (a write-set line is a certain member only after a Nack of a FwdGetS of it, and until then a FwdGetS that meets one is accepted with either answer), cannot tell an ownership request from a drain miss (a Nacked GetX or Upgrade is taken both as applied and as dropped), and predicts a capacity abort only where the lines of one set certainly exceed its ways. The Nack-received, retry and stall counters are therefore checked against a range. A Nack or a retry of a transactional GetS counts toward the low bound only once the transaction is seen active after the Nack could have been applied (a transactional load answered ``LdOk`` or the commit), because an abort that the ports show later, or never, may come first. A later request or Nack whose level only an applied Nack of a GetX or Upgrade could have given would narrow the range, and the model does not use it
-- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. ``make synth`` on the RTL with the eviction buffer of the snoop handler met 2.5 ns by 41.2 ps at full size (the backoff minimum register into ``state_q`` of the L1 MSHRs) and 133.9 ps at layout size (``core_id_i`` into the L1 MSHRs). Its worst paths to ``fab_rsp_o`` start at the L2 fill queue head, with 452.1 ps at full size and 573.6 ps at layout size, against 493.0 ps and 551.2 ps in a run on revision b448277 made beside it, although the RSP answer mux was not changed. ``make synth`` on the RTL of revision b448277, which pins a way or reserves a writeback entry for each L2 fill, met 2.5 ns by 29.9 ps at full size (``core_ld_req_i[7]`` into the forward register ``fwd_q`` of the store buffer) and 95.7 ps at layout size (the L2 update register ``p2_pass_q`` into ``own_sent_q`` of the store buffer). The run before it, on revision 5648d7d, met 2.5 ns by 42.7 ps at full size (the L2 fill queue head through the snoop handler and the L1 pipeline into the forward tag register of the L2 lookup) and 92.1 ps at layout size (an APB event register into its counter), with the clear of ``push_clean_q`` in the L1 drain at 174.4 ps and 338.9 ps. The run before that, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps and 60.1 ps, the one before by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, and an earlier one by 8.5 ps and 23.7 ps. A path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone). The synthesis is repeatable, because a second run of the layout size on revision 5648d7d wrote the same netlist. The synthesis step of ``make pnr``, which also keeps every register whose power-up value can outlast two reset cycles and writes the stages for the equivalence checker, met the layout size by 139.4 ps on the same revision when run alone on two threads
+- the timing of ``make synth`` is taken before placement, with an ideal clock and wires by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Aimed at the full period the same RTL missed by 205 ps at full size in the backoff delay into the L1 MSHR, whose adders were then built as ripple chains, so the margin after layout is not shown. ``make synth`` on the final RTL (revision 15c87a3) met 2.5 ns by 68.4 ps at full size (the L2 fill queue head into ``p1_line_q`` of the L2 pipeline) and 162.4 ps at layout size (the backoff minimum register into ``state_q`` of the L1 MSHRs). On revision ffaccfb, without the lookup hold of the L2 arbiter, it met 2.5 ns by 38.0 ps and 147.0 ps, and on revision 497389f, without the snoop update bound as well, by 89.1 ps and 21.6 ps. ``make synth`` on the RTL with the eviction buffer of the snoop handler alone met 2.5 ns by 41.2 ps at full size (the backoff minimum register into ``state_q`` of the L1 MSHRs) and 133.9 ps at layout size (``core_id_i`` into the L1 MSHRs). Its worst paths to ``fab_rsp_o`` start at the L2 fill queue head, with 452.1 ps at full size and 573.6 ps at layout size, against 493.0 ps and 551.2 ps in a run on revision b448277 made beside it, although the RSP answer mux was not changed. ``make synth`` on the RTL of revision b448277, which pins a way or reserves a writeback entry for each L2 fill, met 2.5 ns by 29.9 ps at full size (``core_ld_req_i[7]`` into the forward register ``fwd_q`` of the store buffer) and 95.7 ps at layout size (the L2 update register ``p2_pass_q`` into ``own_sent_q`` of the store buffer). The run before it, on revision 5648d7d, met 2.5 ns by 42.7 ps at full size (the L2 fill queue head through the snoop handler and the L1 pipeline into the forward tag register of the L2 lookup) and 92.1 ps at layout size (an APB event register into its counter), with the clear of ``push_clean_q`` in the L1 drain at 174.4 ps and 338.9 ps. The run before that, after snoops of held lines stopped waiting for their granted fills, met 2.5 ns by 49.1 ps and 60.1 ps, the one before by 51.1 ps and 76.6 ps, a run before the missed drain was written at its install by 80.3 ps and 59.2 ps, the run before the L2 same-set bypass by 79.0 ps and 111.0 ps, and an earlier one by 8.5 ps and 23.7 ps. A path can move by tens of picoseconds between runs without a change of its own logic (the snoop act path into the L1 line state went from -39.6 ps to +22.2 ps after a change in the L1 MSHR alone). The synthesis is repeatable, because a second run of the layout size on revision 5648d7d wrote the same netlist. The synthesis step of ``make pnr``, which also keeps every register whose power-up value can outlast two reset cycles and writes the stages for the equivalence checker, met the layout size by 139.4 ps on the same revision when run alone on two threads
 - a coverage waiver names its RTL lines by their text, so an edit of a waived line makes ``make coverage`` stop on a waiver it cannot place, and a new point added inside a waived range is waived with it
 - the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare: its act waits at most one cycle for a line read, and RSP starts no other data answer in the cycle before its beat 0 arrives. Every snoop entry now has a probe lock of its own, so no look waits for a lock. ``fill_four_locks`` offers three forwards waiting for their line reads and four Invs in 64 arrangements under each policy. In 16 rounds of each policy four or five probe locks of other snoops were held at the look of the conflicting forward, which a block with four locks would have held back, though only one of them was a forward's, because the act of a forward of an M line follows its look by about three cycles, so three forwards still waiting for their reads are not reached. A copy with four locks was not run. The test measured 7 cycles at worst under both simulators (``make test``, Section 3.7 of the verification plan). Two conflicting answers ready for RSP in one cycle do not exceed it, because the later one waits a single cycle. ``sr5_two_conflict_nack`` (``make test``) reaches that case and measured 7 cycles at worst, and ``sr5_two_conflict_abort`` measured 8 cycles for a write-set line answered from the L2 copy after the abort
 - the conflict model times a conflicting forward only when the ports show its line in the L1 (Section 2.3 of the verification plan), because the L1 install of a fill is not seen at the ports and a snoop of a line the L1 does not hold waits for it. The first conflicting forward of a line after its fill is therefore timed only once a transaction that used the line has committed or an earlier snoop of it was Nacked. In an L1 set that has seen more than eight lines of its core, as in every set of the ``random`` tests, a forward is timed only on a line whose W bit an earlier Nack of a FwdGetS has shown. Each test prints how many forward Nacks it timed
