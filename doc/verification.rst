@@ -1560,10 +1560,17 @@ cycles, no transaction) took 135 s against 27 s on the RTL, and
 runs in ``make gls-top`` alone. The netlist run of ``hot_counter`` peaks at
 about 4.2 GB of memory.
 
-On the final RTL (revision b448277) ``make gls``, ``make gls-x`` and ``make gls-top``
-passed again. The netlist runs took 41 s, 43 s and 701 s on a machine loaded by
-other runs, and the DR-1 and ``xstart`` netlist runs sent each of their 5 fabric
-messages in the cycle of the RTL run.
+On the final RTL (revision 15c87a3, run from revision 51df1fe, whose testbench
+writes out the bound of ``snoop_update_behind_stream`` so that the netlist build,
+which has no RTL package, can compile it) ``make gls``, ``make gls-x`` and
+``make gls-top`` passed. The netlist runs took 2 s, 2 s and 73 s as the targets
+print them, the DR-1 and ``xstart`` netlist runs matched the messages of the
+RTL run, ``xstart`` found no unknown output in 440 checked cycles, and
+``hot_counter`` committed 61 transactions on the sixteen netlists. On revision
+b448277 the three targets had passed with netlist runs of 41 s, 43 s and 701 s
+on a machine loaded by other runs. The first run on revision 475a92d stopped in
+``make gls`` before the netlist run, because the test file named a constant of
+an RTL package.
 
 The ``xstart`` test asserts reset at time 0 and releases it after four
 cycles. At every falling clock edge from the first one, the testbench checks
