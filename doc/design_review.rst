@@ -547,3 +547,69 @@ directed testbench.
        ``bank_transfer_seed2``, ``bank_transfer_seed3``,
        ``bank_transfer_seed5``, ``bank_transfer_seed13`` and ``zipf_mix``,
        which missed the target before the change
+
+5. Forward Progress
+===================
+
+A reading of the RTL for waits that nothing bounds, and the directed tests
+written for them, found the faults in the following table. Each one lets a
+steady stream of other work hold back a request for as long as the stream
+lasts, so high marks a possible hang, and medium a rule of the Interface
+Specification broken without a hang. The results in the last column are those
+of the final RTL, under both simulators, run through the test runner of
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - A drain miss is the last of three hand-offs to the L1 miss entries,
+       and load misses take every entry that frees, so a store waits behind
+       a steady stream of load misses.
+     - high (hang)
+     - A drain refused for want of an entry keeps the next entry that
+       frees. Load misses merge but do not allocate while it is kept, and
+       the keep lapses after 16 cycles without a drain offer.
+     - ``l1_drain_behind_loads``, ``l1m_drain_kept``, the L1 MSHR checker
+       and proof (``drain_wait_bound``)
+   * - PR-2
+     - A fill writes the L1 banks only in a cycle without a drain write, so
+       plain stores that hit an M line, one per cycle, keep a fill out of
+       the banks and the transaction stalled.
+     - high (hang)
+     - A fill beat refused by a drain write lowers the drain ready for a
+       cycle, so the beat writes within three cycles and the drain is held
+       for at most three.
+     - ``progress_fill_behind_drains``, the L1 pipeline checker
+       (``fill_write_wait_bound``, ``drain_hold_bound``)
+   * - PR-3
+     - The snoop handler gives an update pass only a pass that no lookup
+       takes, so Nacked Invs of one L2 set at one every two cycles keep an
+       update, and the L2 lock it holds, waiting.
+     - high (hang)
+     - After 8 lookup passes with an update waiting, the next pass is the
+       update's, and waiting updates go in turn.
+     - ``snoop_update_behind_stream``, the snoop checker
+       (``update_wait_bounded``)
+   * - PR-4
+     - Snoop passes go first at P0, so the same stream keeps every L1 miss
+       and fill of that L2 set out of the pipeline.
+     - high (hang)
+     - Once 16 snoop passes have gone past a waiting fill or L1 request,
+       the snoop handler holds its lookups until that operation is granted.
+     - ``snoop_update_behind_stream``, the L2 pipeline checker
+       (``fill_starve_bounded``, ``req_starve_bounded``)
+   * - PR-5
+     - An L2 eviction probe keeps one of the four data answer slots from its
+       entry to its end, so SNP is held with three forwards in the slots.
+     - medium
+     - The L1 data of an eviction goes to a buffer of its own, which feeds
+       only the update pass, and only forwards take answer slots.
+     - ``snp_hold_eviction_slot``, the snoop checker and proof
+       (``snp_hold_allowed``)
