@@ -15,7 +15,7 @@ built".
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision f6d3453 (the final RTL) in its ``.ci/run``, passed with 2,948 of 2,951 lines, 1,227 of 1,232 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data
 - mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision f6d3453 (the final RTL), and every unit's rows run in CI
 - model: ``make model`` passes in all seven configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The pipeline model holds the room that a GetS or GetX sets aside for its fill (revision b448277), a pinned way or the one writeback entry of the model, and the ownership requests that are dropped without room. In ``pipeline_hold`` a liveness property shows that no fill and no CompAck waits for a held PutAck, and a copy with the rule of the design before that revision fails it
-- pnr: ``make pnr`` has not passed. On the final RTL (revision 15c87a3), with the settings of this revision (run 9 in Section 3.1 of the README), detailed routing stopped after 8 rounds with 2,128 violations, 2,045 of them on M4 where pins meet the supply wires beside the RAM macros, and with unrouted nets, so no slack was read and no routed netlist was written for ``make eq-pnr``. On revision b448277 with the settings of run 8 in Section 3.1 of the README, which are the present settings with the RAM macros also moved onto the M3 tracks, the worst setup slack at WC was -7.5 ps (18.8 ps in total) from ``u_l2_mshr/u_msg.ack_out_line_q[41]`` through the answer logic of ``u_snoop`` to ``fab_rsp_o[60]``, hold was met at WC, and hold at BC was missed by 0.2 ps at ``fab_rsp_o[161]``, all on the estimates of the global router. The router left 731 violations, 724 of them M4 spacing faults at the pin edges of two L2 tag RAM macros (``fakeregfile_128x64``), where the pin wires run about 40 nm into the macro, and the flow stopped on unrouted nets after detailed routing. Run 7 (core at 30 %, M3 and M5 capacity cut beside the macro pins, ports on ``core_clk``) left 406 violations of the same kind at two other tag macros and missed setup at WC by 241.6 ps at ``fab_rsp_o[84]``. The tag macros have also been the place of the violations of runs 1 to 4. The outputs at BC are held against the latency of the clock tree at WC, so the hold repair puts buffers on output paths (five, 133 ps, on the worst setup path). ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of run 6 on the final RTL equal to their RTL, and the routed netlist of run 7 was not checked
+- pnr: ``make pnr`` has not passed. On the final RTL (revision 15c87a3), with the settings of this revision (run 9 in Section 3.1 of the README), detailed routing stopped after 8 rounds with 2,128 violations, 2,045 of them on M4 where pins meet the supply wires beside the RAM macros, and with unrouted nets, so no slack was read and no routed netlist was written for ``make eq-pnr``. Its netlist after global routing was proved equal to the final RTL by the script of ``make eq-pnr`` run by hand (Section 3.1 of the README). On revision b448277 with the settings of run 8 in Section 3.1 of the README, which are the present settings with the RAM macros also moved onto the M3 tracks, the worst setup slack at WC was -7.5 ps (18.8 ps in total) from ``u_l2_mshr/u_msg.ack_out_line_q[41]`` through the answer logic of ``u_snoop`` to ``fab_rsp_o[60]``, hold was met at WC, and hold at BC was missed by 0.2 ps at ``fab_rsp_o[161]``, all on the estimates of the global router. The router left 731 violations, 724 of them M4 spacing faults at the pin edges of two L2 tag RAM macros (``fakeregfile_128x64``), where the pin wires run about 40 nm into the macro, and the flow stopped on unrouted nets after detailed routing. Run 7 (core at 30 %, M3 and M5 capacity cut beside the macro pins, ports on ``core_clk``) left 406 violations of the same kind at two other tag macros and missed setup at WC by 241.6 ps at ``fab_rsp_o[84]``. The tag macros have also been the place of the violations of runs 1 to 4. The outputs at BC are held against the latency of the clock tree at WC, so the hold repair puts buffers on output paths (five, 133 ps, on the worst setup path). ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of run 6 on the final RTL equal to their RTL, and the routed netlist of run 7 was not checked
 
 2. Weaknesses Found by Analysis
 ===============================
