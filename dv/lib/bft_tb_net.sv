@@ -41,12 +41,15 @@ module bft_tb_net
   // A test may reset the channels of one core alone, which discards every
   // flit in flight to and from it
   logic [NumCores-1:0] core_rst_n = '1;
+  logic [NumCores-1:0] chan_rst_n;
+
+  always @(rst_ni or core_rst_n) chan_rst_n = {NumCores{rst_ni}} & core_rst_n;
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
 
     bft_tb_chan u_req (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni && core_rst_n[core]),
+      .rst_ni      (chan_rst_n[core]),
       .in_valid_i  (core_req_valid_i[core]),
       .in_ready_o  (core_req_ready_o[core]),
       .in_flit_i   (core_req_i[core]),
@@ -57,7 +60,7 @@ module bft_tb_net
 
     bft_tb_chan u_snp (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni && core_rst_n[core]),
+      .rst_ni      (chan_rst_n[core]),
       .in_valid_i  (home_snp_valid_i[core]),
       .in_ready_o  (home_snp_ready_o[core]),
       .in_flit_i   (home_snp_i[core]),
@@ -68,7 +71,7 @@ module bft_tb_net
 
     bft_tb_chan u_rsp (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni && core_rst_n[core]),
+      .rst_ni      (chan_rst_n[core]),
       .in_valid_i  (core_rsp_valid_i[core]),
       .in_ready_o  (core_rsp_ready_o[core]),
       .in_flit_i   (core_rsp_i[core]),
@@ -79,7 +82,7 @@ module bft_tb_net
 
     bft_tb_chan u_dat (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni && core_rst_n[core]),
+      .rst_ni      (chan_rst_n[core]),
       .in_valid_i  (home_dat_valid_i[core]),
       .in_ready_o  (home_dat_ready_o[core]),
       .in_flit_i   (home_dat_i[core]),

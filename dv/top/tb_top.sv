@@ -37,6 +37,11 @@ module tb_top;
   // One subsystem can also be reset alone, and its initialized-port checks
   // then wait for its own sweep
   logic [NumCores-1:0] core_rst_n   = '1;
+  logic [NumCores-1:0] dut_rst_n;
+
+  // The subsystems take their reset from a variable of their own, so the
+  // falling edge at time 0 reaches flops that start from random values
+  always @(rst_n or core_rst_n) dut_rst_n = {NumCores{rst_n}} & core_rst_n;
   logic [NumCores-1:0] core_settled = '1;
 
   initial clk = 1'b0;
@@ -92,7 +97,7 @@ module tb_top;
 `endif
     ) u_dut (
       .clk_i                (clk),
-      .rst_ni               (rst_n && core_rst_n[core]),
+      .rst_ni               (dut_rst_n[core]),
       .core_id_i            (core_id_t'(core)),
       .core_ld_valid_i      (ld_valid_core[core]),
       .core_ld_ready_o      (ld_ready_core[core]),
@@ -137,7 +142,7 @@ module tb_top;
       .ApbAddrWidth (ApbAddrWidth)
     ) u_core (
       .clk_i           (clk),
-      .rst_ni          (rst_n && core_rst_n[core]),
+      .rst_ni          (dut_rst_n[core]),
       .ld_valid_o      (ld_valid_core[core]),
       .ld_ready_i      (ld_ready_core[core]),
       .ld_req_o        (ld_req[core]),
@@ -1397,9 +1402,11 @@ module tb_top;
     $display("tb_top: test %s seed %0d", test, seed);
 
     // A falling edge on rst_ni so that flops starting from random values see the reset
-    rst_n = 1'b1;
+    rst_n     = 1'b1;
+    dut_rst_n = '1;
     #0;
-    rst_n = 1'b0;
+    rst_n     = 1'b0;
+    dut_rst_n = '0;
     set_memory_word(lock_addr, '0);
     reset_memory_order();
     wait_cycles(ResetCycles);
