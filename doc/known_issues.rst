@@ -10,10 +10,12 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- sweep: the 20-seed sweep of the ten top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) was completed on revision 4ec05c5, all 400 runs (Section 3.2 of the verification plan). 399 passed, three of them only when run again with a longer wall-clock limit, and ``zipf_mix`` at seed 17 failed under Verilator on a fault of the conflict model, which is fixed and kept as ``zipf_mix_seed17``. The RTL of that revision is older than the L2 fill reservation and kept push mark of revision b448277 and than the final RTL of revision 15c87a3. On revision ffaccfb, whose RTL lacks only the lookup hold of the L2 arbiter, the ten tests passed at seeds 1 and 2 under the simulator, with seed 3 of two of them, before the sweep was stopped, so the final RTL has been run only at the seeds of ``make test``. The top-level tests added before this revision's RTL changes were swept on revision 5185d73 (RTL of revision b448277) under the simulator alone, 30 tests on seeds 2 to 20, and all 570 runs passed. ``registers`` and ``unused_op`` draw from no seed and were not swept, and ``snoop_latency``, one of the 30, was found to draw from none either. None of the 30 was run under Verilator at another seed, and ``full_smoke`` and ``full_random`` have not been swept
-- run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision f6d3453 with an empty HOME it passed on this 8-core machine in 60.4 minutes (3,621 s, 15,842 s of CPU), while the seed sweep, ``make pnr`` and Verilator runs of the top-level tests ran beside it at load averages of 11 to 45. Its ``make test`` passed 480 runs and failed the 2 listed runs. The last run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although many tests have been added
-- coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision f6d3453 (the final RTL) in its ``.ci/run``, passed with 2,948 of 2,951 lines, 1,227 of 1,232 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data
-- mutants: none open. ``make mutants`` killed all 30 rows in the ``.ci/run`` of revision f6d3453 (the final RTL), and every unit's rows run in CI
+- ``randinit@verilator``: under Verilator, with every flop started from a random value, the run failed at time 1 on the snoop checker's ``one_update_per_line`` in the ``make test`` of revision 475a92d, after the subsystems began to take their reset from an expression (the global reset and the reset of one subsystem), most likely because Verilator started the value of that expression at random and did not update it for the glitch at time 0, so the flops were not reset. The cause was read from the change and not traced. Revision 0f4a4f0 drives each subsystem's reset and that of its network channels from a variable of their own. That fix passed ``randinit`` and the reset tests under the simulator, but its Verilator model was not built before this revision, so the run under Verilator is kept here until it has passed
+- ``randinit_seed4_sim4@verilator``: the same fault and fix as ``randinit`` under Verilator
+- sweep: the 20-seed sweep of the ten top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) was completed on revision 4ec05c5, all 400 runs (Section 3.2 of the verification plan). 399 passed, three of them only when run again with a longer wall-clock limit, and ``zipf_mix`` at seed 17 failed under Verilator on a fault of the conflict model, which is fixed and kept as ``zipf_mix_seed17``. The RTL of that revision is older than the L2 fill reservation and kept push mark of revision b448277 and than the final RTL of revision 15c87a3. On revision ffaccfb, whose RTL lacks only the lookup hold of the L2 arbiter, the ten tests passed at seeds 1 and 2 under the simulator, with seed 3 of two of them, before the sweep was stopped, and on the final RTL (revision 15c87a3) the ten passed at seeds 3 and 4 under the simulator, 20 runs. The top-level tests added before this revision's RTL changes were swept on revision 5185d73 (RTL of revision b448277) under the simulator alone, 30 tests on seeds 2 to 20, and all 570 runs passed. ``registers`` and ``unused_op`` draw from no seed and were not swept, and ``snoop_latency``, one of the 30, was found to draw from none either. None of the 30 was run under Verilator at another seed, and ``full_smoke`` and ``full_random`` have not been swept
+- run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision 475a92d (the final RTL) with an empty HOME it ran on this 8-core machine for 53 minutes up to the end of ``make test``, while a second check, ``make pnr`` and gate-level runs ran beside it at load averages of 10 to 50. Its ``make test`` passed 502 runs and failed ``randinit`` and ``randinit_seed4_sim4`` under Verilator on a fault of the testbench (below), so ``.ci/run`` stopped there, and ``make formal``, ``make mutants`` and ``make coverage`` were then run by hand in the same clone and took 5.8 minutes. The last whole run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although many tests have been added
+- coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision 475a92d (the final RTL) with the two failed ``randinit`` runs under Verilator taken as known failures, passed with 2,998 of 3,001 lines, 1,249 of 1,254 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data
+- mutants: none open. ``make mutants`` killed all 30 rows in the clone of revision 475a92d (the final RTL), and every unit's rows run in CI
 - model: ``make model`` passes in all seven configurations, with the states and CPU time of each given in Section 7 of the verification plan. Two acts due at once are reached only by ``pipeline_three``, which has no transaction, so they are never met with a conflicting decision. The pipeline model follows the rule of Section 6.6 of the Interface Specification for a snoop that meets a granted fill, and ``pipeline_acts`` has an L1 set of two ways, which reaches a forward answered from the L2 copy before its act. The pipeline model holds the room that a GetS or GetX sets aside for its fill (revision b448277), a pinned way or the one writeback entry of the model, and the ownership requests that are dropped without room. In ``pipeline_hold`` a liveness property shows that no fill and no CompAck waits for a held PutAck, and a copy with the rule of the design before that revision fails it
 - pnr: ``make pnr`` has not passed. On the final RTL (revision 15c87a3), with the settings of this revision (run 9 in Section 3.1 of the README), detailed routing stopped after 8 rounds with 2,128 violations, 2,045 of them on M4 where pins meet the supply wires beside the RAM macros, and with unrouted nets, so no slack was read and no routed netlist was written for ``make eq-pnr``. Its netlist after global routing was proved equal to the final RTL by the script of ``make eq-pnr`` run by hand (Section 3.1 of the README). On revision b448277 with the settings of run 8 in Section 3.1 of the README, which are the present settings with the RAM macros also moved onto the M3 tracks, the worst setup slack at WC was -7.5 ps (18.8 ps in total) from ``u_l2_mshr/u_msg.ack_out_line_q[41]`` through the answer logic of ``u_snoop`` to ``fab_rsp_o[60]``, hold was met at WC, and hold at BC was missed by 0.2 ps at ``fab_rsp_o[161]``, all on the estimates of the global router. The router left 731 violations, 724 of them M4 spacing faults at the pin edges of two L2 tag RAM macros (``fakeregfile_128x64``), where the pin wires run about 40 nm into the macro, and the flow stopped on unrouted nets after detailed routing. Run 7 (core at 30 %, M3 and M5 capacity cut beside the macro pins, ports on ``core_clk``) left 406 violations of the same kind at two other tag macros and missed setup at WC by 241.6 ps at ``fab_rsp_o[84]``. The tag macros have also been the place of the violations of runs 1 to 4. The outputs at BC are held against the latency of the clock tree at WC, so the hold repair puts buffers on output paths (five, 133 ps, on the worst setup path). ``make eq-pnr`` proved the routed netlists of revision 5648d7d and of run 6 on the final RTL equal to their RTL, and the routed netlist of run 7 was not checked
 

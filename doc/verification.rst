@@ -985,8 +985,9 @@ the first four changes but not the last, under the simulator alone, with the
 command ``dv/top/sweep_seeds.py --tests default --sim simulator --jobs 2
 --timeout 2400``. Seeds 1 and 2 of all ten and seed 3 of ``random_seed1`` and
 ``reset_seed1`` passed, 22 runs of 21 to 496 s, and the sweep was then stopped
-to leave the machine to the check of the final RTL. The final RTL has been
-run only at the seeds of ``make test``.
+to leave the machine to the check of the final RTL. On the final RTL the same
+command ran seeds 3 and 4 of the ten tests, and all 20 runs passed, in 10 to
+119 s each. The final RTL has not been run under Verilator at other seeds.
 
 3.2.1 Build sizes
 ~~~~~~~~~~~~~~~~~
@@ -2377,30 +2378,31 @@ The state of each part of the plan is listed below.
 =============================== ====================================================
 Part                            State
 =============================== ====================================================
-Unit tests                      83 tests, every one passing under both
+Unit tests                      84 tests, every one passing under both
                                 simulators in the ``make test`` of the
-                                ``.ci/run`` of revision f6d3453
+                                ``.ci/run`` of revision 475a92d (final RTL)
 Reference model and home model  written (``dv/model``, ``dv/lib``), used by
                                 ``tb_top``, with the conflict model and the
-                                coherence order of Section 2 in every test
-Directed tests                  94 tests, every one passing under both
-                                simulators in the same ``make test`` except
-                                ``snp_hold_eviction_slot``. On the RTL with
-                                the eviction buffer of the snoop handler that
-                                test passes under both simulators, and all 94
-                                pass under Verilator
-Top-level tests                 ``tb_top`` with 66 lines, every one passing in
-                                the same ``make test``, the two full-size lines
-                                under the simulator only. ``zipf_mix_seed17``
-                                was added after it and passed under both
-                                simulators. The 20-seed sweep was completed on
-                                revision 4ec05c5 (Section 3.2)
+                                coherence order of Section 2 in every test,
+                                and the home's clean-up of a core reset alone
+Directed tests                  97 tests, every one passing under both
+                                simulators in the same ``make test``
+Top-level tests                 ``tb_top`` with 72 lines, every one passing in
+                                the same ``make test`` except ``randinit`` and
+                                ``randinit_seed4_sim4`` under Verilator, whose
+                                fault of the testbench reset is fixed in
+                                revision 0f4a4f0 (passed under the simulator,
+                                not yet run under Verilator). The two
+                                full-size lines run under the simulator only. The 20-seed sweep was
+                                completed on revision 4ec05c5, the newer tests
+                                were swept on revision 5185d73, and the final
+                                RTL ran seeds 3 and 4 of the ten default tests
+                                under the simulator (Section 3.2)
 Workload cases                  generated (``dv/tests/gen_workloads.py``)
 Formal proofs                   every job of ``make formal`` passed in the
-                                ``.ci/run`` of revision f6d3453, the snoop job
-                                bounded at depth 18. The snoop job alone, with
-                                its hold property, passed on the RTL with the
-                                eviction buffer
+                                ``.ci/run`` of revision 475a92d, the snoop job
+                                bounded at depth 18 with the lookup hold of the
+                                L2 arbiter tied low
 Message model                   both configurations pass (``make model``)
 Pipeline model                  every configuration passes (``make model``).
                                 Two acts due at once are reached only in a
@@ -2408,15 +2410,15 @@ Pipeline model                  every configuration passes (``make model``).
                                 It holds the room for L2 fills of revision
                                 b448277 with one writeback entry
 Mutation runs                   table of 30 rows, all run by ``make mutants`` in
-                                the ``.ci/run`` of revision f6d3453 and all
+                                the ``.ci/run`` of revision 475a92d and all
                                 killed
 Gate-level simulation           ``make gls``, ``make gls-x`` and ``hot_counter``
                                 on sixteen netlists pass on the layout netlist of
-                                the final RTL (revision b448277, Section 3.8)
+                                the final RTL (revision 15c87a3, Section 3.8)
 Coverage                        ``make coverage`` passes in the ``.ci/run`` of
-                                revision f6d3453 with 99.9 % of lines, 99.6 %
-                                of branches and every cover bin hit that is
-                                not waived (Section 4)
+                                revision 475a92d with 99.9 % of lines, 99.6 % of
+                                branches and every cover bin
+                                hit that is not waived (Section 4)
 =============================== ====================================================
 
 Revisions b529ca5, 4003d2f, b4098af, 9969934, 871de20, 0329ed9 and e93035a,
