@@ -10,8 +10,6 @@ one bullet line of the form "- ``<test-name>``: <reason>", which the test
 runner reads. A feature not yet built is listed as "- feature: <what>: not yet
 built".
 
-- ``randinit@verilator``: under Verilator, with every flop started from a random value, the run failed at time 1 on the snoop checker's ``one_update_per_line`` in the ``make test`` of revision 475a92d, after the subsystems began to take their reset from an expression (the global reset and the reset of one subsystem), most likely because Verilator started the value of that expression at random and did not update it for the glitch at time 0, so the flops were not reset. The cause was read from the change and not traced. Revision 0f4a4f0 drives each subsystem's reset and that of its network channels from a variable of their own. That fix passed ``randinit`` and the reset tests under the simulator, but its Verilator model was not built before this revision, so the run under Verilator is kept here until it has passed
-- ``randinit_seed4_sim4@verilator``: the same fault and fix as ``randinit`` under Verilator
 - sweep: the 20-seed sweep of the ten top-level random and workload tests under both simulators (``dv/top/sweep_seeds.py``, outside ``make test``) was completed on revision 4ec05c5, all 400 runs (Section 3.2 of the verification plan). 399 passed, three of them only when run again with a longer wall-clock limit, and ``zipf_mix`` at seed 17 failed under Verilator on a fault of the conflict model, which is fixed and kept as ``zipf_mix_seed17``. The RTL of that revision is older than the L2 fill reservation and kept push mark of revision b448277 and than the final RTL of revision 15c87a3. On revision ffaccfb, whose RTL lacks only the lookup hold of the L2 arbiter, the ten tests passed at seeds 1 and 2 under the simulator, with seed 3 of two of them, before the sweep was stopped, and on the final RTL (revision 15c87a3) the ten passed at seeds 3 and 4 under the simulator, 20 runs. The top-level tests added before this revision's RTL changes were swept on revision 5185d73 (RTL of revision b448277) under the simulator alone, 30 tests on seeds 2 to 20, and all 570 runs passed. ``registers`` and ``unused_op`` draw from no seed and were not swept, and ``snoop_latency``, one of the 30, was found to draw from none either. None of the 30 was run under Verilator at another seed, and ``full_smoke`` and ``full_random`` have not been swept
 - run time: ``.ci/run`` aims at 30 minutes on 8 cores. On a fresh clone of revision 475a92d (the final RTL) with an empty HOME it ran on this 8-core machine for 53 minutes up to the end of ``make test``, while a second check, ``make pnr`` and gate-level runs ran beside it at load averages of 10 to 50. Its ``make test`` passed 502 runs and failed ``randinit`` and ``randinit_seed4_sim4`` under Verilator on a fault of the testbench (below), so ``.ci/run`` stopped there, and ``make formal``, ``make mutants`` and ``make coverage`` were then run by hand in the same clone and took 5.8 minutes. The last whole run on a machine without other work was that of revision 081c4c9, in 1,998 s (33.3 minutes). A two-core run was last measured on revision 669f995, in 6,642 s (110.7 minutes), inside CI's limit of 120 minutes, and has not been measured since, although many tests have been added
 - coverage: none open. ``make coverage``, run over the data of the ``make test`` of revision 475a92d (the final RTL) with the two failed ``randinit`` runs under Verilator taken as known failures, passed with 2,998 of 3,001 lines, 1,249 of 1,254 branches (99.6 %) and 171 of 171 cover bins hit. ``full_smoke`` and ``full_random`` run under the simulator only and leave no coverage data

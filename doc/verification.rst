@@ -2391,8 +2391,8 @@ Top-level tests                 ``tb_top`` with 72 lines, every one passing in
                                 the same ``make test`` except ``randinit`` and
                                 ``randinit_seed4_sim4`` under Verilator, whose
                                 fault of the testbench reset is fixed in
-                                revision 0f4a4f0 (passed under the simulator,
-                                not yet run under Verilator). The two
+                                revision 0f4a4f0 (both runs passed under
+                                Verilator when run by hand). The two
                                 full-size lines run under the simulator only. The 20-seed sweep was
                                 completed on revision 4ec05c5, the newer tests
                                 were swept on revision 5185d73, and the final
