@@ -40,7 +40,10 @@ NEWER_TESTS = ("smoke,layout_smoke,restart_window,store_forwarding,commit_latenc
                "put_fwdgetx_m,put_fwdgets_e,put_fwdgetx_e,put_offer_gets_m,"
                "put_offer_getx_e,backoff_narrow,backoff_reversed,backoff_wide,"
                "backoff_random,apb_edges")
-GROUPS = {"default": DEFAULT_TESTS, "newer": NEWER_TESTS}
+# Every test whose stimulus draws from +seed: the default ten and the two
+# random tests of levels and backoff bounds
+RANDOM_TESTS = DEFAULT_TESTS + ",random_levels,backoff_random"
+GROUPS = {"default": DEFAULT_TESTS, "newer": NEWER_TESTS, "random": RANDOM_TESTS}
 
 
 def main():
