@@ -21,7 +21,7 @@ The block misses the targets and lacks the runs listed below.
 The points below were found by reading the design or from the models, and no test fails on them. Where a test or run would show one, it is named.
 
 - conflict model: the top-level conflict model sees only the ports, so it cannot tell when a store drains or tell an ownership request from a drain miss, and it checks the Nack-received, retry and stall counters against a range. A miscount inside that range is caught only by the exact counter checks of ``level_saturate``, ``level_underflow`` and the tests from ``case_levels`` to ``counter_clear``.
-- forward timing: the conflict model times a conflicting forward only when the ports show its line in the L1, so the first forward of a line after its fill is not timed, and in the ``random`` tests only lines whose W bit an earlier Nack has shown are timed. Each top-level test prints how many forward Nacks it timed, which shows how much of its stream was checked.
+- forward timing: the conflict model times a conflicting forward only when the ports show its line in the L1, so the first forward of a line after its fill is not timed, and in ``random_seed1`` to ``random_seed3`` only lines whose W bit an earlier Nack has shown are timed. Each top-level test prints how many forward Nacks it timed, which shows how much of its stream was checked.
 - forward margin: the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare, because its act can wait one cycle for a line read. ``sr5_conflict_l1_data_latency`` and ``sr5_two_conflict_abort`` measure exactly 8 cycles and will show any added wait.
 - synthesis timing: ``make synth`` times the design before placement, with an ideal clock and wires estimated by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Its worst paths also move by tens of picoseconds after RTL changes elsewhere. Only a passing ``make pnr`` will show the margin after layout.
 - coverage waivers: a waiver in ``dv/cover/waivers.txt`` names its RTL lines by their text, so an edit of a waived line stops ``make coverage``, and a new point added inside a waived range is waived with it. No run shows the second case, which needs a reading of the waived ranges after each RTL change.
