@@ -135,8 +135,7 @@ the miss. Loads and drain checks of a set also wait in the cycle a fill
 chooses its victim there and in the cycle after the fill's tag write.
 A load whose forwarded bytes were requested in the cycle of an abort is
 issued again, since those bytes may come from transactional stores that the
-abort drops. ``l1_pipe_throughput`` measured 1.979 loads per cycle on a
-resident hit stream in ``make test``.
+abort drops.
 
 3.3 Store drain
 ---------------
