@@ -1888,7 +1888,7 @@ and runs the test command of the README, ``make lint test elab formal mutants
 coverage``. The targets stop at the first failure. ``make test`` runs every
 line of every ``tests.list`` under both simulators, with a wall-clock limit of
 900 s per run, except the two full-size lines, which run under the simulator
-only. A failing test named in the known issues is reported and does not fail
+only. A failing test named in the Known Issues is reported and does not fail
 the run. The other checks run outside CI, by their own make targets or by
 ``dv/top/sweep_seeds.py``. ``make model`` needs Rumur, which ``.ci/run`` does
 not install, and the targets from ``make synth`` to ``make eq-pnr`` need the
