@@ -154,8 +154,10 @@ module bft_l1_drain
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_req_q <= '0;
+    end else if (accept) begin
       d1_req_q <= sb_l1_drain_i;
     end
   end
@@ -310,8 +312,10 @@ module bft_l1_drain
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (d1_valid_q && (decision == DecMiss)) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missed_req_q <= '0;
+    end else if (d1_valid_q && (decision == DecMiss)) begin
       missed_req_q <= '{
         addr: d1_req_q.addr,
         mask: d1_req_q.mask,
@@ -377,8 +381,10 @@ module bft_l1_drain
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (d1_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_q <= '0;
+    end else if (d1_valid_q) begin
       d2_q.req        <= d1_req_q;
       d2_q.set        <= d1_line[SetWidth-1:0];
       d2_q.way        <= hit_way;
@@ -388,10 +394,20 @@ module bft_l1_drain
       d2_q.squashed   <= squash;
       d2_q.abort_seen <= abort_clear_i;
     end
-    if (d2_fail) begin
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_ptr_q <= '0;
+    end else if (d2_fail) begin
       squash_ptr_q <= d2_q.req.ptr;
     end
-    if (d2_valid_q) begin
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_sb_drain_rsp_o <= '0;
+    end else if (d2_valid_q) begin
       l1_sb_drain_rsp_o.ptr    <= d2_q.req.ptr;
       l1_sb_drain_rsp_o.status <= final_status;
     end
