@@ -129,7 +129,11 @@ module bft_l1_fill
   l1_way_t             way_q;
   logic [L1Ways-1:0][TagWidth-1:0] set_tags_q;
   logic                victim_read_pending_q;
-  victim_t             victim_q;
+  line_addr_t          victim_line_q;
+  mesi_e               victim_state_q;
+  logic                victim_read_set_q;
+  epoch_t              victim_epoch_q;
+  line_data_t          victim_data_q;
   logic                capacity_q;
   logic                done_valid_q;
 
@@ -167,7 +171,15 @@ module bft_l1_fill
     if (beat_fire) begin
       beat_q[l2_l1_fill_i.beat] <= l2_l1_fill_i.data;
     end
-    if (beat_fire && fill_start) begin
+  end
+
+  // The line is compared with the armed drain in every cycle, idle or not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q  <= '0;
+      idx_q   <= '0;
+      grant_q <= MesiI;
+    end else if (beat_fire && fill_start) begin
       line_q  <= l2_l1_fill_i.line;
       idx_q   <= l2_l1_fill_i.idx;
       grant_q <= l2_l1_fill_i.state;
@@ -297,7 +309,7 @@ module bft_l1_fill
   // invalidated victim is not offered at all. Once offered it keeps its payload.
   assign victim_act     = act_valid_i && (act_set_i == fill_set_o) && (act_way_i == way_q)
                           && ((state_q == FillVictim) || (state_q == FillVictimRead));
-  assign victim_dropped = (victim_q.state == MesiI);
+  assign victim_dropped = (victim_state_q == MesiI);
 
   always_comb begin
     state_d = state_q;
@@ -388,29 +400,48 @@ module bft_l1_fill
     end
   end
 
-  // Way and victim payload
+  // Way and victim state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_q <= '0;
+    end else if (state_q == FillChoose) begin
+      way_q <= tag_match_any ? tag_match_way
+               : (free_ways != '0) ? way_first(free_ways) : victim_way;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_state_q    <= MesiI;
+      victim_read_set_q <= 1'b0;
+      victim_epoch_q    <= '0;
+    end else begin
+      if (state_q == FillVictim) begin
+        victim_read_set_q <= set_state_i[way_q].read_set;
+        victim_epoch_q    <= tx_epoch_i;
+      end
+      if (victim_act && (act_action_i == ProbeInv)) begin
+        victim_state_q <= MesiI;
+      end else if (victim_act && (act_action_i == ProbeDowngrade)
+                   && (set_state_i[way_q].state != MesiI)) begin
+        victim_state_q <= MesiS;
+      end else if (state_q == FillVictim) begin
+        victim_state_q <= set_state_i[way_q].state;
+      end
+    end
+  end
+
+  // Tags and victim payload
   always_ff @(posedge clk_i) begin
     if (state_q == FillChoose) begin
-      way_q      <= tag_match_any ? tag_match_way
-                    : (free_ways != '0) ? way_first(free_ways) : victim_way;
       set_tags_q <= tag_rd_data_i;
     end
     if (state_q == FillVictim) begin
       // The victim tag is picked a cycle after the way choice, off its path
-      victim_q.line     <= {set_tags_q[way_q], line_q[SetWidth-1:0]};
-      victim_q.state    <= set_state_i[way_q].state;
-      victim_q.read_set <= set_state_i[way_q].read_set;
-      victim_q.epoch    <= tx_epoch_i;
-      victim_q.data     <= '0;
-    end
-    if (victim_act && (act_action_i == ProbeInv)) begin
-      victim_q.state <= MesiI;
-    end else if (victim_act && (act_action_i == ProbeDowngrade)
-                 && (set_state_i[way_q].state != MesiI)) begin
-      victim_q.state <= MesiS;
-    end
-    if ((state_q == FillVictimRead) && line_rd_done_i) begin
-      victim_q.data <= line_rd_data_i;
+      victim_line_q <= {set_tags_q[way_q], line_q[SetWidth-1:0]};
+      victim_data_q <= '0;
+    end else if ((state_q == FillVictimRead) && line_rd_done_i) begin
+      victim_data_q <= line_rd_data_i;
     end
   end
 
@@ -423,7 +454,13 @@ module bft_l1_fill
   assign line_rd_way_o = way_q;
 
   assign l1_l2_victim_valid_o = (state_q == FillVictimSend) && !victim_dropped;
-  assign l1_l2_victim_o       = victim_q;
+  assign l1_l2_victim_o       = '{
+    line:     victim_line_q,
+    state:    victim_state_q,
+    read_set: victim_read_set_q,
+    epoch:    victim_epoch_q,
+    data:     victim_data_q
+  };
 
   assign leave_valid_o = (state_q == FillChoose) && (state_d == FillVictim);
   assign leave_way_o   = victim_way;
