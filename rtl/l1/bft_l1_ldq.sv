@@ -139,12 +139,16 @@ module bft_l1_ldq
   end
 
   // Payload and the store-buffer drain watch
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < LoadQueueDepth; slot++) begin
-      if (accept && (alloc_slot == load_slot_t'(slot))) begin
-        entry_q[slot] <= incoming;
-      end else if (valid_q[slot] && (sb_l1_head_i == entry_q[slot].tail)) begin
-        entry_q[slot].no_older <= 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < LoadQueueDepth; slot++) begin
+        if (accept && (alloc_slot == load_slot_t'(slot))) begin
+          entry_q[slot] <= incoming;
+        end else if (valid_q[slot] && (sb_l1_head_i == entry_q[slot].tail)) begin
+          entry_q[slot].no_older <= 1'b1;
+        end
       end
     end
   end

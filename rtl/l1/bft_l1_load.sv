@@ -175,13 +175,18 @@ module bft_l1_load
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < NumLoadPorts; port++) begin
-      if (issue_valid[port]) begin
-        l1_entry_q[port].req     <= issue_entry[port].req;
-        l1_entry_q[port].tx_live <= issue_entry[port].tx_live;
-        l1_entry_q[port].epoch   <= issue_entry[port].epoch;
-        l1_slot_q[port]  <= issue_slot[port];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_entry_q <= '0;
+      l1_slot_q  <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumLoadPorts; port++) begin
+        if (issue_valid[port]) begin
+          l1_entry_q[port].req     <= issue_entry[port].req;
+          l1_entry_q[port].tx_live <= issue_entry[port].tx_live;
+          l1_entry_q[port].epoch   <= issue_entry[port].epoch;
+          l1_slot_q[port]          <= issue_slot[port];
+        end
       end
     end
   end
@@ -307,8 +312,10 @@ module bft_l1_load
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (load_respond[port]) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        l1_core_ld_o[port] <= '0;
+      end else if (load_respond[port]) begin
         l1_core_ld_o[port] <= load_rsp[port];
       end else if (ans_fire) begin
         l1_core_ld_o[port] <= l1m_l1_ans_i[port];
