@@ -379,8 +379,10 @@ module bft_l1_mshr
     end
 
     // Backoff count
-    always_ff @(posedge clk_i) begin
-      if (nack_now[entry]) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[entry] <= '0;
+      end else if (nack_now[entry]) begin
         count_q[entry] <= bo_l1m_delay_i;
       end else if (state_q[entry] == EntryBackoff) begin
         count_q[entry] <= count_q[entry] - 1'b1;
@@ -464,13 +466,25 @@ module bft_l1_mshr
     always_ff @(posedge clk_i) begin
       if (alloc_now[entry]) begin
         line_q[entry] <= alloc_miss[entry].line;
-        req_q[entry]  <= alloc_miss[entry].req;
       end
-      if (set_drain[entry]) begin
-        drain_tx_q[entry] <= drain_tx;
-      end
-      if (sent_now) begin
-        sent_tx_q[entry] <= live_tx[entry];
+    end
+
+    // Request kind and the transaction flags of the drain and of the sent request
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q[entry]      <= ReqGetS;
+        drain_tx_q[entry] <= 1'b0;
+        sent_tx_q[entry]  <= 1'b0;
+      end else begin
+        if (alloc_now[entry]) begin
+          req_q[entry] <= alloc_miss[entry].req;
+        end
+        if (set_drain[entry]) begin
+          drain_tx_q[entry] <= drain_tx;
+        end
+        if (sent_now) begin
+          sent_tx_q[entry] <= live_tx[entry];
+        end
       end
     end
   end

@@ -171,12 +171,20 @@ module bft_l1_mshr_load
     end
 
     // The fields load on every offer, acknowledged or not, to keep the abort and the
-    // merge decision off the enable of the data flops. An offered slot is always free.
+    // merge decision off their enables. An offered slot is always free.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_entry_q[slot] <= '0;
+        slot_tx_q[slot]    <= 1'b0;
+      end else if (slot_offer[slot]) begin
+        slot_entry_q[slot] <= slot_target[slot];
+        slot_tx_q[slot]    <= slot_miss[slot].tx;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (slot_offer[slot]) begin
-        slot_entry_q[slot] <= slot_target[slot];
         slot_word_q[slot]  <= slot_miss[slot].word;
-        slot_tx_q[slot]    <= slot_miss[slot].tx;
         slot_data_q[slot]  <= slot_miss[slot].fwd_data;
         slot_mask_q[slot]  <= slot_miss[slot].fwd_mask;
       end else if (slot_beat[slot]) begin
@@ -250,8 +258,10 @@ module bft_l1_mshr_load
     // A transactional load of an ended transaction is answered ABORTED with zero data.
     // One taken while no transaction was live stays ABORTED even if a new transaction
     // has since begun under the same epoch number.
-    always_ff @(posedge clk_i) begin
-      if (load) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ans_q[port] <= '0;
+      end else if (load) begin
         ans_q[port].id <= load_id_t'(pick_id);
         if (slot_dead_q[pick] || (slot_tx_q[pick] && !tx_live_i)) begin
           ans_q[port].status <= LdAborted;

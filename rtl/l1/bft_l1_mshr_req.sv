@@ -95,12 +95,20 @@ module bft_l1_mshr_req
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    withdrawn_idx_q <= req_out_q.idx;
+  // Read only in the cycle after a withdraw
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withdrawn_idx_q <= '0;
+    end else if (withdraw) begin
+      withdrawn_idx_q <= req_out_q.idx;
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_out_q   <= '0;
+      req_retry_q <= 1'b0;
+    end else if (req_load) begin
       req_out_q.line  <= line_i[req_idx];
       req_out_q.req   <= req_i[req_idx];
       req_out_q.tx    <= live_tx_i[req_idx];
