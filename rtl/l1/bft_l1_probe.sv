@@ -224,27 +224,41 @@ module bft_l1_probe
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (look_fire) begin
-      lock_q[new_lock].line     <= snp_l1_look_i.line;
-      lock_q[new_lock].resolved <= 1'b0;
-      look_lock_q               <= new_lock;
-      look_tag_q                <= snp_l1_look_i.tag;
-      look_line_q               <= snp_l1_look_i.line;
-    end
-    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      if (gone_valid_i && lock_q[lock].resolved && (lock_q[lock].way == gone_way_i)
-          && (lock_q[lock].line[SetWidth-1:0] == gone_set_i)) begin
-        lock_q[lock].hit <= 1'b0;
+  // Locks, look and act
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q      <= '0;
+      look_lock_q <= '0;
+      look_tag_q  <= '0;
+      act_tag_q   <= '0;
+    end else begin
+      if (look_fire) begin
+        lock_q[new_lock].line     <= snp_l1_look_i.line;
+        lock_q[new_lock].resolved <= 1'b0;
+        look_lock_q               <= new_lock;
+        look_tag_q                <= snp_l1_look_i.tag;
+      end
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        if (gone_valid_i && lock_q[lock].resolved && (lock_q[lock].way == gone_way_i)
+            && (lock_q[lock].line[SetWidth-1:0] == gone_set_i)) begin
+          lock_q[lock].hit <= 1'b0;
+        end
+      end
+      if (look_valid_q) begin
+        lock_q[look_lock_q].resolved <= 1'b1;
+        lock_q[look_lock_q].hit      <= hit;
+        lock_q[look_lock_q].way      <= hit_way;
+      end
+      if (act_fire) begin
+        act_tag_q <= snp_l1_act_i.tag;
       end
     end
-    if (look_valid_q) begin
-      lock_q[look_lock_q].resolved <= 1'b1;
-      lock_q[look_lock_q].hit      <= hit;
-      lock_q[look_lock_q].way      <= hit_way;
-    end
-    if (act_fire) begin
-      act_tag_q <= snp_l1_act_i.tag;
+  end
+
+  // Looked line and dirty beat
+  always_ff @(posedge clk_i) begin
+    if (look_fire) begin
+      look_line_q <= snp_l1_look_i.line;
     end
     if (line_rd_done_i) begin
       beat_q <= line_rd_data_i[LineWidth-1:BeatWidth];
