@@ -66,6 +66,8 @@ module bft_store_buffer
   word_addr_t addr_q  [SbEntries];
   byte_mask_t mask_q  [SbEntries];
   word_t      data_q  [SbEntries];
+
+  // Entry transaction and epoch
   logic       tx_q    [SbEntries];
   epoch_t     epoch_q [SbEntries];
 
@@ -153,9 +155,19 @@ module bft_store_buffer
 
   always_ff @(posedge clk_i) begin
     if (st_write) begin
-      addr_q[tail_idx]  <= core_sb_st_i.addr;
-      mask_q[tail_idx]  <= core_sb_st_i.mask;
-      data_q[tail_idx]  <= core_sb_st_i.data;
+      addr_q[tail_idx] <= core_sb_st_i.addr;
+      mask_q[tail_idx] <= core_sb_st_i.mask;
+      data_q[tail_idx] <= core_sb_st_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+        tx_q[entry]    <= 1'b0;
+        epoch_q[entry] <= '0;
+      end
+    end else if (st_write) begin
       tx_q[tail_idx]    <= core_sb_st_i.tx;
       epoch_q[tail_idx] <= tx_state_i.epoch;
     end
@@ -241,8 +253,10 @@ module bft_store_buffer
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (own_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q <= '0;
+    end else if (own_load) begin
       own_q <= own_next;
     end
   end
@@ -289,9 +303,14 @@ module bft_store_buffer
   end
 
   // The flags are kept as first offered while the drain waits for ready
-  always_ff @(posedge clk_i) begin
-    held_own_q  <= sb_l1_drain_o.own_open;
-    held_dead_q <= sb_l1_drain_o.dead;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_own_q  <= 1'b0;
+      held_dead_q <= 1'b0;
+    end else if (!hold_q) begin
+      held_own_q  <= own_busy_q[send_idx];
+      held_dead_q <= dead_q[send_idx];
+    end
   end
 
   // Drain answers
