@@ -63,29 +63,37 @@ module bft_l2_data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p3_valid_q <= 1'b0;
-      p3_dest_q  <= DestNone;
-      p4_valid_q <= 1'b0;
-      p4_dest_q  <= DestNone;
+      p3_valid_q  <= 1'b0;
+      p3_dest_q   <= DestNone;
+      p4_valid_q  <= 1'b0;
+      p4_dest_q   <= DestNone;
+      p3_ram_we_q <= 1'b0;
+      p3_ptr_q    <= '0;
+      p3_idx_q    <= '0;
+      p4_ptr_q    <= '0;
+      p4_idx_q    <= '0;
     end else begin
       p3_valid_q <= ram_req_i;
       p3_dest_q  <= dest_i;
       p4_valid_q <= p3_valid_q;
       p4_dest_q  <= p3_dest_q;
+      if (ram_req_i) begin
+        p3_ram_we_q <= ram_we_i;
+        p3_ptr_q    <= fill_ptr_i;
+        p3_idx_q    <= snoop_idx_i;
+      end
+      if (p3_valid_q) begin
+        p4_ptr_q <= p3_ptr_q;
+        p4_idx_q <= p3_idx_q;
+      end
     end
   end
 
+  // Beat 1 address and write data
   always_ff @(posedge clk_i) begin
     if (ram_req_i) begin
-      p3_ram_we_q    <= ram_we_i;
       p3_ram_addr_q  <= ram_addr_i;
       p3_ram_wdata_q <= ram_wdata_i[LineWidth-1:BeatWidth];
-      p3_ptr_q       <= fill_ptr_i;
-      p3_idx_q       <= snoop_idx_i;
-    end
-    if (p3_valid_q) begin
-      p4_ptr_q <= p3_ptr_q;
-      p4_idx_q <= p3_idx_q;
     end
   end
 
@@ -159,9 +167,11 @@ module bft_l2_data
     if (!rst_ni) begin
       wb_busy_q  <= 1'b0;
       wb_beats_q <= '0;
+      wb_dirty_q <= 1'b0;
     end else if (wb_load_i) begin
       wb_busy_q  <= 1'b1;
       wb_beats_q <= '0;
+      wb_dirty_q <= wb_dirty_i;
     end else begin
       if (l2p_l2m_wb_valid_o && l2m_l2p_wb_ready_i) begin
         wb_busy_q <= 1'b0;
@@ -177,8 +187,7 @@ module bft_l2_data
 
   always_ff @(posedge clk_i) begin
     if (wb_load_i) begin
-      wb_line_q  <= wb_line_i;
-      wb_dirty_q <= wb_dirty_i;
+      wb_line_q <= wb_line_i;
     end
     if (wb_beat0) begin
       wb_data_q[0] <= ram0_rdata;

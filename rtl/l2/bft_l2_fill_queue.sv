@@ -123,18 +123,22 @@ module bft_l2_fill_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= '0;
-      write_q       <= '0;
-      cancel_q      <= '0;
-      wr_ptr_q      <= '0;
-      rd_ptr_q      <= '0;
-      second_q      <= 1'b0;
-      count_q       <= '0;
-      sent_valid_q  <= 1'b0;
-      sent_write_q  <= 1'b0;
-      sent_cancel_q <= 1'b0;
+      valid_q           <= '0;
+      write_q           <= '0;
+      cancel_q          <= '0;
+      wr_ptr_q          <= '0;
+      rd_ptr_q          <= '0;
+      second_q          <= 1'b0;
+      count_q           <= '0;
+      sent_valid_q      <= 1'b0;
+      sent_write_q      <= 1'b0;
+      sent_cancel_q     <= 1'b0;
+      sent_idx_q        <= '0;
+      sent_line_q       <= '0;
+      sent_permission_q <= 1'b0;
       for (int entry = 0; entry < Depth; entry++) begin
         beat_valid_q[entry] <= '0;
+        head_q[entry]       <= '0;
       end
     end else begin
       // Set bits of a transaction count only until it ends
@@ -153,6 +157,12 @@ module bft_l2_fill_queue
         cancel_q[wr_ptr_q]     <= 1'b0;
         beat_valid_q[wr_ptr_q] <= {2{alloc_data_valid_i}};
         wr_ptr_q               <= wr_ptr_next;
+        head_q[wr_ptr_q]       <= '{
+          idx:        alloc_idx_i,
+          line:       alloc_line_i,
+          state:      alloc_state_i,
+          permission: alloc_permission_i
+        };
       end
 
       if (beat0_valid_i) begin
@@ -173,6 +183,9 @@ module bft_l2_fill_queue
         sent_valid_q      <= 1'b1;
         sent_write_q      <= write_q[rd_ptr_q] && !tx_end_i;
         sent_cancel_q     <= cancel_q[rd_ptr_q] || cancel_now[rd_ptr_q];
+        sent_idx_q        <= head_q[rd_ptr_q].idx;
+        sent_line_q       <= head_q[rd_ptr_q].line;
+        sent_permission_q <= head_q[rd_ptr_q].permission;
       end else if (l1_l2_installed_i) begin
         sent_valid_q <= 1'b0;
       end
@@ -183,24 +196,11 @@ module bft_l2_fill_queue
     end
   end
 
-  // Payload
+  // Line data
   always_ff @(posedge clk_i) begin
-    if (pop) begin
-      sent_idx_q        <= head_q[rd_ptr_q].idx;
-      sent_line_q       <= head_q[rd_ptr_q].line;
-      sent_permission_q <= head_q[rd_ptr_q].permission;
-    end
-    if (alloc_valid_i) begin
-      head_q[wr_ptr_q] <= '{
-        idx:        alloc_idx_i,
-        line:       alloc_line_i,
-        state:      alloc_state_i,
-        permission: alloc_permission_i
-      };
-      if (alloc_data_valid_i) begin
-        data_q[wr_ptr_q][0] <= alloc_data_i[BeatWidth-1:0];
-        data_q[wr_ptr_q][1] <= alloc_data_i[LineWidth-1:BeatWidth];
-      end
+    if (alloc_valid_i && alloc_data_valid_i) begin
+      data_q[wr_ptr_q][0] <= alloc_data_i[BeatWidth-1:0];
+      data_q[wr_ptr_q][1] <= alloc_data_i[LineWidth-1:BeatWidth];
     end
     if (beat0_valid_i) begin
       data_q[beat0_ptr_i][0] <= beat0_data_i;

@@ -239,16 +239,29 @@ module bft_l2_lookup
   victim_kind_e      p2_victim_kind_q;
   l2_way_t           p2_victim_way_q;
 
-  always_ff @(posedge clk_i) begin
-    if (p1_valid_i) begin
-      p2_entries_q     <= p1_entries;
-      p2_recent_q      <= recent_rdata;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_hit_q         <= 1'b0;
+      p2_way_q         <= '0;
+      p2_counted_q     <= 1'b0;
+      p2_current_q     <= 1'b0;
+      p2_victim_kind_q <= VictimFree;
+      p2_victim_way_q  <= '0;
+    end else if (p1_valid_i) begin
       p2_hit_q         <= p1_match != '0;
       p2_way_q         <= p1_way;
       p2_counted_q     <= p1_counted[p1_way];
       p2_current_q     <= p1_current;
       p2_victim_kind_q <= p1_victim_kind;
       p2_victim_way_q  <= p1_victim_way;
+    end
+  end
+
+  // Set read in P0
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_i) begin
+      p2_entries_q <= p1_entries;
+      p2_recent_q  <= recent_rdata;
     end
   end
 

@@ -150,14 +150,17 @@ module bft_l2_pipe
   l2_op_e        p1_op_q;
   line_addr_t p1_line_q;
   snp_pass_t  p1_pass_q;
+  line_data_t p1_pass_data_q;
 
   logic       p2_valid_q;
   l2_op_e        p2_op_q;
   line_addr_t p2_line_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The line travels in p2_line_q
+  // The line travels in p2_line_q and the data in p2_pass_data_q
   snp_pass_t  p2_pass_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  line_data_t p2_pass_data_q;
+  snp_pass_t  p2_pass;
   set_entry_t p2_entries_q;
   logic       p2_hit_q;
   l2_way_t    p2_way_q;
@@ -373,20 +376,57 @@ module bft_l2_pipe
     end
   end
 
+  // The control fields of a snoop pass are reset with the stage, and its line
+  // and data travel in registers without reset
+  snp_pass_t pass_control;
+
+  always_comb begin
+    pass_control      = snp_l2p_pass_i;
+    pass_control.line = '0;
+    pass_control.data = '0;
+  end
+
+  // Stage indices, snoop passes and fill flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_req_idx_q      <= '0;
+      p1_pass_q         <= '0;
+      p2_req_idx_q      <= '0;
+      p2_pass_q         <= '0;
+      p2_fill_pending_q <= 1'b0;
+      p2_fill_read_q    <= 1'b0;
+      p2_fill_write_q   <= 1'b0;
+    end else begin
+      if (p0_fire) begin
+        p1_req_idx_q <= req_cand_idx;
+        p1_pass_q    <= pass_control;
+      end
+      if (p1_valid_q) begin
+        p2_req_idx_q      <= p1_req_idx_q;
+        p2_pass_q         <= p1_pass_q;
+        p2_fill_pending_q <= p1_fill_pending;
+        p2_fill_read_q    <= p1_fill_read;
+        p2_fill_write_q   <= p1_fill_write;
+      end
+    end
+  end
+
+  // Stage lines and pass data
   always_ff @(posedge clk_i) begin
     if (p0_fire) begin
-      p1_line_q    <= p0_line;
-      p1_req_idx_q <= req_cand_idx;
-      p1_pass_q <= snp_l2p_pass_i;
+      p1_line_q      <= p0_line;
+      p1_pass_data_q <= snp_l2p_pass_i.data;
     end
     if (p1_valid_q) begin
-      p2_req_idx_q      <= p1_req_idx_q;
-      p2_line_q         <= p1_line_q;
-      p2_pass_q         <= p1_pass_q;
-      p2_fill_pending_q <= p1_fill_pending;
-      p2_fill_read_q    <= p1_fill_read;
-      p2_fill_write_q   <= p1_fill_write;
+      p2_line_q      <= p1_line_q;
+      p2_pass_data_q <= p1_pass_data_q;
     end
+  end
+
+  always_comb begin
+    p2_pass      = p2_pass_q;
+    p2_pass.line = p2_line_q;
+    p2_pass.data = p2_pass_data_q;
   end
 
   // ===========================================================================
@@ -441,7 +481,7 @@ module bft_l2_pipe
     .p2_valid_i        (p2_valid_q),
     .p2_op_i           (p2_op_q),
     .p2_line_i         (p2_line_q),
-    .p2_pass_i         (p2_pass_q),
+    .p2_pass_i         (p2_pass),
     .p2_entries_i      (p2_entries_q),
     .p2_hit_i          (p2_hit_q),
     .p2_way_i          (p2_way_q),
@@ -537,14 +577,14 @@ module bft_l2_pipe
     if (!rst_ni) begin
       sent_valid_q   <= 1'b0;
       cancel_valid_q <= 1'b0;
+      req_idx_q      <= '0;
     end else begin
       sent_valid_q   <= want_alloc && (p2_op_q == OpReq);
       cancel_valid_q <= cancel_l1;
+      if (p2_valid_q && (p2_op_q == OpReq)) begin
+        req_idx_q <= p2_req.idx;
+      end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    req_idx_q <= p2_req.idx;
   end
 
   assign l2_l1m_sent_valid_o   = sent_valid_q;

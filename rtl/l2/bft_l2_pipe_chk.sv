@@ -123,7 +123,8 @@ module bft_l2_pipe_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_open_q <= 1'b0;
+      beat_open_q  <= 1'b0;
+      beat_first_q <= '0;
     end else if (l2_l1_fill_valid_o && l1_l2_fill_ready_i) begin
       beat_open_q  <= !l2_l1_fill_o.beat;
       beat_first_q <= l2_l1_fill_o;

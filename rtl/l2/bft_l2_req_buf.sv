@@ -116,8 +116,12 @@ module bft_l2_req_buf
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        req_q[entry] <= '0;
+      end
+    end else if (take) begin
       req_q[free_idx] <= l1m_l2_req_i;
     end
   end
