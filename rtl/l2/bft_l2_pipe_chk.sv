@@ -227,6 +227,17 @@ module bft_l2_pipe_chk
     want_alloc |-> (alloc.req == ReqUpgrade) ? !alloc.claim && !alloc.reserve
                                              : (alloc.claim != alloc.reserve));
 
+  // No free way is pinned while a fill of the set waits to enter the L2
+  logic fill_of_set_waiting;
+
+  always_comb begin
+    fill_of_set_waiting = l2m_l2p_fill_valid_i
+                       && (l2m_l2p_fill_i.line[SetWidth-1:0] == p2_line_q[SetWidth-1:0]);
+  end
+
+  claim_without_waiting_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    want_alloc && alloc.claim |-> !fill_of_set_waiting);
+
   tracked_current_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
     mark_tracked |-> tx_state_i.active && l1_l2_victim_i.read_set
                   && (l1_l2_victim_i.epoch == tx_state_i.epoch));

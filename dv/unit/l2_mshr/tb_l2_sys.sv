@@ -621,6 +621,8 @@ module tb_l2_sys;
     logic         tx;
     epoch_t       epoch;
     req_kind_e    req;
+    logic         claim;
+    logic         reserve;
   } alloc_rec_t;
 
   typedef struct {
@@ -1224,11 +1226,13 @@ module tb_l2_sys;
       if (alloc_fire) begin
         alloc_open[l2p_l2m_alloc.line] = 1;
         alloc_rec[l2p_l2m_alloc.line] = '{
-          origin: l2p_l2m_alloc.origin,
-          l1_idx: l2p_l2m_alloc.l1_idx,
-          tx:     l2p_l2m_alloc.tx,
-          epoch:  l2p_l2m_alloc.epoch,
-          req:    l2p_l2m_alloc.req
+          origin:  l2p_l2m_alloc.origin,
+          l1_idx:  l2p_l2m_alloc.l1_idx,
+          tx:      l2p_l2m_alloc.tx,
+          epoch:   l2p_l2m_alloc.epoch,
+          req:     l2p_l2m_alloc.req,
+          claim:   l2p_l2m_alloc.claim,
+          reserve: l2p_l2m_alloc.reserve
         };
       end
 
@@ -2233,6 +2237,84 @@ module tb_l2_sys;
     wait_quiet(1000);
   endtask
 
+  // A fill of the set waits behind the fill held for the pipeline, in another
+  // set, while an ownership request of the set asks for room. The request
+  // must reserve a writeback entry (or be dropped), never pin a free way.
+  task automatic test_pinned_behind_fill();
+    line_addr_t  held_line;
+    line_addr_t  queued_line;
+    line_addr_t  own_line;
+    line_addr_t  hit_lines [FillQueueDepth];
+    int unsigned waited;
+    bit          queued;
+    bit          own_ended;
+    $display("No way pinned while a fill of the set waits behind the held fill");
+    held_line   = line_at(6, 400);
+    queued_line = line_at(5, 400);
+    own_line    = line_at(5, 401);
+    for (int hit = 0; hit < FillQueueDepth; hit++) begin
+      hit_lines[hit] = line_at(8 + hit, 410);
+      fetch(hit_lines[hit], ReqGetS);
+      give_back(hit_lines[hit]);
+    end
+    wait_quiet(1000);
+
+    // Two misses with their answers held, the one of the other set first
+    hold_dat = 1;
+    @(negedge clk);
+    void'(l1_request(held_line, ReqGetS, 1'b0));
+    while (!alloc_rec.exists(held_line)) @(negedge clk);
+    wait_cycles(20);
+    @(negedge clk);
+    void'(l1_request(queued_line, ReqGetS, 1'b0));
+    while (!alloc_rec.exists(queued_line)) @(negedge clk);
+    wait_cycles(20);
+
+    // L2 hits fill the queue to the L1, which then takes no fill
+    hold_l1_fill = 1;
+    for (int hit = 0; hit < FillQueueDepth; hit++) begin
+      @(negedge clk);
+      void'(l1_request(hit_lines[hit], ReqGetS, 1'b0));
+    end
+    wait_cycles(40);
+    expect_that(u_l2_pipe.fq_free == '0, "fill queue to the L1 not full");
+
+    // Both answers arrive: the first is held for the pipeline, the second queues
+    hold_dat = 0;
+    waited   = 0;
+    queued   = 0;
+    while (!queued && (waited < 400)) begin
+      @(negedge clk);
+      waited++;
+      for (int entry = 0; entry < L2MshrEntries; entry++) begin
+        queued |= u_l2_mshr.req_full[entry]
+               && (u_l2_mshr.req_entry_q[entry].line == queued_line);
+      end
+    end
+    expect_that(queued, "answer of the second miss not queued behind the held fill");
+    expect_that(l2m_l2p_fill_valid && (l2m_l2p_fill.line == held_line),
+                "answer of the first miss not held for the pipeline");
+
+    // Ownership request of the queued fill's set, a miss with free ways left
+    own_queue.push_back('{line: own_line, tx: 1'b0, epoch: tx_epoch});
+    waited    = 0;
+    own_ended = 0;
+    while (!alloc_rec.exists(own_line) && !own_ended && (waited < 400)) begin
+      @(negedge clk);
+      waited++;
+      own_ended = l2_sb_own_done_valid && (l2_sb_own_done == own_line);
+    end
+    expect_that(alloc_rec.exists(own_line) || own_ended, "ownership request never decided");
+    if (alloc_rec.exists(own_line)) begin
+      expect_that(!alloc_rec[own_line].claim,
+                  "way pinned while a fill of the set waits to enter the L2");
+      expect_that(alloc_rec[own_line].reserve, "ownership request without a writeback entry");
+    end
+
+    hold_l1_fill = 0;
+    wait_quiet(2000);
+  endtask
+
   // ===========================================================================
   // Access offered in the first cycle after reset
   // ===========================================================================
@@ -2347,7 +2429,7 @@ module tb_l2_sys;
         beat_gaps = 1;
         stall_pct = 40;
       end
-      "directed": begin
+      "directed", "pinned": begin
         run_cycles    = 0;
         stall_pct     = 0;
         stall_pct_net = 0;
@@ -2370,6 +2452,9 @@ module tb_l2_sys;
       check_first_access();
     end
 
+    if (test_name == "pinned") begin
+      test_pinned_behind_fill();
+    end
     if (test_name == "directed") begin
       test_requests_full();
       fresh();
