@@ -123,7 +123,8 @@ module bft_l2_pipe_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_open_q <= 1'b0;
+      beat_open_q  <= 1'b0;
+      beat_first_q <= '0;
     end else if (l2_l1_fill_valid_o && l1_l2_fill_ready_i) begin
       beat_open_q  <= !l2_l1_fill_o.beat;
       beat_first_q <= l2_l1_fill_o;
@@ -225,6 +226,17 @@ module bft_l2_pipe_chk
   alloc_claim_or_reserve : assert property (@(posedge clk_i) disable iff (!rst_ni)
     want_alloc |-> (alloc.req == ReqUpgrade) ? !alloc.claim && !alloc.reserve
                                              : (alloc.claim != alloc.reserve));
+
+  // No free way is pinned while a fill of the set waits to enter the L2
+  logic fill_of_set_waiting;
+
+  always_comb begin
+    fill_of_set_waiting = l2m_l2p_fill_valid_i
+                       && (l2m_l2p_fill_i.line[SetWidth-1:0] == p2_line_q[SetWidth-1:0]);
+  end
+
+  claim_without_waiting_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    want_alloc && alloc.claim |-> !fill_of_set_waiting);
 
   tracked_current_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
     mark_tracked |-> tx_state_i.active && l1_l2_victim_i.read_set
