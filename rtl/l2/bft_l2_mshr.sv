@@ -26,6 +26,8 @@ module bft_l2_mshr
   input  l2_alloc_t       l2p_l2m_alloc_i,
   input  line_addr_t      l2p_l2m_match_line_i,
   output l2m_match_t      l2m_l2p_match_o,
+  output req_vec_t        l2m_l2p_fill_wait_o,
+  output line_addr_t [L2MshrEntries-1:0] l2m_l2p_fill_line_o,
 
   // Fills to the L2 pipeline
   output logic            l2m_l2p_fill_valid_o,
@@ -513,6 +515,15 @@ module bft_l2_mshr
 
     // Line data of a look-up one cycle later
     l2m_snp_look_o.wb_data = wb_read_data;
+  end
+
+  // Fills waiting to enter the L2, queued or held for the pipeline, with the
+  // line of every entry for the pipeline's set compare
+  always_comb begin
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      l2m_l2p_fill_wait_o[i] = (req_phase_q[i] == ReqFull) || (req_phase_q[i] == ReqFill);
+      l2m_l2p_fill_line_o[i] = req_entry_q[i].line;
+    end
   end
 
   // The L1 MSHRs show a Nack only after the pipeline has passed it on, which

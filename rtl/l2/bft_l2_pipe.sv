@@ -68,6 +68,8 @@ module bft_l2_pipe
   // A request may allocate while its line waits in the writeback buffer
   input  l2m_match_t                  l2m_l2p_match_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [L2MshrEntries-1:0]    l2m_l2p_fill_wait_i,
+  input  line_addr_t [L2MshrEntries-1:0] l2m_l2p_fill_line_i,
   input  logic                        l2m_l2p_fill_valid_i,
   output logic                        l2p_l2m_fill_ready_o,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -429,6 +431,29 @@ module bft_l2_pipe
     p2_pass.data = p2_pass_data_q;
   end
 
+  // Fills of the set waiting in the L2 MSHRs. The entry lines are flops, so
+  // the set compare is made in P1 and P2 only masks it with the waiting flags.
+  // An entry allocated while the operation is in P1 cannot wait by P2.
+  logic [L2MshrEntries-1:0] p1_fill_set;
+  logic [L2MshrEntries-1:0] p2_fill_set_q;
+  logic                     fill_set_waiting;
+
+  always_comb begin
+    for (int entry = 0; entry < L2MshrEntries; entry++) begin
+      p1_fill_set[entry] = set_of(l2m_l2p_fill_line_i[entry]) == set_of(p1_line_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_fill_set_q <= '0;
+    end else if (p1_valid_q) begin
+      p2_fill_set_q <= p1_fill_set;
+    end
+  end
+
+  assign fill_set_waiting = (p2_fill_set_q & l2m_l2p_fill_wait_i) != '0;
+
   // ===========================================================================
   // P2: state write, data start, allocation and answers
   // ===========================================================================
@@ -499,6 +524,7 @@ module bft_l2_pipe
     .match_i           (l2m_l2p_match_i),
     .alloc_ready_i     (l2m_l2p_alloc_ready_i),
     .fill_queued_i     (fill_queued),
+    .fill_set_waiting_i (fill_set_waiting),
     .wb_busy_i         (wb_busy_q),
     .wb_room_i         (l2m_l2p_wb_ready_i),
     .evict_busy_i      (evict_valid_q || fill_wait_q),

@@ -60,6 +60,8 @@ module bft_l2_pipe_chk
   input victim_kind_e p2_victim_kind_q,
   input l2_fill_t    l2m_l2p_fill_i,
   input logic        want_alloc,
+  input logic [L2MshrEntries-1:0]    l2m_l2p_fill_wait_i,
+  input line_addr_t [L2MshrEntries-1:0] l2m_l2p_fill_line_i,
   input l2_alloc_t   alloc,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the state of the victim entry and the line and kind of a pass are checked
@@ -227,12 +229,18 @@ module bft_l2_pipe_chk
     want_alloc |-> (alloc.req == ReqUpgrade) ? !alloc.claim && !alloc.reserve
                                              : (alloc.claim != alloc.reserve));
 
-  // No free way is pinned while a fill of the set waits to enter the L2
+  // No free way is pinned while a fill of the set waits to enter the L2,
+  // held for the pipeline or queued in the L2 MSHRs
   logic fill_of_set_waiting;
 
   always_comb begin
     fill_of_set_waiting = l2m_l2p_fill_valid_i
                        && (l2m_l2p_fill_i.line[SetWidth-1:0] == p2_line_q[SetWidth-1:0]);
+    for (int entry = 0; entry < L2MshrEntries; entry++) begin
+      fill_of_set_waiting |= l2m_l2p_fill_wait_i[entry]
+                          && (l2m_l2p_fill_line_i[entry][SetWidth-1:0]
+                              == p2_line_q[SetWidth-1:0]);
+    end
   end
 
   claim_without_waiting_fill : assert property (@(posedge clk_i) disable iff (!rst_ni)

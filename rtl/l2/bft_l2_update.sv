@@ -37,6 +37,7 @@ module bft_l2_update
   input  l2m_match_t                    match_i,
   input  logic                          alloc_ready_i,
   input  logic                          fill_queued_i,
+  input  logic                          fill_set_waiting_i,
   input  logic                          wb_busy_i,
   input  logic                          wb_room_i,
   input  logic                          evict_busy_i,
@@ -143,8 +144,9 @@ module bft_l2_update
   // A request that brings a new line into the L2 either claims a free way,
   // pinned until its fill, or holds a writeback entry for its victim, so its
   // fill never waits for a PutAck. A claim keeps another way unpinned, and it
-  // is not made in the set of the fill held for the pipeline, whose victim may
-  // just have been freed into the writeback register.
+  // is not made while a fill of the set waits in the L2 MSHRs or is held for
+  // the pipeline, whose victim may just have been freed into the writeback
+  // register.
   always_comb begin
     spare_victim = 1'b0;
     for (int way = 0; way < L2Ways; way++) begin
@@ -157,7 +159,7 @@ module bft_l2_update
 
   assign fill_same_set = fill_held_i && (set_of(fill_i.line) == set_of(p2_line_i));
   assign claim_ok      = !p2_hit_i && (p2_victim_kind_i == VictimFree) && spare_victim
-                         && !fill_same_set;
+                         && !fill_same_set && !fill_set_waiting_i;
   assign reserve_ok    = match_i.wb_spare && !wb_busy_i;
   assign req_upgrade   = p2_hit_i && !hit_entry.kept && (req_i.req != ReqGetS) && spare_way;
   assign own_upgrade   = p2_hit_i && !hit_entry.kept && spare_way;

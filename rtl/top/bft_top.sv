@@ -214,6 +214,8 @@ module bft_top
   l2_alloc_t     l2p_l2m_alloc;
   line_addr_t    l2p_l2m_match_line;
   l2m_match_t    l2m_l2p_match;
+  logic [L2MshrEntries-1:0] l2m_l2p_fill_wait;
+  line_addr_t [L2MshrEntries-1:0] l2m_l2p_fill_line;
   logic          l2m_l2p_fill_valid;
   logic          l2p_l2m_fill_ready;
   l2_fill_t      l2m_l2p_fill;
@@ -543,6 +545,8 @@ module bft_top
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
     .l2p_l2m_match_line_o      (l2p_l2m_match_line),
     .l2m_l2p_match_i           (l2m_l2p_match),
+    .l2m_l2p_fill_wait_i       (l2m_l2p_fill_wait),
+    .l2m_l2p_fill_line_i       (l2m_l2p_fill_line),
     .l2m_l2p_fill_valid_i      (l2m_l2p_fill_valid),
     .l2p_l2m_fill_ready_o      (l2p_l2m_fill_ready),
     .l2m_l2p_fill_i            (l2m_l2p_fill),
@@ -591,6 +595,8 @@ module bft_top
     .l2p_l2m_alloc_i           (l2p_l2m_alloc),
     .l2p_l2m_match_line_i      (l2p_l2m_match_line),
     .l2m_l2p_match_o           (l2m_l2p_match),
+    .l2m_l2p_fill_wait_o       (l2m_l2p_fill_wait),
+    .l2m_l2p_fill_line_o       (l2m_l2p_fill_line),
     .l2m_l2p_fill_valid_o      (l2m_l2p_fill_valid),
     .l2p_l2m_fill_ready_i      (l2p_l2m_fill_ready),
     .l2m_l2p_fill_o            (l2m_l2p_fill),

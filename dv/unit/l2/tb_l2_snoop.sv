@@ -96,6 +96,8 @@ module tb_l2_snoop;
   l2_alloc_t       l2p_l2m_alloc;
   line_addr_t      l2p_l2m_match_line;
   l2m_match_t      l2m_l2p_match;
+  logic [L2MshrEntries-1:0]       l2m_l2p_fill_wait;
+  line_addr_t [L2MshrEntries-1:0] l2m_l2p_fill_line;
   logic            l2m_l2p_fill_valid;
   logic            l2p_l2m_fill_ready;
   l2_fill_t        l2m_l2p_fill;
@@ -198,6 +200,8 @@ module tb_l2_snoop;
     .l2p_l2m_alloc_o           (l2p_l2m_alloc),
     .l2p_l2m_match_line_o      (l2p_l2m_match_line),
     .l2m_l2p_match_i           (l2m_l2p_match),
+    .l2m_l2p_fill_wait_i       (l2m_l2p_fill_wait),
+    .l2m_l2p_fill_line_i       (l2m_l2p_fill_line),
     .l2m_l2p_fill_valid_i      (l2m_l2p_fill_valid),
     .l2p_l2m_fill_ready_o      (l2p_l2m_fill_ready),
     .l2m_l2p_fill_i            (l2m_l2p_fill),
@@ -488,6 +492,15 @@ module tb_l2_snoop;
       end
     end
     l2m_snp_look.wb_data = stub_look_data;
+  end
+
+  // The stub answers one request at a time, so the only waiting fill is the
+  // one held for the pipeline
+  always_comb begin
+    for (int entry = 0; entry < L2MshrEntries; entry++) begin
+      l2m_l2p_fill_wait[entry] = stub[entry].valid && stub[entry].filled;
+      l2m_l2p_fill_line[entry] = stub[entry].line;
+    end
   end
 
   function automatic bit wb_pending(line_addr_t line);
