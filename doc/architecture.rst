@@ -510,17 +510,20 @@ read into the writeback register, and the fill that needed it retries.
 
 A GetS or GetX that allocates an MSHR sets aside room for its fill in P2. If
 the victim choice of its set is a free way, another way of the set is neither
-pinned nor kept, and the fill held for the pipeline is not of the same set,
-the request claims the free way by setting its in-flight bit. Such a pinned
+pinned nor kept, and no fill of the set waits in the L2 MSHRs or is held for
+the pipeline, the request claims the free way by setting its in-flight bit. Such a pinned
 free way is a victim only for a fill whose request claimed a way, and its
 fill installs there or, on a Nack, clears the bit. Otherwise the request
 reserves a writeback entry, which the L2 MSHRs grant while more writeback
 entries are free than are reserved and the writeback register is empty. A
 request that can do neither goes back to the request buffer, and an
-ownership request is dropped. A reserved fill never takes a pinned way, and
-the claim is not made in the set of the held fill because that fill may just
-have moved its victim into the writeback register and must find the freed
-way on its retry.
+ownership request is dropped. A reserved fill never takes a pinned way. The
+claim is not made in a set with a waiting fill, because a held fill may just
+have moved its victim into the writeback register and must find the freed way
+on its retry. The L2 MSHRs show every entry whose answer has arrived whole and
+waits for the pipeline, with its line, and the pipeline compares their sets
+with the request's set in P1 and masks the result with the waiting flags in
+P2.
 
 An L1 victim whose hint is already clear is stale and is dropped. A victim
 keeps the hint set if an L1 fill of its line is still queued.

@@ -35,4 +35,3 @@ The points below were found by reading the design or from the models, and no tes
 - atomics: the core port has no atomic operation, so the core models take the fallback lock inside a small transaction and then run the body as plain accesses.
 - update pass bound: the bound on the wait of a snoop update pass (``update_wait_bounded``) is checked in simulation but not in the snoop formal job, and no test has given an update the pass ahead of the lookup of a conflicting forward, so its cost to the 8-cycle limit is not measured. ``snoop_update_behind_stream`` reaches the bound without a conflicting forward.
 - lookup hold: the hold of snoop lookups behind a starved L2 fill or L1 request (``fill_starve_bounded``, ``req_starve_bounded``) is tied low in every formal harness and is never raised in ``sr5_conflict_data_latency`` or ``sr5_conflict_l1_data_latency``, so its cost to the 8-cycle limit is not measured.
-- pinned way: Section 6.5 of the Interface Specification lets a GetS or GetX pin a free way of its L2 set only while no fill of the set waits to enter the L2, but the L2 checks only the fill held for its pipeline and not those further back in the fill queue. A reading of the L2 RTL finds that no fill or CompAck then waits for a PutAck, but no run or proof checks it. A test with two fills of one set queued behind a pinning request, or the design's rule in the pipeline model, would show the difference.
