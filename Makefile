@@ -180,6 +180,9 @@ pnr: tools-check
 	@echo "pnr synthesis"
 	@$(call PNR_SYNTH_CMD,$(word 1,$(SYNTH_SETS_layout)),$(word 2,$(SYNTH_SETS_layout)),$(PNR_DIR)/synth,$(PNR_DIR)/synth/stages) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@echo "pnr register-file abstracts"
+	@python3 syn/pnr/regfile_abstracts.py $(FLOW_HOME)/platforms/asap7/lef $(PNR_WORK)/abstracts \
+	  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 	@echo "pnr flow (log in $(PNR_DIR)/flow.log)"
 	@$(call PNR_FLOW_CMD,$(PNR_WORK),$(PNR_NETLIST),synth) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; exit 1; }

@@ -20,11 +20,25 @@ export SDC_FILE            = $(PROJECT_DIR)/syn/bft_top.sdc
 # RAM macros
 # -----------------------------------------------------------------------------
 
-MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
-         fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
-         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+RAM_MACROS     = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+                 fakeram7_256x32 fakeram_256x64 fakeram_256x128
+REGFILE_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACROS         = $(RAM_MACROS) $(REGFILE_MACROS)
 
-export ADDITIONAL_LEFS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# The platform's register-file abstracts leave the first and last 0.1 um of
+# M4 unobstructed, and their M4 supply pins reach into that strip (from
+# x = 0.048 um on the 128x64) beside the signal pins. The router then placed
+# via enclosures and patches there, against the supply pin ends, and left
+# most of its violations at those pin edges. make pnr writes copies with the
+# M4 obstruction over the whole outline, as the fakeram7 abstracts have it.
+REGFILE_LEF_DIR = $(WORK_HOME)/abstracts
+REGFILE_LEFS    = $(foreach macro,$(REGFILE_MACROS),$(REGFILE_LEF_DIR)/$(macro).lef)
+
+ifneq ($(words $(wildcard $(REGFILE_LEFS))),$(words $(REGFILE_LEFS)))
+  $(error register-file abstracts missing in $(REGFILE_LEF_DIR), written by make pnr)
+endif
+
+export ADDITIONAL_LEFS     = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(REGFILE_LEFS)
 export ADDITIONAL_LIBS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*
 
