@@ -54,6 +54,11 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The flow sources this file in place of the platform's setRC.tcl at every
+# step, right after the constraints are read. It gives each corner a timing
+# mode of its own and then sources setRC.tcl.
+export LAYER_PARASITICS_FILE = $(PROJECT_DIR)/syn/pnr/corner_modes.tcl
+
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
