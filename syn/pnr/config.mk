@@ -50,13 +50,17 @@ export MACRO_PLACE_HALO    = 2 2
 # -----------------------------------------------------------------------------
 
 export CORNER              = WC
-export CORNERS             = WC BC
+export TIMING_CORNERS      = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The flow sources this file in place of the platform's setRC.tcl at every
-# step, right after the constraints are read. It gives each corner a timing
-# mode of its own and then sources setRC.tcl.
+# Each corner gets a timing mode and a scene of its own, so that the port
+# clock takes the latency of that corner's tree. CORNERS stays unset, because
+# the scenes that define_corners makes cannot be taken out of one mode. The
+# libraries of both corners are read into the one default scene instead, and
+# the flow sources corner_modes.tcl in place of the platform's setRC.tcl at
+# every step, right after the constraints are read.
+override export LIB_FILES  = $(WC_NLDM_LIB_FILES) $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export LAYER_PARASITICS_FILE = $(PROJECT_DIR)/syn/pnr/corner_modes.tcl
 
 # -----------------------------------------------------------------------------
