@@ -20,11 +20,25 @@ export SDC_FILE            = $(PROJECT_DIR)/syn/bft_top.sdc
 # RAM macros
 # -----------------------------------------------------------------------------
 
-MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
-         fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
-         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+RAM_MACROS     = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+                 fakeram7_256x32 fakeram_256x64 fakeram_256x128
+REGFILE_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACROS         = $(RAM_MACROS) $(REGFILE_MACROS)
 
-export ADDITIONAL_LEFS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# The platform's register-file abstracts leave the first and last 0.1 um of
+# M4 unobstructed, and their M4 supply pins reach into that strip (from
+# x = 0.048 um on the 128x64) beside the signal pins. The router then placed
+# via enclosures and patches there, against the supply pin ends, and left
+# most of its violations at those pin edges. make pnr writes copies with the
+# M4 obstruction over the whole outline, as the fakeram7 abstracts have it.
+REGFILE_LEF_DIR = $(WORK_HOME)/abstracts
+REGFILE_LEFS    = $(foreach macro,$(REGFILE_MACROS),$(REGFILE_LEF_DIR)/$(macro).lef)
+
+ifneq ($(words $(wildcard $(REGFILE_LEFS))),$(words $(REGFILE_LEFS)))
+  $(error register-file abstracts missing in $(REGFILE_LEF_DIR), written by make pnr)
+endif
+
+export ADDITIONAL_LEFS     = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(REGFILE_LEFS)
 export ADDITIONAL_LIBS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*
 
@@ -36,9 +50,18 @@ export MACRO_PLACE_HALO    = 2 2
 # -----------------------------------------------------------------------------
 
 export CORNER              = WC
-export CORNERS             = WC BC
+export TIMING_CORNERS      = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Each corner gets a timing mode and a scene of its own, so that the port
+# clock takes the latency of that corner's tree. CORNERS stays unset, because
+# the scenes that define_corners makes cannot be taken out of one mode. The
+# libraries of both corners are read into the one default scene instead, and
+# the flow sources corner_modes.tcl in place of the platform's setRC.tcl at
+# every step, right after the constraints are read.
+override export LIB_FILES  = $(WC_NLDM_LIB_FILES) $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(PROJECT_DIR)/syn/pnr/corner_modes.tcl
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
