@@ -101,13 +101,11 @@ bind bft_snoop_rsp bft_l2_cov u_bft_snoop_rsp_cov (
   .look_write_set (1'b0),
   .race_hit       ({
     // SR-5
-    snp_fab_rsp_valid_o && fab_snp_rsp_ready_i && !hold_q && !second_q
-        && ((choice[SnpEntries-1:0] & urgent_i & answer_data_i) != '0)
+    choice_new && ((choice[SnpEntries-1:0] & urgent_i & waiting_data) != '0)
         && ((data_ready & ~urgent_i) != '0),
     // SR-4 to DR-10
     4'b0,
-    snp_fab_rsp_valid_o && fab_snp_rsp_ready_i && !hold_q && !second_q
-        && ((choice[SnpEntries-1:0] & nack_i) != '0) && (data_ready != '0),
+    choice_new && ((choice[SnpEntries-1:0] & nack_i) != '0) && (data_ready != '0),
     // DR-8 to DR-1
     8'b0
   }),

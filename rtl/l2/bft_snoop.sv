@@ -119,6 +119,9 @@ module bft_snoop
   logic [SnpEntries-1:0]                      new_entry;
   snp_req_t                                   new_req;
   logic [SnpEntries-1:0]                      finish;
+  logic [SnpEntries-1:0]                      answer_raise;
+  logic [SnpEntries-1:0]                      answer_raise_data;
+  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_next;
 
   // Stage results
   logic [SnpEntries-1:0] lookup_fire;
@@ -133,12 +136,12 @@ module bft_snoop
   probe_act_t            act_q;
   logic [SnpEntries-1:0] send;
 
+  logic                  urgent_read_q;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The checker and the cover points read these
   logic [SnpEntries-1:0] busy_line;
   snp_idx_t              cru_idx;
-  // RSP needs only the later flag of the two
-  logic [1:0]            urgent_read_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -183,6 +186,8 @@ module bft_snoop
     .new_entry             (new_entry),
     .new_req               (new_req),
     .finish                (finish),
+    .answer_raise          (answer_raise),
+    .answer_raise_data     (answer_raise_data),
     .valid_q               (valid_q),
     .req_q                 (req_q),
     .after_q               (after_q),
@@ -316,6 +321,7 @@ module bft_snoop
     .new_slot_idx         (new_slot_idx),
     .slot_busy_q          (slot_busy_q),
     .slot_data_q          (slot_data_q),
+    .slot_data_next       (slot_data_next),
     .evict_data_q         (evict_data_q),
     .beat_idx_q           (beat_idx_q),
     .l2p_snp_look_valid_i (l2p_snp_look_valid_i),
@@ -334,28 +340,34 @@ module bft_snoop
   // RSP channel
   // ===========================================================================
 
-  line_addr_t [SnpEntries-1:0]          entry_line;
-  snp_slot_t [SnpEntries-1:0]           entry_slot;
-  level_t [SnpEntries-1:0]              entry_nack_level;
-  logic [SnpEntries-1:0]                entry_dirty;
-  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data;
+  // RSP picks its next message a cycle ahead, so it sees the entry fields as
+  // they will be in the next cycle
+  line_addr_t [SnpEntries-1:0] entry_line;
+  snp_slot_t [SnpEntries-1:0]  entry_slot;
+  logic [SnpEntries-1:0]       entry_urgent;
+  logic [SnpEntries-1:0]       entry_nack;
+  level_t [SnpEntries-1:0]     entry_nack_level;
+  logic [SnpEntries-1:0]       entry_dirty;
+  logic [SnpEntries-1:0]       act_arrive;
+  logic [SnpEntries-1:0]       l1_dirty_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // The checker reads the message on offer
-  snp_idx_t                             choice_idx;
-  logic                                 choice_compack;
+  snp_idx_t                    choice_idx;
+  logic                        choice_compack;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
+      act_arrive[entry]       = l1_snp_act_valid_i && (l1_snp_act_i.tag == snp_idx_t'(entry));
+      l1_dirty_next[entry]    = act_arrive[entry] ? l1_snp_act_i.dirty : dirty_q[entry];
       entry_line[entry]       = req_q[entry].line;
       entry_slot[entry]       = req_q[entry].slot;
-      entry_nack_level[entry] = nack_level_q[entry];
-      entry_dirty[entry]      = dirty_q[entry] || wb_dirty_q[entry]
+      entry_urgent[entry]     = conflict_q[entry] || cru_decide[entry];
+      entry_nack[entry]       = cru_decide[entry] ? cru_snp_decide_i.nack : nack_q[entry];
+      entry_nack_level[entry] = cru_decide[entry] ? cru_snp_decide_i.nack_level
+                                                  : nack_level_q[entry];
+      entry_dirty[entry]      = l1_dirty_next[entry] || wb_dirty_q[entry]
                              || (l2_q[entry].hit && (l2_q[entry].state == MesiM));
-    end
-    for (int slot = 0; slot < SnpDataSlots; slot++) begin
-      slot_data[slot][0] = slot_data_q[slot][0];
-      slot_data[slot][1] = slot_data_q[slot][1];
     end
   end
 
@@ -379,14 +391,16 @@ module bft_snoop
     .core_id_i               (core_id_i),
     .answer_i                (answer_q),
     .answer_data_i           (answer_data_q),
-    .urgent_i                (conflict_q),
-    .urgent_soon_i           (urgent_read_q[1]),
-    .nack_i                  (nack_q),
+    .raise_i                 (answer_raise),
+    .raise_data_i            (answer_raise_data),
+    .urgent_i                (entry_urgent),
+    .urgent_soon_i           (urgent_read_q),
+    .nack_i                  (entry_nack),
     .nack_level_i            (entry_nack_level),
     .dirty_i                 (entry_dirty),
     .line_i                  (entry_line),
     .slot_i                  (entry_slot),
-    .slot_data_i             (slot_data),
+    .slot_data_i             (slot_data_next),
     .send_o                  (send),
     .choice_idx_o            (choice_idx),
     .choice_compack_o        (choice_compack),

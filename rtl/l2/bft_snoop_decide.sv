@@ -48,7 +48,7 @@ module bft_snoop_decide
   output logic [SnpEntries-1:0]           proceed,
   output logic                            act_fire,
   output probe_act_t                      act_q,
-  output logic [1:0]                      urgent_read_q,
+  output logic                            urgent_read_q,
 
   // L2 result
   input  logic                            l2p_snp_look_valid_i,
@@ -233,16 +233,15 @@ module bft_snoop_decide
   assign snp_l1_act_o       = act_q;
   assign act_fire           = act_valid_q && l1_snp_act_ready_i;
 
-  // The L1 data of a conflicting forward arrives two cycles after its act,
-  // and RSP starts no other data answer in that cycle
+  // The L1 data of a conflicting forward arrives two cycles after its act.
+  // RSP loads no other data answer in the cycle between.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       act_valid_q   <= 1'b0;
-      urgent_read_q <= '0;
+      urgent_read_q <= 1'b0;
     end else begin
       act_valid_q   <= act_pick != '0;
-      urgent_read_q <= {urgent_read_q[0],
-                        act_fire && act_urgent_q && act_modified_q && act_q.read_data};
+      urgent_read_q <= act_fire && act_urgent_q && act_modified_q && act_q.read_data;
     end
   end
 

@@ -68,6 +68,8 @@ module bft_snoop_entry
   output logic [SnpEntries-1:0]                 new_entry,
   output snp_req_t                              new_req,
   output logic [SnpEntries-1:0]                 finish,
+  output logic [SnpEntries-1:0]                 answer_raise,
+  output logic [SnpEntries-1:0]                 answer_raise_data,
 
   // Entry state
   output logic [SnpEntries-1:0]                 valid_q,
@@ -195,6 +197,9 @@ module bft_snoop_entry
                          && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry]
                              || (lost_q[entry] && l1_write_q[entry]))
                          && (!expect_beats[entry] || (beats_now[entry] == 2'b11));
+      answer_raise[entry]      = raise_dataless[entry] || raise_data[entry]
+                              || (cru_decide[entry] && cru_snp_decide_i.nack);
+      answer_raise_data[entry] = raise_data[entry];
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
                          && !redo_q[entry] && !locked_q[entry] && !update_q[entry]
                          && !answer_q[entry] && (answered_q[entry] || is_evict[entry]);

@@ -10,9 +10,11 @@ module bft_snoop_rsp
   input  logic                                       rst_ni,
   input  core_id_t                                   core_id_i,
 
-  // Answers ready in the snoop entries
+  // Answers waiting in the snoop entries, and answers raised in this cycle
   input  logic [SnpEntries-1:0]                      answer_i,
   input  logic [SnpEntries-1:0]                      answer_data_i,
+  input  logic [SnpEntries-1:0]                      raise_i,
+  input  logic [SnpEntries-1:0]                      raise_data_i,
   input  logic [SnpEntries-1:0]                      urgent_i,
   input  logic                                       urgent_soon_i,
   input  logic [SnpEntries-1:0]                      nack_i,
@@ -36,37 +38,62 @@ module bft_snoop_rsp
   output fab_flit_t                                  snp_fab_rsp_o
 );
 
-  localparam int unsigned RspSources = SnpEntries + 1;
+  localparam int unsigned RspSources    = SnpEntries + 1;
+  localparam int unsigned CompAckSource = SnpEntries;
 
-  snp_idx_t choice_idx;
-  logic     choice_compack;
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  // RSP is driven from flops only. The next message is picked a cycle ahead
+  // from the answers that will be waiting in the next cycle, which include
+  // those raised now, so an answer leaves in the cycle after it is raised.
+
+  logic                  rsp_valid_q;
+  fab_flit_t             rsp_q;
+  logic [RspSources-1:0] offer_q;
+  logic                  open_q;
+  logic                  rsp_fire;
+  logic                  rsp_load;
+  logic                  rsp_last;
+
+  assign rsp_fire = rsp_valid_q && fab_snp_rsp_ready_i;
+  assign rsp_load = !rsp_valid_q || fab_snp_rsp_ready_i;
+  assign rsp_last = rsp_fire && !open_q;
 
   // ===========================================================================
   // Choice: conflicting answers first at each message boundary, then dataless
   // answers, then the other data answers
   // ===========================================================================
 
+  logic [SnpEntries-1:0] waiting;
+  logic [SnpEntries-1:0] waiting_data;
   logic [RspSources-1:0] dataless_ready;
   logic [RspSources-1:0] dataless_pick;
   logic [SnpEntries-1:0] data_ready;
   logic [SnpEntries-1:0] urgent_ready;
   logic [SnpEntries-1:0] pick_urgent;
   logic [SnpEntries-1:0] data_pick_plain;
-  logic                  second_q;
-  logic                  hold_q;
-  logic [RspSources-1:0] held_q;
   logic [RspSources-1:0] choice;
-  logic                  rsp_fire;
-  logic                  sent_last;
+  logic                  choice_new;
+  logic                  compack_offered;
+
+  // The message on offer is still waiting in its source until it is taken
+  assign compack_offered = rsp_valid_q && offer_q[CompAckSource];
 
   always_comb begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      dataless_ready[entry] = answer_i[entry] && !answer_data_i[entry];
-      data_ready[entry]     = answer_i[entry] && answer_data_i[entry];
+      waiting[entry]        = (answer_i[entry] && !(rsp_valid_q && offer_q[entry]))
+                           || raise_i[entry];
+      waiting_data[entry]   = raise_i[entry] ? raise_data_i[entry] : answer_data_i[entry];
+      dataless_ready[entry] = waiting[entry] && !waiting_data[entry];
+      data_ready[entry]     = waiting[entry] && waiting_data[entry];
     end
-    dataless_ready[SnpEntries] = l2m_snp_compack_valid_i;
-    urgent_ready               = answer_i & urgent_i;
+    dataless_ready[CompAckSource] = l2m_snp_compack_valid_i && !compack_offered;
+    urgent_ready                  = waiting & urgent_i;
   end
+
+  assign choice_new = rsp_load && !(rsp_valid_q && open_q);
 
   bft_rr_arb #(
     .Num (RspSources)
@@ -74,7 +101,7 @@ module bft_snoop_rsp
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .req_i     (dataless_ready),
-    .advance_i (sent_last),
+    .advance_i (choice_new && ((choice & dataless_pick) != '0)),
     .gnt_o     (dataless_pick)
   );
 
@@ -91,16 +118,15 @@ module bft_snoop_rsp
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .req_i     (data_ready),
-    .advance_i (sent_last),
+    .advance_i (choice_new && ((choice[SnpEntries-1:0] & data_pick_plain) != '0)),
     .gnt_o     (data_pick_plain)
   );
 
-  // No other data answer starts in the cycle before a conflicting answer is
-  // due, because its second beat would hold that answer back a cycle
+  // No other data answer is loaded in the cycle before the L1 data of a
+  // conflicting answer arrives, because its second beat would then keep that
+  // answer from the boundary a cycle longer
   always_comb begin
-    if (hold_q || second_q) begin
-      choice = held_q;
-    end else if (urgent_ready != '0) begin
+    if (urgent_ready != '0) begin
       choice = {1'b0, pick_urgent};
     end else if (dataless_pick != '0) begin
       choice = dataless_pick;
@@ -111,61 +137,102 @@ module bft_snoop_rsp
     end
   end
 
-  always_comb begin
-    choice_idx = '0;
-    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
-      if (choice[entry]) begin
-        choice_idx = snp_idx_t'(entry);
-      end
-    end
-    choice_compack = choice[SnpEntries];
-  end
+  // ===========================================================================
+  // Next flit, one-hot select
+  // ===========================================================================
+
+  localparam int unsigned FlitWidth = $bits(fab_flit_t);
+
+  fab_flit_t [RspSources-1:0] source_flit;
+  logic [FlitWidth-1:0]       first_bits;
+  fab_flit_t                  first_flit;
+  fab_flit_t                  second_flit;
+  beat_t                      second_beat;
 
   always_comb begin
-    snp_fab_rsp_o              = '0;
-    snp_fab_rsp_o.hdr.core_id  = core_id_i;
-    snp_fab_rsp_o.hdr.beat     = second_q;
-    if (choice_compack) begin
-      snp_fab_rsp_o.hdr.msg  = MsgCompAck;
-      snp_fab_rsp_o.hdr.addr = l2m_snp_compack_i;
-    end else begin
-      snp_fab_rsp_o.hdr.addr = line_i[choice_idx];
-      if (nack_i[choice_idx]) begin
-        snp_fab_rsp_o.hdr.msg   = MsgNack;
-        snp_fab_rsp_o.hdr.level = nack_level_i[choice_idx];
-      end else if (answer_data_i[choice_idx]) begin
-        snp_fab_rsp_o.hdr.msg   = MsgAckData;
-        snp_fab_rsp_o.hdr.state = dirty_i[choice_idx] ? MesiM : MesiE;
-        snp_fab_rsp_o.data      = slot_data_i[slot_i[choice_idx]][second_q];
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      source_flit[entry]              = '0;
+      source_flit[entry].hdr.core_id  = core_id_i;
+      source_flit[entry].hdr.addr     = line_i[entry];
+      if (nack_i[entry]) begin
+        source_flit[entry].hdr.msg   = MsgNack;
+        source_flit[entry].hdr.level = nack_level_i[entry];
+      end else if (waiting_data[entry]) begin
+        source_flit[entry].hdr.msg   = MsgAckData;
+        source_flit[entry].hdr.state = dirty_i[entry] ? MesiM : MesiE;
+        source_flit[entry].data      = slot_data_i[slot_i[entry]][0];
       end else begin
-        snp_fab_rsp_o.hdr.msg = MsgAck;
+        source_flit[entry].hdr.msg = MsgAck;
       end
     end
+    source_flit[CompAckSource]             = '0;
+    source_flit[CompAckSource].hdr.msg     = MsgCompAck;
+    source_flit[CompAckSource].hdr.addr    = l2m_snp_compack_i;
+    source_flit[CompAckSource].hdr.core_id = core_id_i;
   end
 
-  assign snp_fab_rsp_valid_o     = choice != '0;
-  assign rsp_fire                = snp_fab_rsp_valid_o && fab_snp_rsp_ready_i;
-  assign snp_l2m_compack_ready_o = choice_compack && fab_snp_rsp_ready_i;
-  assign sent_last               = rsp_fire && (second_q || choice_compack
-                                               || !answer_data_i[choice_idx]);
-  assign send_o                  = sent_last ? choice[SnpEntries-1:0] : '0;
-  assign choice_idx_o            = choice_idx;
-  assign choice_compack_o        = choice_compack;
+  // The choice is one-hot, so the sources are merged by AND-OR
+  always_comb begin
+    first_bits = '0;
+    for (int source = 0; source < RspSources; source++) begin
+      first_bits |= {FlitWidth{choice[source]}} & source_flit[source];
+    end
+    first_flit = fab_flit_t'(first_bits);
+  end
 
-  // Hold the offered message until it is taken, and keep a data answer's two
-  // beats back to back
+  always_comb begin
+    second_beat = '0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      second_beat |= {BeatWidth{offer_q[entry]}} & slot_data_i[slot_i[entry]][1];
+    end
+    second_flit          = rsp_q;
+    second_flit.hdr.beat = 1'b1;
+    second_flit.data     = second_beat;
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      second_q <= 1'b0;
-      hold_q   <= 1'b0;
-      held_q   <= '0;
-    end else begin
-      hold_q <= snp_fab_rsp_valid_o && !fab_snp_rsp_ready_i;
-      held_q <= choice;
-      if (rsp_fire) begin
-        second_q <= !sent_last;
+      rsp_valid_q <= 1'b0;
+      offer_q     <= '0;
+      open_q      <= 1'b0;
+    end else if (rsp_load) begin
+      if (rsp_valid_q && open_q) begin
+        open_q <= 1'b0;
+      end else begin
+        rsp_valid_q <= choice != '0;
+        offer_q     <= choice;
+        open_q      <= (choice[SnpEntries-1:0] & waiting_data & ~nack_i) != '0;
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_load) begin
+      rsp_q <= (rsp_valid_q && open_q) ? second_flit : first_flit;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    choice_idx_o = '0;
+    for (int entry = SnpEntries - 1; entry >= 0; entry--) begin
+      if (offer_q[entry]) begin
+        choice_idx_o = snp_idx_t'(entry);
+      end
+    end
+  end
+
+  assign choice_compack_o        = offer_q[CompAckSource];
+  assign snp_fab_rsp_valid_o     = rsp_valid_q;
+  assign snp_fab_rsp_o           = rsp_q;
+  assign snp_l2m_compack_ready_o = rsp_fire && offer_q[CompAckSource];
+  assign send_o                  = rsp_last ? offer_q[SnpEntries-1:0] : '0;
 
 endmodule

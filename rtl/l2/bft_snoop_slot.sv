@@ -25,6 +25,7 @@ module bft_snoop_slot
   output snp_slot_t                                  new_slot_idx,
   output logic [SnpDataSlots-1:0]                    slot_busy_q,
   output beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q,
+  output beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_next,
   output beat_t [BeatsPerLine-1:0]                   evict_data_q,
   output snp_idx_t                                   beat_idx_q,
 
@@ -130,23 +131,52 @@ module bft_snoop_slot
     beat_idx_q <= l1_snp_act_i.tag;
   end
 
-  // L1 data replaces the L2 copy when the L1 held the line modified
-  always_ff @(posedge clk_i) begin
+  // Slot writes, later sources first: the L1 data replaces the L2 copy when
+  // the L1 held the line modified
+  logic [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_write;
+  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_write_data;
+
+  always_comb begin
+    for (int slot = 0; slot < SnpDataSlots; slot++) begin
+      for (int beat = 0; beat < BeatsPerLine; beat++) begin
+        slot_write[slot][beat]      = 1'b0;
+        slot_write_data[slot][beat] = slot_data_q[slot][beat];
+      end
+    end
     if (l2p_snp_beat_valid_i[0] && !dirty_q[l2p_snp_beat_i[0].idx]) begin
-      slot_data_q[req_q[l2p_snp_beat_i[0].idx].slot][0] <= l2p_snp_beat_i[0].data;
+      slot_write[req_q[l2p_snp_beat_i[0].idx].slot][0]      = 1'b1;
+      slot_write_data[req_q[l2p_snp_beat_i[0].idx].slot][0] = l2p_snp_beat_i[0].data;
     end
     if (l2p_snp_beat_valid_i[1] && !dirty_q[l2p_snp_beat_i[1].idx]) begin
-      slot_data_q[req_q[l2p_snp_beat_i[1].idx].slot][1] <= l2p_snp_beat_i[1].data;
+      slot_write[req_q[l2p_snp_beat_i[1].idx].slot][1]      = 1'b1;
+      slot_write_data[req_q[l2p_snp_beat_i[1].idx].slot][1] = l2p_snp_beat_i[1].data;
     end
     if (look_wb_q) begin
-      slot_data_q[look_wb_slot_q][0] <= l2m_snp_look_i.wb_data[BeatWidth-1:0];
-      slot_data_q[look_wb_slot_q][1] <= l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
+      slot_write[look_wb_slot_q][0]      = 1'b1;
+      slot_write[look_wb_slot_q][1]      = 1'b1;
+      slot_write_data[look_wb_slot_q][0] = l2m_snp_look_i.wb_data[BeatWidth-1:0];
+      slot_write_data[look_wb_slot_q][1] = l2m_snp_look_i.wb_data[LineWidth-1:BeatWidth];
     end
     if (l1_snp_act_valid_i && l1_snp_act_i.dirty && act_forward) begin
-      slot_data_q[act_slot][0] <= l1_snp_act_i.data;
+      slot_write[act_slot][0]      = 1'b1;
+      slot_write_data[act_slot][0] = l1_snp_act_i.data;
     end
     if (beat_next_q && beat_forward) begin
-      slot_data_q[beat_slot][1] <= l1_snp_act_beat_i;
+      slot_write[beat_slot][1]      = 1'b1;
+      slot_write_data[beat_slot][1] = l1_snp_act_beat_i;
+    end
+  end
+
+  // RSP loads its output register from the slot contents of the next cycle
+  assign slot_data_next = slot_write_data;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < SnpDataSlots; slot++) begin
+      for (int beat = 0; beat < BeatsPerLine; beat++) begin
+        if (slot_write[slot][beat]) begin
+          slot_data_q[slot][beat] <= slot_write_data[slot][beat];
+        end
+      end
     end
   end
 
