@@ -998,7 +998,11 @@ module tb_l2_snoop;
           fail("answer starts with beat 1");
         end else if (flit.hdr.msg == MsgCompAck) begin
           stat_compacks++;
-          home_busy.delete(flit.hdr.addr);
+          // The stub frees an entry at fill done, so a later request of the
+          // line may be open while this CompAck waits, and the home stays busy
+          if (!stub_line_busy(flit.hdr.addr)) begin
+            home_busy.delete(flit.hdr.addr);
+          end
         end else if (flit.hdr.msg == MsgAckData) begin
           rsp_first  = flit;
           rsp_second = 1;
