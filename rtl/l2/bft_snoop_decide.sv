@@ -245,10 +245,22 @@ module bft_snoop_decide
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    act_q          <= act_next;
-    act_urgent_q   <= act_urgent != '0;
-    act_modified_q <= act_next_modified;
+  // The act payload also loads in the cycle its valid falls, so it reads zero
+  // while no act is offered
+  logic act_load;
+
+  assign act_load = (act_pick != '0) || act_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_q          <= '0;
+      act_urgent_q   <= 1'b0;
+      act_modified_q <= 1'b0;
+    end else if (act_load) begin
+      act_q          <= act_next;
+      act_urgent_q   <= act_urgent != '0;
+      act_modified_q <= act_next_modified;
+    end
   end
 
 endmodule

@@ -371,31 +371,48 @@ module bft_snoop_entry
     end
   end
 
-  // Payload
+  // Request and lookup results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q         <= '0;
+      l2_q          <= '0;
+      lock_q        <= '0;
+      l1_hit_q      <= '0;
+      l1_way_q      <= '0;
+      l1_read_q     <= '0;
+      l1_write_q    <= '0;
+      l1_modified_q <= '0;
+    end else begin
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        if (new_entry[entry]) begin
+          req_q[entry] <= new_req;
+        end
+        if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
+          l2_q[entry] <= '{
+            hit:          l2p_snp_look_i.hit,
+            state:        l2p_snp_look_i.state,
+            hint:         l2p_snp_look_i.hint,
+            tracked:      l2p_snp_look_i.tracked,
+            fill_pending: l2p_snp_look_i.fill_pending,
+            fill_read:    l2p_snp_look_i.fill_read,
+            fill_write:   l2p_snp_look_i.fill_write
+          };
+        end
+        if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
+          lock_q[entry]        <= l1_snp_look_i.lock;
+          l1_hit_q[entry]      <= l1_snp_look_i.hit;
+          l1_way_q[entry]      <= l1_snp_look_i.way;
+          l1_read_q[entry]     <= l1_snp_look_i.read_set;
+          l1_write_q[entry]    <= l1_snp_look_i.write_set;
+          l1_modified_q[entry] <= l1_snp_look_i.hit && (l1_snp_look_i.state == MesiM);
+        end
+      end
+    end
+  end
+
+  // Nack level
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      if (new_entry[entry]) begin
-        req_q[entry] <= new_req;
-      end
-      if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
-        l2_q[entry] <= '{
-          hit:          l2p_snp_look_i.hit,
-          state:        l2p_snp_look_i.state,
-          hint:         l2p_snp_look_i.hint,
-          tracked:      l2p_snp_look_i.tracked,
-          fill_pending: l2p_snp_look_i.fill_pending,
-          fill_read:    l2p_snp_look_i.fill_read,
-          fill_write:   l2p_snp_look_i.fill_write
-        };
-      end
-      if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
-        lock_q[entry]        <= l1_snp_look_i.lock;
-        l1_hit_q[entry]      <= l1_snp_look_i.hit;
-        l1_way_q[entry]      <= l1_snp_look_i.way;
-        l1_read_q[entry]     <= l1_snp_look_i.read_set;
-        l1_write_q[entry]    <= l1_snp_look_i.write_set;
-        l1_modified_q[entry] <= l1_snp_look_i.hit && (l1_snp_look_i.state == MesiM);
-      end
       if (cru_decide[entry]) begin
         nack_level_q[entry] <= cru_snp_decide_i.nack_level;
       end

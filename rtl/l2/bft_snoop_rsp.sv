@@ -197,22 +197,19 @@ module bft_snoop_rsp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
       offer_q     <= '0;
       open_q      <= 1'b0;
     end else if (rsp_load) begin
       if (rsp_valid_q && open_q) begin
+        rsp_q  <= second_flit;
         open_q <= 1'b0;
       end else begin
         rsp_valid_q <= choice != '0;
+        rsp_q       <= first_flit;
         offer_q     <= choice;
         open_q      <= (choice[SnpEntries-1:0] & waiting_data & ~nack_i) != '0;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_load) begin
-      rsp_q <= (rsp_valid_q && open_q) ? second_flit : first_flit;
     end
   end
 

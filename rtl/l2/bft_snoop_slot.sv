@@ -112,23 +112,23 @@ module bft_snoop_slot
     end
   end
 
+  // The tag of a dirty L1 answer is kept for its second beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_busy_q <= '0;
-      look_wb_q   <= 1'b0;
+      slot_busy_q    <= '0;
+      look_wb_q      <= 1'b0;
+      look_wb_slot_q <= '0;
+      beat_idx_q     <= '0;
     end else begin
       slot_busy_q <= (slot_busy_q & ~slot_free) | slot_take;
       look_wb_q   <= snp_l2m_look_valid_o && l2m_snp_look_i.wb_hit && !l2p_snp_look_i.hit;
+      if (snp_l2m_look_valid_o) begin
+        look_wb_slot_q <= look_slot;
+      end
+      if (l1_snp_act_valid_i && l1_snp_act_i.dirty) begin
+        beat_idx_q <= l1_snp_act_i.tag;
+      end
     end
-  end
-
-  // An answer raised from a writeback hit leaves no earlier than the cycle
-  // after this write
-  always_ff @(posedge clk_i) begin
-    if (snp_l2m_look_valid_o) begin
-      look_wb_slot_q <= look_slot;
-    end
-    beat_idx_q <= l1_snp_act_i.tag;
   end
 
   // Slot writes, later sources first: the L1 data replaces the L2 copy when
