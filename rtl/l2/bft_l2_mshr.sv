@@ -413,6 +413,10 @@ module bft_l2_mshr
         req_current_q[i] <= 1'b0;
         req_block_q[i]   <= 1'b0;
         req_reserve_q[i] <= 1'b0;
+        req_entry_q[i]     <= '0;
+        req_block_idx_q[i] <= '0;
+        req_kind_q[i]      <= L2FillData;
+        req_state_q[i]     <= MesiI;
       end else begin
         if (phase_en) begin
           req_phase_q[i] <= phase_d;
@@ -432,37 +436,41 @@ module bft_l2_mshr
         if (alloc_here || epoch_change) begin
           req_current_q[i] <= alloc_here && (l2p_l2m_alloc_i.epoch == tx_state_i.epoch);
         end
+
+        // Request fields
+        if (alloc_here) begin
+          req_entry_q[i].line   <= l2p_l2m_alloc_i.line;
+          req_entry_q[i].req    <= l2p_l2m_alloc_i.req;
+          req_entry_q[i].tx     <= l2p_l2m_alloc_i.tx;
+          req_entry_q[i].epoch  <= l2p_l2m_alloc_i.epoch;
+          req_entry_q[i].origin <= l2p_l2m_alloc_i.origin;
+          req_entry_q[i].l1_idx <= l2p_l2m_alloc_i.l1_idx;
+          req_entry_q[i].claim  <= l2p_l2m_alloc_i.claim;
+          req_block_idx_q[i]    <= alloc_block_idx;
+        end
+        if (dat_here) begin
+          if (dat_is_data) begin
+            req_kind_q[i]  <= L2FillData;
+            req_state_q[i] <= dat_hdr.state;
+          end else if (dat_is_grant) begin
+            req_kind_q[i]  <= L2FillGrant;
+            req_state_q[i] <= MesiM;
+          end else begin
+            req_kind_q[i]  <= L2FillNack;
+            req_state_q[i] <= MesiI;
+          end
+        end
       end
     end
 
-    // Request fields
+    // Levels and Nacker of the request
     always_ff @(posedge clk_i) begin
-      if (alloc_here) begin
-        req_entry_q[i].line   <= l2p_l2m_alloc_i.line;
-        req_entry_q[i].req    <= l2p_l2m_alloc_i.req;
-        req_entry_q[i].tx     <= l2p_l2m_alloc_i.tx;
-        req_entry_q[i].epoch  <= l2p_l2m_alloc_i.epoch;
-        req_entry_q[i].origin <= l2p_l2m_alloc_i.origin;
-        req_entry_q[i].l1_idx <= l2p_l2m_alloc_i.l1_idx;
-        req_entry_q[i].claim  <= l2p_l2m_alloc_i.claim;
-        req_block_idx_q[i]    <= alloc_block_idx;
-      end
       if (send_here) begin
         req_sent_level_q[i] <= send_level;
       end
       if (dat_here) begin
         req_nacker_q[i].core_id <= dat_hdr.core_id;
         req_nacker_q[i].level   <= dat_hdr.level;
-        if (dat_is_data) begin
-          req_kind_q[i]  <= L2FillData;
-          req_state_q[i] <= dat_hdr.state;
-        end else if (dat_is_grant) begin
-          req_kind_q[i]  <= L2FillGrant;
-          req_state_q[i] <= MesiM;
-        end else begin
-          req_kind_q[i]  <= L2FillNack;
-          req_state_q[i] <= MesiI;
-        end
       end
     end
   end

@@ -98,13 +98,13 @@ module bft_l2_mshr_dat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       answered_valid_q <= 1'b0;
+      answered_idx_q   <= '0;
     end else begin
       answered_valid_q <= dat_last && answered_l1;
+      if (dat_last && answered_l1) begin
+        answered_idx_q <= answered_idx;
+      end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    answered_idx_q <= answered_idx;
   end
 
   assign l2m_l1m_answered_valid_o = answered_valid_q;
@@ -171,22 +171,22 @@ module bft_l2_mshr_dat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_out_valid_q <= 1'b0;
-    end else if (buffer_read || fill_out_take) begin
-      fill_out_valid_q <= buffer_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (buffer_read) begin
-      fill_out_q.idx    <= hand_idx;
-      fill_out_q.line   <= req_entry_i[hand_idx].line;
-      fill_out_q.kind   <= req_kind_i[hand_idx];
-      fill_out_q.state  <= req_state_i[hand_idx];
-      fill_out_q.tx     <= req_entry_i[hand_idx].tx;
-      fill_out_q.epoch  <= req_entry_i[hand_idx].epoch;
-      fill_out_q.origin <= req_entry_i[hand_idx].origin;
-      fill_out_q.l1_idx <= req_entry_i[hand_idx].l1_idx;
-      fill_out_q.claim  <= req_entry_i[hand_idx].claim;
+      fill_out_q       <= '0;
+    end else begin
+      if (buffer_read || fill_out_take) begin
+        fill_out_valid_q <= buffer_read;
+      end
+      if (buffer_read) begin
+        fill_out_q.idx    <= hand_idx;
+        fill_out_q.line   <= req_entry_i[hand_idx].line;
+        fill_out_q.kind   <= req_kind_i[hand_idx];
+        fill_out_q.state  <= req_state_i[hand_idx];
+        fill_out_q.tx     <= req_entry_i[hand_idx].tx;
+        fill_out_q.epoch  <= req_entry_i[hand_idx].epoch;
+        fill_out_q.origin <= req_entry_i[hand_idx].origin;
+        fill_out_q.l1_idx <= req_entry_i[hand_idx].l1_idx;
+        fill_out_q.claim  <= req_entry_i[hand_idx].claim;
+      end
     end
   end
 

@@ -159,11 +159,15 @@ module bft_l2_mshr_msg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_out_valid_q <= 1'b0;
+      req_out_q       <= '0;
       put_open_q      <= 1'b0;
       prefer_wb_q     <= 1'b0;
     end else begin
       if (req_out_free) begin
         req_out_valid_q <= req_out_load;
+      end
+      if (req_out_load) begin
+        req_out_q <= req_out_d;
       end
       if ((load_wb && put_stage_dirty_i) || put_second) begin
         put_open_q <= load_wb;
@@ -171,12 +175,6 @@ module bft_l2_mshr_msg
       if (load_wb || load_req) begin
         prefer_wb_q <= load_req;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_out_load) begin
-      req_out_q <= req_out_d;
     end
   end
 
@@ -262,23 +260,19 @@ module bft_l2_mshr_msg
     if (!rst_ni) begin
       cru_out_valid_q <= 1'b0;
       cru_out_idx_q   <= '0;
+      cru_out_q       <= '0;
     end else begin
       if (load_cru || (cru_out_valid_q && cru_l2m_nack_ready_i)) begin
         cru_out_valid_q <= load_cru;
       end
       if (load_cru) begin
-        cru_out_idx_q <= cru_idx;
+        cru_out_idx_q          <= cru_idx;
+        cru_out_q.nacker_id    <= req_nacker_i[cru_idx].core_id;
+        cru_out_q.nacker_level <= req_nacker_i[cru_idx].level;
+        cru_out_q.sent_level   <= req_sent_level_i[cru_idx];
+        cru_out_q.tx           <= 1'b1;
+        cru_out_q.epoch        <= req_entry_i[cru_idx].epoch;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_cru) begin
-      cru_out_q.nacker_id    <= req_nacker_i[cru_idx].core_id;
-      cru_out_q.nacker_level <= req_nacker_i[cru_idx].level;
-      cru_out_q.sent_level   <= req_sent_level_i[cru_idx];
-      cru_out_q.tx           <= 1'b1;
-      cru_out_q.epoch        <= req_entry_i[cru_idx].epoch;
     end
   end
 

@@ -196,17 +196,19 @@ module bft_l2_mshr_wb
     if (!rst_ni) begin
       put_stage_valid_q <= 1'b0;
       put_stage_fresh_q <= 1'b0;
+      put_stage_idx_q   <= '0;
+      put_stage_beat_q  <= 1'b0;
     end else begin
       put_stage_valid_q <= put_fetch || (put_stage_valid_q && !put_stage_take);
       put_stage_fresh_q <= put_fetch;
+      if (put_fetch) begin
+        put_stage_idx_q  <= put_fetch_idx;
+        put_stage_beat_q <= put_fetch_beat;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (put_fetch) begin
-      put_stage_idx_q  <= put_fetch_idx;
-      put_stage_beat_q <= put_fetch_beat;
-    end
     if (put_stage_fresh_q) begin
       put_stage_data_q <= put_beat;
     end
@@ -228,19 +230,24 @@ module bft_l2_mshr_wb
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wb_phase_q[k] <= WbFree;
-      end else if (wb_here) begin
-        wb_phase_q[k] <= WbSend;
-      end else if (put_here) begin
-        wb_phase_q[k] <= WbWait;
-      end else if (putack_here) begin
-        wb_phase_q[k] <= WbFree;
+        wb_dirty_q[k] <= 1'b0;
+      end else begin
+        if (wb_here) begin
+          wb_phase_q[k] <= WbSend;
+        end else if (put_here) begin
+          wb_phase_q[k] <= WbWait;
+        end else if (putack_here) begin
+          wb_phase_q[k] <= WbFree;
+        end
+        if (wb_here) begin
+          wb_dirty_q[k] <= l2p_l2m_wb_i.dirty;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (wb_here) begin
-        wb_line_q[k]  <= l2p_l2m_wb_i.line;
-        wb_dirty_q[k] <= l2p_l2m_wb_i.dirty;
+        wb_line_q[k] <= l2p_l2m_wb_i.line;
       end
     end
   end
