@@ -344,7 +344,7 @@ module bft_snoop
   // they will be in the next cycle
   line_addr_t [SnpEntries-1:0] entry_line;
   snp_slot_t [SnpEntries-1:0]  entry_slot;
-  logic [SnpEntries-1:0]       entry_urgent;
+  logic [SnpEntries-1:0]       nack_now;
   logic [SnpEntries-1:0]       entry_nack;
   level_t [SnpEntries-1:0]     entry_nack_level;
   logic [SnpEntries-1:0]       entry_dirty;
@@ -362,8 +362,8 @@ module bft_snoop
       l1_dirty_next[entry]    = act_arrive[entry] ? l1_snp_act_i.dirty : dirty_q[entry];
       entry_line[entry]       = req_q[entry].line;
       entry_slot[entry]       = req_q[entry].slot;
-      entry_urgent[entry]     = conflict_q[entry] || cru_decide[entry];
-      entry_nack[entry]       = cru_decide[entry] ? cru_snp_decide_i.nack : nack_q[entry];
+      nack_now[entry]         = cru_decide[entry] && cru_snp_decide_i.nack;
+      entry_nack[entry]       = nack_q[entry] || nack_now[entry];
       entry_nack_level[entry] = cru_decide[entry] ? cru_snp_decide_i.nack_level
                                                   : nack_level_q[entry];
       entry_dirty[entry]      = l1_dirty_next[entry] || wb_dirty_q[entry]
@@ -393,8 +393,9 @@ module bft_snoop
     .answer_data_i           (answer_data_q),
     .raise_i                 (answer_raise),
     .raise_data_i            (answer_raise_data),
-    .urgent_i                (entry_urgent),
+    .urgent_i                (conflict_q),
     .urgent_soon_i           (urgent_read_q),
+    .nack_now_i              (nack_now),
     .nack_i                  (entry_nack),
     .nack_level_i            (entry_nack_level),
     .dirty_i                 (entry_dirty),

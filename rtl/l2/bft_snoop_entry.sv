@@ -197,8 +197,7 @@ module bft_snoop_entry
                          && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry]
                              || (lost_q[entry] && l1_write_q[entry]))
                          && (!expect_beats[entry] || (beats_now[entry] == 2'b11));
-      answer_raise[entry]      = raise_dataless[entry] || raise_data[entry]
-                              || (cru_decide[entry] && cru_snp_decide_i.nack);
+      answer_raise[entry]      = raise_dataless[entry] || raise_data[entry];
       answer_raise_data[entry] = raise_data[entry];
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
                          && !redo_q[entry] && !locked_q[entry] && !update_q[entry]

@@ -17,6 +17,7 @@ module bft_snoop_rsp
   input  logic [SnpEntries-1:0]                      raise_data_i,
   input  logic [SnpEntries-1:0]                      urgent_i,
   input  logic                                       urgent_soon_i,
+  input  logic [SnpEntries-1:0]                      nack_now_i,
   input  logic [SnpEntries-1:0]                      nack_i,
   input  level_t [SnpEntries-1:0]                    nack_level_i,
   input  logic [SnpEntries-1:0]                      dirty_i,
@@ -71,12 +72,20 @@ module bft_snoop_rsp
   logic [RspSources-1:0] dataless_ready;
   logic [RspSources-1:0] dataless_pick;
   logic [SnpEntries-1:0] data_ready;
-  logic [SnpEntries-1:0] urgent_ready;
+  logic [SnpEntries-1:0] urgent_waiting;
+  logic [SnpEntries-1:0] urgent_below;
   logic [SnpEntries-1:0] pick_urgent;
   logic [SnpEntries-1:0] data_pick_plain;
+  logic [RspSources-1:0] choice_early;
   logic [RspSources-1:0] choice;
+  logic                  nack_first;
   logic                  choice_new;
   logic                  compack_offered;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The testbench and the cover points read the conflicting answers waiting
+  logic [SnpEntries-1:0] urgent_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The message on offer is still waiting in its source until it is taken
   assign compack_offered = rsp_valid_q && offer_q[CompAckSource];
@@ -90,7 +99,8 @@ module bft_snoop_rsp
       data_ready[entry]     = waiting[entry] && waiting_data[entry];
     end
     dataless_ready[CompAckSource] = l2m_snp_compack_valid_i && !compack_offered;
-    urgent_ready                  = waiting & urgent_i;
+    urgent_waiting                = waiting & urgent_i;
+    urgent_ready                  = urgent_waiting | nack_now_i;
   end
 
   assign choice_new = rsp_load && !(rsp_valid_q && open_q);
@@ -108,7 +118,7 @@ module bft_snoop_rsp
   bft_fp_arb #(
     .Num (SnpEntries)
   ) u_urgent_arb (
-    .req_i (urgent_ready),
+    .req_i (urgent_waiting),
     .gnt_o (pick_urgent)
   );
 
@@ -126,16 +136,23 @@ module bft_snoop_rsp
   // conflicting answer arrives, because its second beat would then keep that
   // answer from the boundary a cycle longer
   always_comb begin
-    if (urgent_ready != '0) begin
-      choice = {1'b0, pick_urgent};
+    if (urgent_waiting != '0) begin
+      choice_early = {1'b0, pick_urgent};
     end else if (dataless_pick != '0) begin
-      choice = dataless_pick;
+      choice_early = dataless_pick;
     end else if (!urgent_soon_i) begin
-      choice = {1'b0, data_pick_plain};
+      choice_early = {1'b0, data_pick_plain};
     end else begin
-      choice = '0;
+      choice_early = '0;
     end
   end
+
+  // A Nack decided in this cycle arrives late from the CRU, so it only
+  // overrides the choice at the end. It goes first unless a conflicting answer
+  // of a lower entry waits, which keeps the entry order.
+  assign urgent_below = ~((pick_urgent - 1'b1) | pick_urgent);
+  assign nack_first   = (nack_now_i & ~urgent_below) != '0;
+  assign choice       = nack_first ? {1'b0, nack_now_i} : choice_early;
 
   // ===========================================================================
   // Next flit, one-hot select
