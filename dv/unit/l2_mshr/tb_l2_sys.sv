@@ -612,6 +612,7 @@ module tb_l2_sys;
     epoch_t          epoch;
     bit              conflict;
     bit              look_done;
+    bit              write_pending;
     bit              upgrade_open;
   } snoop_rec_t;
 
@@ -1392,14 +1393,15 @@ module tb_l2_sys;
           fail($sformatf("second snoop of line %h", line));
         end
         snoop_out[line] = '{
-          msg:          fab_snp.hdr.msg,
-          accepted:     cycle,
-          tx_live:      0,
-          epoch:        tx_epoch,
-          conflict:     0,
-          look_done:    0,
-          upgrade_open: alloc_open.exists(line) && alloc_rec.exists(line)
-                        && (alloc_rec[line].req == ReqUpgrade)
+          msg:           fab_snp.hdr.msg,
+          accepted:      cycle,
+          tx_live:       0,
+          epoch:         tx_epoch,
+          conflict:      0,
+          look_done:     0,
+          write_pending: 0,
+          upgrade_open:  alloc_open.exists(line) && alloc_rec.exists(line)
+                         && (alloc_rec[line].req == ReqUpgrade)
         };
         if (open_put.exists(line) && (fab_snp.hdr.msg == MsgInv)) begin
           race_inv_wb++;
@@ -1483,6 +1485,7 @@ module tb_l2_sys;
         foreach (snoop_out[line]) begin
           // A granted write of a held line may count its transactional store as W
           if (tracked_maybe.exists(line) || snoop_out[line].conflict
+              || snoop_out[line].write_pending
               || (l1.exists(line) && l1m_tx_write(line))) begin
             possible = 1;
           end
@@ -1517,6 +1520,8 @@ module tb_l2_sys;
         // The lookup takes the epoch of this cycle
         if (snoop_out.exists(line) && !snoop_out[line].look_done) begin
           snoop_out[line].look_done = 1;
+          // The fill of a transactional write may install before the decision
+          snoop_out[line].write_pending = rsp.hit && l1m_tx_write(line);
           snoop_out[line].tx_live   = tx_active && !ac_gang.abort_clear && !ac_gang.commit_clear;
           snoop_out[line].epoch     = tx_epoch;
           if (snoop_out[line].tx_live
