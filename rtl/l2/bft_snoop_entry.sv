@@ -68,6 +68,8 @@ module bft_snoop_entry
   output logic [SnpEntries-1:0]                 new_entry,
   output snp_req_t                              new_req,
   output logic [SnpEntries-1:0]                 finish,
+  output logic [SnpEntries-1:0]                 answer_raise,
+  output logic [SnpEntries-1:0]                 answer_raise_data,
 
   // Entry state
   output logic [SnpEntries-1:0]                 valid_q,
@@ -195,6 +197,8 @@ module bft_snoop_entry
                          && (act_done_q[entry] || act_arrive[entry] || !l1_modified_q[entry]
                              || (lost_q[entry] && l1_write_q[entry]))
                          && (!expect_beats[entry] || (beats_now[entry] == 2'b11));
+      answer_raise[entry]      = raise_dataless[entry] || raise_data[entry];
+      answer_raise_data[entry] = raise_data[entry];
       finish[entry]       = valid_q[entry] && decided_q[entry] && act_done_q[entry]
                          && !redo_q[entry] && !locked_q[entry] && !update_q[entry]
                          && !answer_q[entry] && (answered_q[entry] || is_evict[entry]);
@@ -366,31 +370,48 @@ module bft_snoop_entry
     end
   end
 
-  // Payload
+  // Request and lookup results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q         <= '0;
+      l2_q          <= '0;
+      lock_q        <= '0;
+      l1_hit_q      <= '0;
+      l1_way_q      <= '0;
+      l1_read_q     <= '0;
+      l1_write_q    <= '0;
+      l1_modified_q <= '0;
+    end else begin
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        if (new_entry[entry]) begin
+          req_q[entry] <= new_req;
+        end
+        if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
+          l2_q[entry] <= '{
+            hit:          l2p_snp_look_i.hit,
+            state:        l2p_snp_look_i.state,
+            hint:         l2p_snp_look_i.hint,
+            tracked:      l2p_snp_look_i.tracked,
+            fill_pending: l2p_snp_look_i.fill_pending,
+            fill_read:    l2p_snp_look_i.fill_read,
+            fill_write:   l2p_snp_look_i.fill_write
+          };
+        end
+        if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
+          lock_q[entry]        <= l1_snp_look_i.lock;
+          l1_hit_q[entry]      <= l1_snp_look_i.hit;
+          l1_way_q[entry]      <= l1_snp_look_i.way;
+          l1_read_q[entry]     <= l1_snp_look_i.read_set;
+          l1_write_q[entry]    <= l1_snp_look_i.write_set;
+          l1_modified_q[entry] <= l1_snp_look_i.hit && (l1_snp_look_i.state == MesiM);
+        end
+      end
+    end
+  end
+
+  // Nack level
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < SnpEntries; entry++) begin
-      if (new_entry[entry]) begin
-        req_q[entry] <= new_req;
-      end
-      if (l2p_snp_look_valid_i && (l2p_snp_look_i.idx == snp_idx_t'(entry))) begin
-        l2_q[entry] <= '{
-          hit:          l2p_snp_look_i.hit,
-          state:        l2p_snp_look_i.state,
-          hint:         l2p_snp_look_i.hint,
-          tracked:      l2p_snp_look_i.tracked,
-          fill_pending: l2p_snp_look_i.fill_pending,
-          fill_read:    l2p_snp_look_i.fill_read,
-          fill_write:   l2p_snp_look_i.fill_write
-        };
-      end
-      if (l1_snp_look_valid_i && (l1_snp_look_i.tag == snp_idx_t'(entry))) begin
-        lock_q[entry]        <= l1_snp_look_i.lock;
-        l1_hit_q[entry]      <= l1_snp_look_i.hit;
-        l1_way_q[entry]      <= l1_snp_look_i.way;
-        l1_read_q[entry]     <= l1_snp_look_i.read_set;
-        l1_write_q[entry]    <= l1_snp_look_i.write_set;
-        l1_modified_q[entry] <= l1_snp_look_i.hit && (l1_snp_look_i.state == MesiM);
-      end
       if (cru_decide[entry]) begin
         nack_level_q[entry] <= cru_snp_decide_i.nack_level;
       end

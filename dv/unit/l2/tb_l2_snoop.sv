@@ -744,8 +744,8 @@ module tb_l2_snoop;
         if (l2m_fill_fire) $display("[%0d] l2m fill %h %s", cycle, l2m_l2p_fill.line, l2m_l2p_fill.kind.name());
         if (l2_l1m_nack_valid) $display("[%0d] nack idx %0d", cycle, l2_l1m_nack);
         if (snp_fire) $display("[%0d] snp %s %h", cycle, fab_snp.hdr.msg.name(), fab_snp.hdr.addr);
-        if (rsp_fire) $display("[%0d] rsp %s %h beat %0d choice %b second %0d hold %0d", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, snp_fab_rsp.hdr.beat, u_snoop.u_rsp.choice, u_snoop.u_rsp.second_q, u_snoop.u_rsp.hold_q);
-        if (snp_fab_rsp_valid && !fab_snp_rsp_ready) $display("[%0d] rsp wait %s %h choice %b finish %b", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, u_snoop.u_rsp.choice, u_snoop.finish);
+        if (rsp_fire) $display("[%0d] rsp %s %h beat %0d offer %b open %0d", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, snp_fab_rsp.hdr.beat, u_snoop.u_rsp.offer_q, u_snoop.u_rsp.open_q);
+        if (snp_fab_rsp_valid && !fab_snp_rsp_ready) $display("[%0d] rsp wait %s %h offer %b finish %b", cycle, snp_fab_rsp.hdr.msg.name(), snp_fab_rsp.hdr.addr, u_snoop.u_rsp.offer_q, u_snoop.finish);
         if (victim_fire) $display("[%0d] victim %h %s", cycle, l1_l2_victim.line, l1_l2_victim.state.name());
         if (wb_fire) $display("[%0d] wb %h dirty %0d", cycle, l2p_l2m_wb.line, l2p_l2m_wb.dirty);
         if (l2p_snp_evict_valid && snp_l2p_evict_ready) $display("[%0d] evict probe %h", cycle, l2p_snp_evict);
@@ -1011,7 +1011,11 @@ module tb_l2_snoop;
           fail("answer starts with beat 1");
         end else if (flit.hdr.msg == MsgCompAck) begin
           stat_compacks++;
-          home_busy.delete(flit.hdr.addr);
+          // The stub frees an entry at fill done, so a later request of the
+          // line may be open while this CompAck waits, and the home stays busy
+          if (!stub_line_busy(flit.hdr.addr)) begin
+            home_busy.delete(flit.hdr.addr);
+          end
         end else if (flit.hdr.msg == MsgAckData) begin
           rsp_first  = flit;
           rsp_second = 1;
