@@ -1154,6 +1154,7 @@ module tb_directed;
   `include "tb_directed_liveness.svh"
   `include "tb_directed_progress.svh"
   `include "tb_directed_snooppick.svh"
+  `include "tb_directed_fwdhold.svh"
 
   // ===========================================================================
   // Main

@@ -1330,6 +1330,8 @@
       "snoop_random":              snoop_random();
       "snp_hold_eviction_slot":    snp_hold_eviction_slot();
       "snoop_update_behind_stream": snoop_update_behind_stream();
+      "fwd_hold_latency_chain":    fwd_hold_latency_chain();
+      "fwd_hold_latency_wins":     fwd_hold_latency_wins();
       "dr1_committed_increment":   dr1_committed_increment();
       "xstart":                    xstart();
       "dr2_capacity_abort_forward": dr2_capacity_abort_forward();
