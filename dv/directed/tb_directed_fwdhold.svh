@@ -10,7 +10,7 @@
   localparam int unsigned HoldVictims     = 8;
   localparam int unsigned HoldInitLevel   = 32;
   localparam int unsigned HoldChainCycles = 3000;
-  localparam int unsigned HoldWinsRounds  = 40;
+  localparam int unsigned HoldWinsRounds  = 80;
   localparam int unsigned HoldVictimEvery = 12;
   localparam int unsigned HoldTail        = 16;
   localparam int unsigned HoldDrainLimit  = 400;
@@ -128,16 +128,18 @@
 
   // Context of a late answer: the last cycle of each hold up to the answer
   function automatic string hold_context(int accepted, int answered);
-    int arb_last    = -1;
-    int update_last = -1;
+    int    arb_last    = -1;
+    int    update_last = -1;
+    string arb_text    = "more than 32 cycles before";
+    string update_text = "more than 32 cycles before";
     for (int c = answered; c >= accepted - 32 && (arb_last < 0 || update_last < 0); c--) begin
       if (arb_last < 0 && arb_hold_at.exists(c)) arb_last = c;
       if (update_last < 0 && update_hold_at.exists(c)) update_last = c;
     end
+    if (arb_last >= 0) arb_text = $sformatf("in %0d", arb_last);
+    if (update_last >= 0) update_text = $sformatf("in %0d", update_last);
     return $sformatf("%0d snoop entries busy at acceptance, snoop-lookup hold last high %s, forced update last high %s",
-                     snoop_busy_at.exists(accepted) ? snoop_busy_at[accepted] : -1,
-                     arb_last < 0 ? "more than 32 cycles before" : $sformatf("in %0d", arb_last),
-                     update_last < 0 ? "more than 32 cycles before" : $sformatf("in %0d", update_last));
+                     snoop_busy_at.exists(accepted) ? snoop_busy_at[accepted] : -1, arb_text, update_text);
   endfunction
 
   // ===========================================================================
@@ -186,7 +188,8 @@
     rsp_hold          = 1'b0;
 
     apb_write(12'h000, {31'b0, chain});
-    note($sformatf("policy %s", chain ? "chain-level" : "requester-wins"));
+    if (chain) note("policy chain-level");
+    else note("policy requester-wins");
 
     // Held lines fill L1 sets 0 and 1, victims and misses use sets 2 and 3
     for (int k = 0; k < int'(HoldLines); k++) begin
@@ -367,10 +370,14 @@
       if (latency > hold_worst_update) hold_worst_update = latency;
     end
     if (latency > int'(SnoopLimit)) begin
+      string arb_text    = "low";
+      string update_text = "low";
+      if (in_arb) arb_text = "high";
+      if (in_update) update_text = "high";
       hold_late++;
       fail($sformatf("%s: first RSP flit in %0d, %0d cycles after acceptance, limit %0d, snoop-lookup hold %s and forced update %s in flight, %s",
-                     what, m.cycle, latency, SnoopLimit, in_arb ? "high" : "low",
-                     in_update ? "high" : "low", hold_context(accepted, m.cycle)));
+                     what, m.cycle, latency, SnoopLimit, arb_text, update_text,
+                     hold_context(accepted, m.cycle)));
     end
   endfunction
 
@@ -388,7 +395,10 @@
     victim_held[v] = 1'b0;
   endfunction
 
-  // Every answer waiting in the RSP queue for an open snoop of the stream
+  // Every answer waiting in the RSP queue for an open snoop of the stream.
+  // The stream loops call it and send at the falling edge, after every
+  // monitor and driver of the rising edge has run, so both simulators see
+  // the same order.
   function automatic void hold_collect();
     for (int i = 0; i < rsp_q.size(); ) begin
       message_t m = rsp_q[i];
@@ -454,6 +464,7 @@
         continue;
       end
       victim_load[v] = 1'b1;
+      @(negedge clk);
       issue_load(1, word_at(victim_line[v], 0), 1'b0, id);
       wait_load(1, id, data, status);
       if (status != LdOk || data != word_of(memory_of(victim_line[v]), 0)) begin
@@ -511,6 +522,7 @@
 
     tick();
     while (cycle < start + int'(HoldChainCycles)) begin
+      @(negedge clk);
       hold_collect();
       if (snp_q.size() <= 1) begin
         bit sent = 1'b0;
@@ -603,6 +615,7 @@
     hold_take_lines(round);
 
     // Pressure, burst and tail, one SNP offered per cycle
+    @(negedge clk);
     if (!update) begin
       fork
         begin
@@ -615,6 +628,7 @@
     end
     tick();
     while (burst < int'(HoldLines) || tail < int'(HoldTail)) begin
+      @(negedge clk);
       hold_collect();
       if (snp_q.size() <= 1) begin
         if (update && slot == 0) begin
@@ -636,8 +650,8 @@
     // One abort, by the conflict
     wait_restart(ReqTimeout, seen, cause);
     if (!seen) fail($sformatf("round %0d: no restart after the conflicting burst", round));
-    else if (cause != CauseConflictTx) fail($sformatf("round %0d: restart cause %s, expected %s", round,
-                                                      cause.name(), CauseConflictTx.name()));
+    else if (cause != CauseConflictTx) fail($sformatf("round %0d: restart cause %s, expected CauseConflictTx",
+                                                      round, cause.name()));
     if (!update) begin
       while (!issued) tick();
       wait_load(1, id, data, status);
@@ -659,7 +673,7 @@
     hold_watch = 1'b1;
     for (int round = 0; round < int'(HoldWinsRounds); round++) begin
       bit update = round % 2;
-      int offset = update ? (round / 2) : 2 * (round / 2);
+      int offset = update ? (round / 2) % 20 : round / 2;
       hold_wins_round(round, update, offset);
     end
     hold_watch = 1'b0;
