@@ -691,16 +691,22 @@ only after the install, which has written the store of a missed drain, and
 readers cannot keep a plain store from landing. Only a drain miss answered
 from the L2 copy can be cancelled, and its store then goes to the home.
 
-At each message boundary
-on RSP the answers of conflicting forwards go first, then answers without
-data, then the other data answers. In the cycle before the L1 data of a
-conflicting forward arrives, no other data answer is started, so that the
-conflicting answer finds a boundary. Conflicting answers go in entry order.
-Two of them are ready in one cycle only when a Nack has waited for the second
-beat of a data answer while the next decision was taken, because the CRU
-takes one decision per cycle and an abort ends the transaction before the
-aborting answer is ready. The later one then waits a cycle. CompAck from the
-L2 MSHRs is merged into RSP at message boundaries.
+At each message boundary on RSP the answers of conflicting forwards go
+first, then answers without data, then the other data answers. RSP valid and
+payload are driven from an output register. The next message is picked a
+cycle ahead from the answers that will wait in the next cycle, including those
+raised in the current one, and its first beat is taken from the slot contents
+of the next cycle, so an answer leaves in the cycle after it is raised. A Nack
+decided by the CRU in the cycle replaces that pick unless a conflicting answer
+of a lower entry waits. No other data answer is loaded in the cycle before
+the L1 data of a conflicting forward arrives, so that the conflicting answer
+finds a boundary. Conflicting answers go in entry order. Two of them are
+ready in one cycle only when a Nack has waited for the second beat of a data
+answer while the next decision was taken, because the CRU takes one decision
+per cycle and an abort ends the transaction before the aborting answer is
+ready. The later one then waits a cycle. CompAck from the L2 MSHRs is loaded
+at message boundaries and is taken from the MSHRs only when it leaves on
+RSP.
 
 The handler has 8 snoop entries and 4 data answer slots. A forward takes a
 slot at its entry and frees it when the entry ends, while an Inv and an L2
