@@ -388,8 +388,12 @@ Testbench           Tests                            Checks
                     ``l2s_reset``,                   request per line, CompAck after the update
                     ``l2s_pressure``,                stage, Nack hand-off, missed or spurious
                     ``l2s_beat_gaps``,               conflict decisions, stale hints, full request
-                    ``l2s_directed``                 and writeback entries, victim order, and the
-                                                     L2 races of Section 3 of the Design Review
+                    ``l2s_directed``,                and writeback entries, victim order, and the
+                    ``l2s_pinned``                   L2 races of Section 3 of the Design Review.
+                                                     ``l2s_pinned`` holds a fill in the hand-off
+                                                     register with a fill of another set queued
+                                                     behind it and checks that a request of the
+                                                     queued fill's set pins no way
 ``tb_fifo``         ``fifo_random``                  the FIFO of ``rtl/lib``
 ``tb_arb``          ``arb_random``                   the arbiters
 ``tb_lfsr``         ``lfsr_period``                  the period of the LFSR
@@ -888,6 +892,20 @@ Test                                         Case or stimulus
                                              must follow within 32 cycles, and a load of its line
                                              that must be answered within 140 cycles while the
                                              stream goes on
+``fwd_hold_latency_chain``                   one SNP per cycle of conflicting forwards of held
+                                             read-set and write-set lines under the chain-level
+                                             policy, with victim snoops and reload misses that
+                                             raise the snoop-lookup hold of the L2 arbiter and
+                                             the forced update pass, checking that each hold was
+                                             raised with forwards in flight, that every answer
+                                             is a Nack at level 32, and that every conflicting
+                                             forward is answered within 8 cycles
+``fwd_hold_latency_wins``                    80 transactions under the requester-wins policy,
+                                             each with a burst of conflicting forwards at a
+                                             swept offset behind a load miss or an Inv that
+                                             takes an update pass, checking the holds, the
+                                             abort answers and restart cause, and that the
+                                             first forward is answered within 8 cycles
 ``fill_upgrade_fwdgetx``                     FwdGetX of a read-set line after the Grant of its
                                              Upgrade, Section 3.7
 ``fill_upgrade_fwdgetx_wins``                the same under the requester-wins policy
