@@ -299,7 +299,7 @@ network and the core models follow the simulator's seed.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 84 unit tests.
+test, and every test runs under both simulators. There are 85 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -791,7 +791,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each Design Review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 97 tests of
+offset between the two racing events over several cycles. The 99 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ============================================ ======================================================
