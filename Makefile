@@ -295,6 +295,8 @@ model:
 	    || { tail -30 $(BUILD)/model/$(name).log; echo "model $(name) failed or used more than $(MODEL_LIMIT) s of CPU"; exit 1; }; \
 	  grep -q "No error found" $(BUILD)/model/$(name).log \
 	    || { echo "model $(name) gave no result"; exit 1; }; \
+	  grep -Eq "^[[:space:]]*[1-9][0-9]* states" $(BUILD)/model/$(name).log \
+	    || { echo "model $(name) explored no state"; exit 1; }; \
 	  grep "rules fired" $(BUILD)/model/$(name).log | tail -1; grep "^cpu " $(BUILD)/model/$(name).log;)
 
 # -----------------------------------------------------------------------------
