@@ -8,8 +8,13 @@
 
 SIM_TOOL := poppy
 
+# Threads of each simulator run, for its build and its run. Empty leaves the
+# choice to the simulator.
+SIM_THREADS ?=
+SIM_THREAD_ARGS = $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS))
+
 # Test runner templates: {file_list}, {top}, {seed} and {module} are filled in per run
-export BFT_SIM_RUN         := poppy sim -f {file_list} --top {top} --seed {seed}
+export BFT_SIM_RUN         := poppy sim -f {file_list} --top {top} --seed {seed} $(SIM_THREAD_ARGS)
 export BFT_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
 # -----------------------------------------------------------------------------
