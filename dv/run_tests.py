@@ -222,7 +222,7 @@ def verilator_build(key, test, build_root, jobs, coverage, timeout=3600):
     code, _, seconds, cpu = run(command, log, timeout, environment=build_environment())
     if code == 0:
         print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
-    return code == 0, build / "Vtb", log, seconds
+    return code == 0, build / "Vtb", log, seconds, cpu
 
 
 def run_test(test, simulator, binary, build_root, seed, timeout, coverage):
@@ -304,9 +304,11 @@ def main():
         print("BFT_SIM_RUN is not set: run through make, which takes the simulator command from tools/")
         return 1
     results = []
+    cpu_spent = {"build": 0.0, "verilator": 0.0, "simulator": 0.0}
 
     def report(test, simulator, passed, log, seconds, cpu, reason):
         results.append((test, simulator, passed, reason))
+        cpu_spent[simulator] += cpu
         word = "PASS " if passed else "FAIL "
         detail = (f"{seconds:6.1f} s, {cpu:6.1f} s CPU" if passed
                   else f"{reason} ({log.relative_to(ROOT)})")
@@ -324,6 +326,9 @@ def main():
     size = {key: sum(path.stat().st_size for path in expand_file_list(group[0]["file_list"]))
             for key, group in builds.items()}
     per_build = max(2, args.jobs // 2)
+    print(f"jobs: {args.jobs}, {per_build} for each model build", flush=True)
+    if "simulator" in simulators:
+        print(f"simulator command: {os.environ['BFT_SIM_RUN']}", flush=True)
 
     # Work order: longest path first. A build ranks by its own time and the
     # longest run that waits for it, a run by its own time, and ties go to the
@@ -386,7 +391,8 @@ def main():
                     times[f"{test['name']}@{simulator}"] = round(outcome[2], 1)
                     report(test, simulator, *outcome)
                     continue
-                ok, binary, log, seconds = future.result()
+                ok, binary, log, seconds, cpu = future.result()
+                cpu_spent["build"] += cpu
                 first = builds[what][0]
                 times[f"build:{first['file_list']}:{first['top']}"] = round(seconds, 1)
                 for test in builds[what]:
@@ -409,6 +415,9 @@ def main():
         print(f"known issue: {test['name']} [{simulator}] {reason}")
     for test, simulator, _, reason in unexpected:
         print(f"unexpected failure: {test['name']} [{simulator}] {reason}")
+    print(f"CPU time: {cpu_spent['build']:.0f} s in model builds, "
+          f"{cpu_spent['verilator']:.0f} s in Verilator runs, "
+          f"{cpu_spent['simulator']:.0f} s in simulator runs")
     print(f"test: {passed} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 

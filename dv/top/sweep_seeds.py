@@ -158,7 +158,7 @@ def main():
             for future in done:
                 kind, what = pending.pop(future)
                 if kind == "build":
-                    ok, binary, log, seconds = future.result()
+                    ok, binary, log, seconds, _ = future.result()
                     print(f"BUILD {'done' if ok else 'FAILED'} {builds[what]['file_list']} "
                           f"{seconds:.0f} s ({log.relative_to(run_tests.ROOT)})", flush=True)
                     builds[what]["log"] = log
