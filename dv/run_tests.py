@@ -47,19 +47,25 @@ VERILATOR_BUILD = [
 ]
 # The 16-subsystem testbench runs long: its run-time code is optimized and the
 # constructors, which hold most of the coverage tables, are not. Its C++ holds
-# a copy of the logic for each subsystem, because functions inlined into each
-# instance differ by name, so its loops of more than four passes are kept as
-# loops (235 MB of C++ with coverage unrolled, 125 MB kept). The other
-# testbenches run short, and gcc takes half an hour over the task code of the
-# directed testbench at -O1, so they are compiled unoptimized. The unit
-# testbenches are compiled as one file, because building and loading the
-# precompiled headers into each of their small files took half the CPU time.
+# a copy of the logic for each subsystem, because Verilator orders the whole
+# model at once and writes the logic of each instance into functions of its
+# own. Its loops of more than four passes are therefore kept as loops (235 MB
+# of C++ with coverage unrolled, 125 MB kept). The other testbenches run short,
+# and gcc takes half an hour over the task code of the directed testbench at
+# -O1, so they are compiled unoptimized. The unit testbenches are compiled as
+# one file, because building and loading the precompiled headers into each of
+# their small files took half the CPU time.
 OPTIMIZED_LISTS = ("dv/top/",)
 OPTIMIZED_MAKE = ["--unroll-count", "4",
                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 ONE_FILE_LISTS = ("dv/unit/",)
 ONE_FILE_MAKE = ["-MAKEFLAGS", "VM_PARALLEL_BUILDS=0"]
+# Verilator's gate pass took 520 of the 548 s of converting the directed
+# testbench, on the 40 MB process that holds its tests, and left the C++ the
+# same size. Without it the runs print the same and leave the same coverage.
+NO_GATE_LISTS = ("dv/directed/",)
+NO_GATE_BUILD = ["-fno-gate"]
 # Where ccache is installed, the unoptimized builds compile through it, so the
 # Verilator run-time library is compiled once for each set of flags, not once
 # for each model and mutant. The top-level builds are left out, as nothing of
@@ -199,6 +205,7 @@ def build_command(coverage, file_list):
     optimized = file_list.startswith(OPTIMIZED_LISTS)
     return (VERILATOR_BUILD + (OPTIMIZED_MAKE if optimized else PLAIN_MAKE)
             + (ONE_FILE_MAKE if file_list.startswith(ONE_FILE_LISTS) else [])
+            + (NO_GATE_BUILD if file_list.startswith(NO_GATE_LISTS) else [])
             + (COVERAGE_BUILD if coverage else []))
 
 
