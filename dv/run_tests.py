@@ -47,19 +47,25 @@ VERILATOR_BUILD = [
 ]
 # The 16-subsystem testbench runs long: its run-time code is optimized and the
 # constructors, which hold most of the coverage tables, are not. Its C++ holds
-# a copy of the logic for each subsystem, because functions inlined into each
-# instance differ by name, so its loops of more than four passes are kept as
-# loops (235 MB of C++ with coverage unrolled, 125 MB kept). The other
-# testbenches run short, and gcc takes half an hour over the task code of the
-# directed testbench at -O1, so they are compiled unoptimized. The unit
-# testbenches are compiled as one file, because building and loading the
-# precompiled headers into each of their small files took half the CPU time.
+# a copy of the logic for each subsystem, because Verilator orders the whole
+# model at once and writes the logic of each instance into functions of its
+# own. Its loops of more than four passes are therefore kept as loops (235 MB
+# of C++ with coverage unrolled, 125 MB kept). The other testbenches run short,
+# and gcc takes half an hour over the task code of the directed testbench at
+# -O1, so they are compiled unoptimized. The unit testbenches are compiled as
+# one file, because building and loading the precompiled headers into each of
+# their small files took half the CPU time.
 OPTIMIZED_LISTS = ("dv/top/",)
 OPTIMIZED_MAKE = ["--unroll-count", "4",
                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 PLAIN_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 ONE_FILE_LISTS = ("dv/unit/",)
 ONE_FILE_MAKE = ["-MAKEFLAGS", "VM_PARALLEL_BUILDS=0"]
+# Verilator's gate pass took 520 of the 548 s of converting the directed
+# testbench, on the 40 MB process that holds its tests, and left the C++ the
+# same size. Without it the runs print the same and leave the same coverage.
+NO_GATE_LISTS = ("dv/directed/",)
+NO_GATE_BUILD = ["-fno-gate"]
 # Where ccache is installed, the unoptimized builds compile through it, so the
 # Verilator run-time library is compiled once for each set of flags, not once
 # for each model and mutant. The top-level builds are left out, as nothing of
@@ -199,6 +205,7 @@ def build_command(coverage, file_list):
     optimized = file_list.startswith(OPTIMIZED_LISTS)
     return (VERILATOR_BUILD + (OPTIMIZED_MAKE if optimized else PLAIN_MAKE)
             + (ONE_FILE_MAKE if file_list.startswith(ONE_FILE_LISTS) else [])
+            + (NO_GATE_BUILD if file_list.startswith(NO_GATE_LISTS) else [])
             + (COVERAGE_BUILD if coverage else []))
 
 
@@ -222,7 +229,7 @@ def verilator_build(key, test, build_root, jobs, coverage, timeout=3600):
     code, _, seconds, cpu = run(command, log, timeout, environment=build_environment())
     if code == 0:
         print(f"BUILT {test['file_list']} {seconds:6.1f} s, {cpu:6.1f} s CPU", flush=True)
-    return code == 0, build / "Vtb", log, seconds
+    return code == 0, build / "Vtb", log, seconds, cpu
 
 
 def run_test(test, simulator, binary, build_root, seed, timeout, coverage):
@@ -304,9 +311,11 @@ def main():
         print("BFT_SIM_RUN is not set: run through make, which takes the simulator command from tools/")
         return 1
     results = []
+    cpu_spent = {"build": 0.0, "verilator": 0.0, "simulator": 0.0}
 
     def report(test, simulator, passed, log, seconds, cpu, reason):
         results.append((test, simulator, passed, reason))
+        cpu_spent[simulator] += cpu
         word = "PASS " if passed else "FAIL "
         detail = (f"{seconds:6.1f} s, {cpu:6.1f} s CPU" if passed
                   else f"{reason} ({log.relative_to(ROOT)})")
@@ -324,6 +333,9 @@ def main():
     size = {key: sum(path.stat().st_size for path in expand_file_list(group[0]["file_list"]))
             for key, group in builds.items()}
     per_build = max(2, args.jobs // 2)
+    print(f"jobs: {args.jobs}, {per_build} for each model build", flush=True)
+    if "simulator" in simulators:
+        print(f"simulator command: {os.environ['BFT_SIM_RUN']}", flush=True)
 
     # Work order: longest path first. A build ranks by its own time and the
     # longest run that waits for it, a run by its own time, and ties go to the
@@ -386,7 +398,8 @@ def main():
                     times[f"{test['name']}@{simulator}"] = round(outcome[2], 1)
                     report(test, simulator, *outcome)
                     continue
-                ok, binary, log, seconds = future.result()
+                ok, binary, log, seconds, cpu = future.result()
+                cpu_spent["build"] += cpu
                 first = builds[what][0]
                 times[f"build:{first['file_list']}:{first['top']}"] = round(seconds, 1)
                 for test in builds[what]:
@@ -409,6 +422,9 @@ def main():
         print(f"known issue: {test['name']} [{simulator}] {reason}")
     for test, simulator, _, reason in unexpected:
         print(f"unexpected failure: {test['name']} [{simulator}] {reason}")
+    print(f"CPU time: {cpu_spent['build']:.0f} s in model builds, "
+          f"{cpu_spent['verilator']:.0f} s in Verilator runs, "
+          f"{cpu_spent['simulator']:.0f} s in simulator runs")
     print(f"test: {passed} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 
