@@ -1982,13 +1982,33 @@ the unit and directed models and the mutant copies are compiled through it,
 with its cache in ``build/ccache``. ``.ci/run`` installs ccache, and CI starts
 each run with an empty cache.
 
-The two-core run time of .ci/run is given in the table below. CI allows a run
-120 minutes.
+The directed testbench is converted without Verilator's gate pass
+(``-fno-gate``), which took most of its conversion time on the one large
+function that holds the directed tests and changed neither its output nor its
+coverage data.
 
-=============================== ===========
-Figure                          Value
-=============================== ===========
-Wall time                       PENDING
-CPU time                        PENDING
-Runs passed                     PENDING
-=============================== ===========
+The two-core run time of ``.ci/run`` is given in the table below. It was
+measured on a fresh clone with an empty HOME, held to two cores with
+``JOBS=2`` and ``SIM_THREADS=2``, on a revision with 504 runs in ``make test``
+and before the directed build lost its gate pass. The tests added since
+(``l2s_pinned``, ``fwd_hold_latency_chain`` and ``fwd_hold_latency_wins``)
+were not in it. CI allows a run 120 minutes.
+
+=================================== ===========================
+Figure                              Value
+=================================== ===========================
+Wall time of ``.ci/run``            4,184 s (69.7 minutes)
+CPU time                            8,259 s
+``make test``                       504 runs passed, 3,762 s
+``make formal``                     every job passed, 136 s
+``make mutants``                    30 of 30 killed, 258 s
+``make lint``, ``elab``, coverage   28 s together
+Model builds in ``make test``       3,786 s of CPU
+Runs in ``make test``               3,676 s of CPU
+=================================== ===========================
+
+Within ``make test`` the ``tb_top.f`` model took 1,230 s of CPU to build and
+the ``tb_top_layout.f`` model 1,416 s. Most of their C++ is the logic of the
+16 subsystems, which Verilator writes once for each instance. Public ports on
+``bft_top``, ``-fno-dfg-scoped``, ``--inline-mult 1`` and hierarchical
+conversion of ``bft_top`` did not make the instances share code.
