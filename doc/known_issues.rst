@@ -14,7 +14,6 @@ The block misses the targets and lacks the runs listed below.
 - ``fwd_hold_latency_chain``: a conflicting forward is answered after up to 10 cycles, over the limit of 8, when the snoop-lookup hold of the L2 arbiter or a forced update pass takes lookup slots during a stream of one SNP per cycle, because the lost slots leave accepted snoops waiting for their lookups.
 - ``fwd_hold_latency_wins``: the same late answer under the requester-wins policy, up to 12 cycles.
 - pnr: ``make pnr`` has not passed, because detailed routing stops with 2,128 router violations, most of them on M4 where pins meet the supply wires at the pin edges of the RAM macros, and with unrouted nets, so no slack is read and ``make eq-pnr`` has no routed netlist to check.
-- run time: ``.ci/run`` aims at 30 minutes on 8 cores but took 33 minutes when it was last timed on an otherwise idle machine, and its time on two cores against the CI limit of 120 minutes has not been measured since many tests were added.
 - seed sweep: the 20-seed sweep of the top-level random and workload tests (``dv/top/sweep_seeds.py``) has not been run on the present RTL, the newer top-level tests were swept under the simulator only, and ``full_smoke`` and ``full_random`` have never been swept.
 
 2. Weaknesses Found by Analysis
