@@ -46,7 +46,8 @@ module bft_l2_arb
   output l2_op_e                      p0_op_o,
   output line_addr_t                  p0_line_o,
   output logic                        pass_ready_o,
-  output logic                        lookup_hold_o
+  output logic                        lookup_hold_o,
+  output logic                        lookup_hold_soon_o
 );
 
   localparam int unsigned SetWidth = $clog2(L2Sets);
@@ -190,6 +191,7 @@ module bft_l2_arb
   logic                   fill_waiting;
   logic                   req_waiting;
   logic                   hold_q;
+  logic                   hold_soon_q;
 
   assign fill_waiting = cand_valid[OpFill] && !grant_o[OpFill];
   assign req_waiting  = cand_valid[OpReq] && !req_in_wb && !grant_o[OpReq];
@@ -227,6 +229,22 @@ module bft_l2_arb
     end
   end
 
-  assign lookup_hold_o = hold_q;
+  // The snoop handler stops taking SNP one pass before the hold can rise, so
+  // no snoop it has just taken finds its lookup held. The early flag leaves out
+  // fill_wait_i and fq_credit_i, and so is high in every cycle before the hold
+  // rises, except the one in which an L1 miss leaves the writeback wait. A miss
+  // in that wait must not hold SNP, because its Put may need REQ, which the
+  // home can hold until its SNP is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_soon_q <= 1'b0;
+    end else begin
+      hold_soon_q <= (fill_starve_d >= StarveWidth'(StarvePasses - 1))
+                  || ((req_starve_d >= StarveWidth'(StarvePasses - 1)) && !req_in_wb);
+    end
+  end
+
+  assign lookup_hold_o      = hold_q;
+  assign lookup_hold_soon_o = hold_soon_q;
 
 endmodule

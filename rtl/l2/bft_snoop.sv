@@ -58,6 +58,7 @@ module bft_snoop
   input  logic                        l2p_snp_pass_ready_i,
   output snp_pass_t                   snp_l2p_pass_o,
   input  logic                        l2p_snp_hold_i,
+  input  logic                        l2p_snp_hold_soon_i,
   output line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
   input  logic                        l2p_snp_look_valid_i,
   input  snp_look_t                   l2p_snp_look_i,
@@ -124,6 +125,8 @@ module bft_snoop
   beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_next;
 
   // Stage results
+  logic [SnpEntries-1:0] lookup_ready;
+  logic                  update_soon;
   logic [SnpEntries-1:0] lookup_fire;
   logic [SnpEntries-1:0] update_fire;
   logic [SnpEntries-1:0] is_evict;
@@ -158,6 +161,7 @@ module bft_snoop
     .l2p_snp_evict_valid_i (l2p_snp_evict_valid_i),
     .snp_l2p_evict_ready_o (snp_l2p_evict_ready_o),
     .l2p_snp_evict_i       (l2p_snp_evict_i),
+    .l2p_snp_hold_soon_i   (l2p_snp_hold_soon_i),
     .l2p_snp_look_valid_i  (l2p_snp_look_valid_i),
     .l2p_snp_look_i        (l2p_snp_look_i),
     .l2m_snp_look_i        (l2m_snp_look_i),
@@ -171,6 +175,8 @@ module bft_snoop
     .slot_busy_q           (slot_busy_q),
     .new_slot_idx          (new_slot_idx),
     .beat_idx_q            (beat_idx_q),
+    .lookup_ready          (lookup_ready),
+    .update_soon           (update_soon),
     .lookup_fire           (lookup_fire),
     .update_fire           (update_fire),
     .is_evict              (is_evict),
@@ -243,6 +249,8 @@ module bft_snoop
     .slot_data_q          (slot_data_q),
     .evict_data_q         (evict_data_q),
     .busy_line            (busy_line),
+    .lookup_ready         (lookup_ready),
+    .update_soon          (update_soon),
     .lookup_fire          (lookup_fire),
     .update_fire          (update_fire),
     .live_q               (live_q),

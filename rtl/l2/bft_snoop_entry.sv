@@ -20,6 +20,7 @@ module bft_snoop_entry
   input  logic                                  l2p_snp_evict_valid_i,
   output logic                                  snp_l2p_evict_ready_o,
   input  line_addr_t                            l2p_snp_evict_i,
+  input  logic                                  l2p_snp_hold_soon_i,
 
   // Results of the L2, the L2 MSHRs, the L1 and the decision
   input  logic                                  l2p_snp_look_valid_i,
@@ -48,6 +49,8 @@ module bft_snoop_entry
   input  snp_idx_t                              beat_idx_q,
 
   // Progress of the other stages
+  input  logic [SnpEntries-1:0]                 lookup_ready,
+  input  logic                                  update_soon,
   input  logic [SnpEntries-1:0]                 lookup_fire,
   input  logic [SnpEntries-1:0]                 update_fire,
   input  logic [SnpEntries-1:0]                 is_evict,
@@ -113,6 +116,11 @@ module bft_snoop_entry
   logic                  accept;
   logic                  evict_held;
   logic                  evict_take;
+  logic [SnpEntries-1:0] new_behind;
+  logic [SnpEntries-1:0] lookup_left;
+  logic                  lookup_seen;
+  logic                  lookup_backlog;
+  logic                  backlog_q;
 
   bft_fp_arb #(
     .Num (SnpEntries)
@@ -127,7 +135,8 @@ module bft_snoop_entry
   assign evict_held            = (valid_q & is_evict) != '0;
   assign snp_l2p_evict_ready_o = room && !evict_held;
   assign evict_take            = l2p_snp_evict_valid_i && snp_l2p_evict_ready_o;
-  assign snp_fab_ready_o       = room && (slot_busy_q != '1) && !evict_take;
+  assign snp_fab_ready_o       = room && (slot_busy_q != '1) && !evict_take && !backlog_q
+                              && !update_soon && !l2p_snp_hold_soon_i;
   assign snp_take              = fab_snp_valid_i && snp_fab_ready_o;
   assign accept                = evict_take || snp_take;
   assign new_entry             = accept ? free_entry : '0;
@@ -148,6 +157,39 @@ module bft_snoop_entry
         MsgFwdGetX: new_req.kind = KindFwdGetX;
         default:    new_req.kind = KindInv;
       endcase
+    end
+  end
+
+  // ===========================================================================
+  // Lookup backlog
+  // ===========================================================================
+
+  // One lookup pass goes per cycle, so a snoop taken while another lookup
+  // would still wait in the next cycle starts late. Count the lookups left
+  // this cycle and the new entry, unless it is ordered behind an entry of its
+  // line, and hold SNP in the next cycle when two or more would wait.
+  always_comb begin
+    for (int other = 0; other < SnpEntries; other++) begin
+      new_behind[other] = valid_q[other] && !finish[other] && (req_q[other].line == new_req.line);
+    end
+  end
+
+  assign lookup_left = lookup_ready & ~lookup_fire;
+
+  always_comb begin
+    lookup_seen    = accept && (new_behind == '0);
+    lookup_backlog = 1'b0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      lookup_backlog |= lookup_seen && lookup_left[entry];
+      lookup_seen    |= lookup_left[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= 1'b0;
+    end else begin
+      backlog_q <= lookup_backlog;
     end
   end
 
@@ -265,8 +307,7 @@ module bft_snoop_entry
           answered_q[entry]    <= 1'b0;
           beats_q[entry]       <= '0;
           for (int other = 0; other < SnpEntries; other++) begin
-            after_q[entry][other] <= valid_q[other] && !finish[other]
-                                  && (req_q[other].line == new_req.line);
+            after_q[entry][other] <= new_behind[other];
           end
         end else begin
           for (int other = 0; other < SnpEntries; other++) begin

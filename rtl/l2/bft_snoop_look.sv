@@ -35,6 +35,8 @@ module bft_snoop_look
   input  beat_t [SnpDataSlots-1:0][BeatsPerLine-1:0] slot_data_q,
   input  beat_t [BeatsPerLine-1:0]                   evict_data_q,
   output logic [SnpEntries-1:0]                      busy_line,
+  output logic [SnpEntries-1:0]                      lookup_ready,
+  output logic                                       update_soon,
   output logic [SnpEntries-1:0]                      lookup_fire,
   output logic [SnpEntries-1:0]                      update_fire,
   output logic [SnpEntries-1:0]                      live_q,
@@ -60,7 +62,6 @@ module bft_snoop_look
   localparam int unsigned UpdateWait  = 8;
   localparam int unsigned PassedWidth = $clog2(UpdateWait);
 
-  logic [SnpEntries-1:0]  lookup_ready;
   logic [SnpEntries-1:0]  lookup_pick;
   logic [SnpEntries-1:0]  update_ready;
   logic [SnpEntries-1:0]  update_pick;
@@ -90,20 +91,47 @@ module bft_snoop_look
     end
   end
 
-  // The pick moves on when its lookup passes or the L1 refuses its look,
-  // because the L1 can hold one line for many cycles (a missed drain, a fill).
-  // A lookup that only the pipeline refused is offered again. Under a stream
-  // of one set the pipeline refuses every other cycle, and moving on in those
-  // cycles would give every accepted pass to the same entry.
+  // The pick moves on when its lookup passes or the L1 refuses its look in a
+  // second cycle running, because the L1 can hold one line for many cycles (a
+  // missed drain, a fill). A lookup that only the pipeline refused is offered
+  // again. Under a stream of one set the pipeline refuses every other cycle,
+  // and moving on in those cycles would give every accepted pass to the same
+  // entry.
+  logic [SnpEntries-1:0] turn_pick;
+  logic                  look_refused;
+  logic                  look_refused_q;
+  logic                  stay_q;
+  logic [SnpEntries-1:0] stay_pick_q;
+
+  assign look_refused = (lookup_ready != '0) && !l1_snp_look_ready_i;
+
   bft_rr_arb #(
     .Num (SnpEntries)
   ) u_lookup_arb (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .req_i     (lookup_ready),
-    .advance_i ((lookup_fire != '0) || ((lookup_ready != '0) && !l1_snp_look_ready_i)),
-    .gnt_o     (lookup_pick)
+    .advance_i (((lookup_fire & turn_pick) != '0) || (look_refused && look_refused_q)),
+    .gnt_o     (turn_pick)
   );
+
+  // A pick that did not pass stays picked in the next cycle, ahead of a snoop
+  // that was taken behind it with a lower entry number. Otherwise one lost
+  // pass can delay the older snoop by two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_refused_q <= 1'b0;
+      stay_q         <= 1'b0;
+      stay_pick_q    <= '0;
+    end else begin
+      look_refused_q <= look_refused;
+      stay_q         <= (lookup_ready != '0) && (lookup_fire == '0)
+                     && !(look_refused && look_refused_q);
+      stay_pick_q    <= lookup_pick;
+    end
+  end
+
+  assign lookup_pick = (stay_q && ((stay_pick_q & lookup_ready) != '0)) ? stay_pick_q : turn_pick;
 
   bft_rr_arb #(
     .Num (SnpEntries)
@@ -144,6 +172,11 @@ module bft_snoop_look
       update_first_q <= passed_q == PassedWidth'(UpdateWait - 1);
     end
   end
+
+  // The next pass goes to an update if one waits now and this cycle may set
+  // update_first_q, or if update_first_q is set and its update has not yet gone
+  assign update_soon = update_first_q
+                    || ((passed_q == PassedWidth'(UpdateWait - 1)) && (update_ready != '0));
 
   // The pipeline holds every lookup while a fill or L1 request it has passed
   // over too often waits, and updates then take the passes

@@ -488,6 +488,7 @@ module bft_top
   logic                                  snp_l2p_pass_valid;
   logic                                  l2p_snp_pass_ready;
   logic                                  l2p_snp_hold;
+  logic                                  l2p_snp_hold_soon;
   bft_l2_pkg::snp_pass_t                 snp_l2p_pass;
   bft_l2_pkg::line_mark_t [bft_l2_pkg::SnpEntries-1:0] snp_l2p_lock;
   logic                                  l2p_snp_look_valid;
@@ -561,6 +562,7 @@ module bft_top
     .snp_l2p_pass_valid_i      (snp_l2p_pass_valid),
     .l2p_snp_pass_ready_o      (l2p_snp_pass_ready),
     .l2p_snp_hold_o            (l2p_snp_hold),
+    .l2p_snp_hold_soon_o       (l2p_snp_hold_soon),
     .snp_l2p_pass_i            (snp_l2p_pass),
     .snp_l2p_lock_i            (snp_l2p_lock),
     .l2p_snp_look_valid_o      (l2p_snp_look_valid),
@@ -658,6 +660,7 @@ module bft_top
     .snp_l2p_pass_valid_o    (snp_l2p_pass_valid),
     .l2p_snp_pass_ready_i    (l2p_snp_pass_ready),
     .l2p_snp_hold_i          (l2p_snp_hold),
+    .l2p_snp_hold_soon_i     (l2p_snp_hold_soon),
     .snp_l2p_pass_o          (snp_l2p_pass),
     .snp_l2p_lock_o          (snp_l2p_lock),
     .l2p_snp_look_valid_i    (l2p_snp_look_valid),

@@ -142,6 +142,7 @@ module tb_l2_snoop;
   logic                                snp_l2p_pass_valid;
   logic                                l2p_snp_pass_ready;
   logic                                l2p_snp_hold;
+  logic                                l2p_snp_hold_soon;
   snp_pass_t                           snp_l2p_pass;
   line_mark_t [SnpEntries-1:0]         snp_l2p_lock;
   logic                                l2p_snp_look_valid;
@@ -214,6 +215,7 @@ module tb_l2_snoop;
     .snp_l2p_pass_valid_i      (snp_l2p_pass_valid),
     .l2p_snp_pass_ready_o      (l2p_snp_pass_ready),
     .l2p_snp_hold_o            (l2p_snp_hold),
+    .l2p_snp_hold_soon_o       (l2p_snp_hold_soon),
     .snp_l2p_pass_i            (snp_l2p_pass),
     .snp_l2p_lock_i            (snp_l2p_lock),
     .l2p_snp_look_valid_o      (l2p_snp_look_valid),
@@ -265,6 +267,7 @@ module tb_l2_snoop;
     .snp_l2p_pass_valid_o    (snp_l2p_pass_valid),
     .l2p_snp_pass_ready_i    (l2p_snp_pass_ready),
     .l2p_snp_hold_i          (l2p_snp_hold),
+    .l2p_snp_hold_soon_i     (l2p_snp_hold_soon),
     .snp_l2p_pass_o          (snp_l2p_pass),
     .snp_l2p_lock_o          (snp_l2p_lock),
     .l2p_snp_look_valid_i    (l2p_snp_look_valid),
