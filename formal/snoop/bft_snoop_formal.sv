@@ -139,6 +139,7 @@ module bft_snoop_formal
     .snp_l2p_pass_valid_o    (pass_valid),
     .l2p_snp_pass_ready_i    (pass_ready),
     .l2p_snp_hold_i          (1'b0),
+    .l2p_snp_hold_soon_i     (1'b0),
     .snp_l2p_pass_o          (pass),
     .snp_l2p_lock_o          (locks),
     .l2p_snp_look_valid_i    (look_l2_valid),
@@ -454,8 +455,9 @@ module bft_snoop_formal
   // SNP hold
   // ===========================================================================
 
-  // Held only for a full entry table, four forwards in the answer slots, or in
-  // the cycle an eviction enters
+  // Held only for a full entry table, four forwards in the answer slots, the
+  // cycle an eviction enters, a lookup backlog or a forced update pass due.
+  // The pipeline's lookup hold is tied low here.
   logic [SnpEntries-1:0] forward_held;
 
   always_comb begin
@@ -467,7 +469,7 @@ module bft_snoop_formal
 
   snp_hold_allowed : assert property (@(posedge clk)
     !(rst_n && !snp_ready && (u_snoop.valid_q != '1) && ($countones(forward_held) < SnpDataSlots)
-      && !(evict_valid_q && evict_ready)));
+      && !(evict_valid_q && evict_ready) && !u_snoop.u_entry.backlog_q && !u_snoop.update_soon));
 
   // ===========================================================================
   // No other core reads a write-set line before commit

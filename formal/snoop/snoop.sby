@@ -1,8 +1,8 @@
 # Snoop handler with a one-line L1: no Ack or AckData hands line X away while
 # its W bit is set in an active transaction, no AckData carries data marked
 # speculative, no lookup of an ended transaction asks for a decision, and SNP
-# is held only for a full table, four forwards in the slots or an entering
-# eviction.
+# is held only for a full table, four forwards in the slots, an entering
+# eviction, a lookup backlog or a forced update pass due.
 # Bounded: 18 cycles from reset.
 [tasks]
 bmc

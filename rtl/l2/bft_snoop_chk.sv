@@ -33,6 +33,8 @@ module bft_snoop_chk
   input logic                        snp_l2p_evict_ready_o,
 
   input logic                        l2p_snp_pass_ready_i,
+  input logic                        l2p_snp_hold_i,
+  input logic                        l2p_snp_hold_soon_i,
   input logic [SnpEntries-1:0]       valid_q,
   input snp_req_t [SnpEntries-1:0]   req_q,
   input logic [SnpDataSlots-1:0]     slot_busy_q,
@@ -42,6 +44,12 @@ module bft_snoop_chk
   input logic [SnpEntries-1:0]       l1_hit_q,
   input logic [SnpEntries-1:0]       l1_write_q,
   input logic [SnpEntries-1:0]       live_q,
+  input logic                        snp_take,
+  input logic [SnpEntries-1:0]       new_entry,
+  input snp_req_t                    new_req,
+  input logic [SnpEntries-1:0]       finish,
+  input logic [SnpEntries-1:0]       lookup_ready,
+  input logic                        update_soon,
   input logic [SnpEntries-1:0]       lookup_fire,
   input logic [SnpEntries-1:0]       update_fire,
   input logic [SnpEntries-1:0]       update_q,
@@ -153,12 +161,89 @@ module bft_snoop_chk
     end
   end
 
-  // After initialization SNP is held only for a full entry table, for four
-  // forwards in the answer slots, or in the cycle an L2 eviction enters
-  snp_hold_allowed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    init_done_i && !snp_fab_ready_o
-    |-> (valid_q == '1) || ($countones(forward_held) >= SnpDataSlots)
-        || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o));
+  // Two or more lookups waiting at the end of a cycle, counting a new entry
+  // that no live entry of its line holds back
+  logic [SnpEntries-1:0] line_live;
+  logic                  backlog_q;
+  logic                  snp_hold_due;
+
+  always_comb begin
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      line_live[entry] = valid_q[entry] && !finish[entry] && (req_q[entry].line == new_req.line);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= 1'b0;
+    end else begin
+      backlog_q <= $countones(lookup_ready & ~lookup_fire)
+                 + ((new_entry != '0) && (line_live == '0) ? 1 : 0) >= 2;
+    end
+  end
+
+  // After initialization SNP is held exactly for a full entry table, four
+  // forwards in the answer slots, an L2 eviction entering, a lookup backlog,
+  // a forced update pass due, or a snoop-lookup hold of the pipeline due
+  assign snp_hold_due = (valid_q == '1) || ($countones(forward_held) >= SnpDataSlots)
+                     || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o)
+                     || backlog_q || update_soon || l2p_snp_hold_soon_i;
+
+  snp_hold_rule : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_done_i |-> snp_fab_ready_o == !snp_hold_due);
+
+  // A snoop is taken only when no lookup hold can meet it in the next cycle
+  snp_taken_before_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_take |-> !l2p_snp_hold_i && !l2p_snp_hold_soon_i && !update_soon);
+
+  // A snoop that can start its lookup in the cycle after it was taken waits at
+  // most LookupSlack cycles more than the passes lost while it waits, a lost
+  // pass being a cycle with a lookup ready and none started. The slack covers
+  // an older lookup left by a lost pass and one freed by the end of an earlier
+  // snoop of its line.
+  localparam int unsigned LookupSlack = 2;
+
+  logic [SnpEntries-1:0] timed_q;
+  logic [SnpEntries-1:0] first_q;
+  int unsigned           look_wait_q [SnpEntries];
+  int unsigned           look_lost_q [SnpEntries];
+  logic                  pass_lost;
+
+  assign pass_lost = (lookup_ready != '0) && (lookup_fire == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timed_q <= '0;
+      first_q <= '0;
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        look_wait_q[entry] <= 0;
+        look_lost_q[entry] <= 0;
+      end
+    end else begin
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        if (new_entry[entry]) begin
+          timed_q[entry]     <= snp_take;
+          first_q[entry]     <= 1'b1;
+          look_wait_q[entry] <= 0;
+          look_lost_q[entry] <= 0;
+        end else begin
+          first_q[entry] <= 1'b0;
+          if (lookup_fire[entry] || (first_q[entry] && !lookup_ready[entry])) begin
+            timed_q[entry] <= 1'b0;
+          end
+          if (timed_q[entry] && lookup_ready[entry] && !lookup_fire[entry]) begin
+            look_wait_q[entry] <= look_wait_q[entry] + 1;
+            look_lost_q[entry] <= look_lost_q[entry] + (pass_lost ? 1 : 0);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < SnpEntries; entry++) begin : g_look_wait
+    lookup_start_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timed_q[entry] && !first_q[entry] |-> look_wait_q[entry] <= look_lost_q[entry] + LookupSlack);
+  end
 
   // Every busy slot belongs to exactly one forward
   slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)
