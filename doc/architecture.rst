@@ -711,6 +711,40 @@ in the table, which costs nothing because the L2 pipeline has one eviction
 outstanding at a time. SNP is held while every entry is in use or every slot
 is taken by a forward, and in a cycle in which an L2 eviction enters.
 
+SNP is also held whenever a lookup pass of the next cycle is already lost, so
+that every accepted snoop starts its lookup in the cycle after it is
+accepted. With one SNP and one lookup pass per cycle there is no spare
+lookup capacity, and without this hold every pass given to a held fill, an
+L1 miss or a forced update pass would leave a waiting snoop for as long as
+the stream lasted. The flags that hold SNP for this reason are listed below.
+Each is a flop or a few gates from flops, so the ready output stays shallow.
+
+=================== =====================================================================
+Flag                Set when
+=================== =====================================================================
+lookup backlog      two or more lookups were left waiting at the end of the last cycle,
+                    counting the snoop accepted then unless a live entry of its line holds
+                    it back (registered in ``bft_snoop_entry``)
+update due          an update waits and the lookup count since the last update pass is 7,
+                    or the forced update pass is pending (``bft_snoop_look``)
+lookup hold soon    a fill, or an L1 miss outside the writeback register, has been passed by
+                    15 or more snoop passes (registered in ``bft_l2_arb``, one pass ahead of
+                    the lookup hold)
+=================== =====================================================================
+
+A pass that was not predicted, such as an L1 look refused for the tag read of
+an L1 fill, or a lookup refused because its set is in P1 or P2, still leaves
+one snoop waiting for a cycle. The backlog flag then holds SNP for the next
+cycle, so the loss does not accumulate. A lookup pick that did not pass stays
+picked in the next cycle, so the older snoop goes ahead of the one accepted
+behind it, and the pick moves on only when the L1 refuses the same look in
+two cycles running. The early hold flag leaves out the fill-queue credit and
+the inclusion probe wait, so it is high in every cycle before the lookup hold
+rises, with one exception. An L1 miss whose line leaves the writeback register with 16
+passes counted raises the hold without the early flag, because a miss that
+waits on that register must not hold SNP. Its Put may need REQ, and the home
+may hold REQ until its SNP is taken.
+
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other
 line is answered as a forward without conflict, with the L1 data when the L1

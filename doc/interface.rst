@@ -562,9 +562,27 @@ The block obeys the following rules on the fabric.
   as given in Section 6.6.
 - It accepts SNP and DAT flits without waiting for REQ. ``fab_dat_ready_o``
   is high in every cycle once initialization is done. It accepts one SNP
-  flit per cycle. It holds SNP only while all 8 snoop entries are in use,
-  while all 4 data answer slots are taken by forwards (an Inv takes no slot),
-  or for a cycle in which an L2 eviction takes the snoop path.
+  flit per cycle, and holds SNP so that each accepted snoop can start its
+  L2 lookup pass in the next cycle. A snoop that changes a line later makes
+  a second pass, its update pass, and once 8 lookup passes have gone while
+  an update pass waited, the next pass is an update pass. After
+  initialization, ``fab_snp_ready_o`` is low in exactly the cycles in which
+  one of the following holds:
+
+  - All 8 snoop entries are in use.
+  - All 4 data answer slots are taken by forwards (an Inv takes no slot).
+  - An L2 eviction takes the snoop path in this cycle.
+  - In the previous cycle, two or more snoops were left waiting for their
+    lookup pass. Counted are the snoops and L2 evictions that could have
+    started it in that cycle and did not, and the SNP message or eviction
+    accepted in that cycle. A snoop does not count while an earlier snoop of
+    its line is in progress or while it waits for an L1 fill of its line.
+  - An update pass waits and 7 lookup passes have gone while an update pass
+    waited since the last update pass, or the update pass forced by the
+    eighth has not yet been issued.
+  - At the end of the previous cycle, an L1 miss or fabric fill waiting to
+    enter the L2 pipeline had been passed by 15 or more snoop passes, other
+    than an L1 miss whose line was then in the writeback register.
 - Snoops do not hold back the block's own misses and fills for longer than
   a fixed number of L2 pipeline passes. An L1 miss or fabric fill that waits
   to enter the L2 pipeline is passed by at most 25 snoop passes, after which
