@@ -189,7 +189,7 @@ module bft_snoop_chk
                      || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o)
                      || backlog_q || update_soon || l2p_snp_hold_soon_i;
 
-  snp_hold_rule : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  snp_hold_allowed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_done_i |-> snp_fab_ready_o == !snp_hold_due);
 
   // A snoop is taken only when no lookup hold can meet it in the next cycle
