@@ -575,8 +575,9 @@ The block obeys the following rules on the fabric.
   - In the previous cycle, two or more snoops were left waiting for their
     lookup pass. Counted are the snoops and L2 evictions that could have
     started it in that cycle and did not, and the SNP message or eviction
-    accepted in that cycle. A snoop does not count while an earlier snoop of
-    its line is in progress or while it waits for an L1 fill of its line.
+    accepted in that cycle unless a snoop of its line was in progress. A
+    snoop could not start its lookup while an earlier snoop of its line was
+    in progress or while it waited for an L1 fill of its line.
   - An update pass waits and 7 lookup passes have gone while an update pass
     waited since the last update pass, or the update pass forced by the
     eighth has not yet been issued.
