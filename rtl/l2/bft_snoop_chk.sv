@@ -200,7 +200,8 @@ module bft_snoop_chk
   // most LookupSlack cycles more than the passes lost while it waits, a lost
   // pass being a cycle with a lookup ready and none started. The slack covers
   // an older lookup left by a lost pass and one freed by the end of an earlier
-  // snoop of its line.
+  // snoop of its line. The bound is not kept once the L1 has refused looks in
+  // two cycles running, because the pick then moves on to later snoops.
   localparam int unsigned LookupSlack = 2;
 
   logic [SnpEntries-1:0] timed_q;
@@ -208,8 +209,19 @@ module bft_snoop_chk
   int unsigned           look_wait_q [SnpEntries];
   int unsigned           look_lost_q [SnpEntries];
   logic                  pass_lost;
+  logic                  look_refused;
+  logic                  look_refused_q;
 
-  assign pass_lost = (lookup_ready != '0) && (lookup_fire == '0);
+  assign pass_lost    = (lookup_ready != '0) && (lookup_fire == '0);
+  assign look_refused = (lookup_ready != '0) && !l1_snp_look_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_refused_q <= 1'b0;
+    end else begin
+      look_refused_q <= look_refused;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,7 +240,8 @@ module bft_snoop_chk
           look_lost_q[entry] <= 0;
         end else begin
           first_q[entry] <= 1'b0;
-          if (lookup_fire[entry] || (first_q[entry] && !lookup_ready[entry])) begin
+          if (lookup_fire[entry] || (first_q[entry] && !lookup_ready[entry])
+              || (look_refused && look_refused_q)) begin
             timed_q[entry] <= 1'b0;
           end
           if (timed_q[entry] && lookup_ready[entry] && !lookup_fire[entry]) begin
