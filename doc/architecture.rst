@@ -422,7 +422,9 @@ Under a stream of snoop lookups to one set, the fixed order alone would keep
 L1 misses and fills of that set out of P0 for as long as the stream lasts,
 because each lookup puts the set in P1 and takes a lock on one of its lines.
 The arbiter therefore counts the snoop passes granted while a fill or L1 miss
-is valid and refused. At 16 passes it raises a registered hold, and the snoop
+is valid and refused. One pass earlier, at 15 passes, it raises a registered
+early flag, which the snoop handler uses to hold SNP. At 16 passes it raises a
+registered hold, and the snoop
 handler then offers update passes only, which release the locks a fill waits
 on. The hold is dropped when the waiting operation is granted, and also while
 it is not valid or its line is in the writeback register, because those
@@ -643,10 +645,10 @@ look in ``bft_snoop_look``, the conflict decision and the L1 act in
 
 The L1 look and the L2 lookup pass are offered together, and only when both
 are ready. The L1 refuses looks of single lines (a line with an L1 fill or a
-missed drain in progress), so the lookup pick moves to the next waiting entry
-when its look is refused, and a refused line holds back no other. A lookup
-that only the pipeline refused, because its set is in P1 or P2, stays picked,
-as that refusal lasts one or two cycles. Lookup passes go ahead of update
+missed drain in progress), so a look refused in two cycles running moves the
+lookup pick to the next waiting entry, and a refused line holds back no other.
+A pick refused once, or refused only by the pipeline because its set is in P1
+or P2, stays picked, as that refusal lasts one or two cycles. Lookup passes go ahead of update
 passes, because a lookup may be a conflicting forward. A stream of lookups of
 one set can take every pass that the pipeline gives the set, so once 8 lookup
 passes have gone while an update waits, the next pass goes to an update.

@@ -588,8 +588,8 @@ The block obeys the following rules on the fabric.
   a fixed number of L2 pipeline passes. An L1 miss or fabric fill that waits
   to enter the L2 pipeline is passed by at most 25 snoop passes, after which
   it enters. Once 16 passes have gone by, no snoop of the block starts its
-  lookup until the waiting operation has entered, so SNP can then be held
-  because all 8 snoop entries are in use.
+  lookup until the waiting operation has entered, and SNP is held from the
+  15th pass, as listed in the previous rule.
 - Answers without data (Ack and Nack) pass queued data answers of forwards
   without a conflict at message boundaries on RSP, so answers for different
   lines may leave in another order than their SNP messages arrived. CompAck

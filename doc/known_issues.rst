@@ -11,8 +11,6 @@ without failing ``make test``. Every other item starts with a short label.
 
 The block misses the targets and lacks the runs listed below.
 
-- ``fwd_hold_latency_chain``: a conflicting forward is answered after up to 10 cycles, over the limit of 8, when the snoop-lookup hold of the L2 arbiter or a forced update pass takes lookup slots during a stream of one SNP per cycle, because the lost slots leave accepted snoops waiting for their lookups.
-- ``fwd_hold_latency_wins``: the same late answer under the requester-wins policy, up to 12 cycles.
 - pnr: ``make pnr`` has not passed, because detailed routing stops with 2,128 router violations, most of them on M4 where pins meet the supply wires at the pin edges of the RAM macros, and with unrouted nets, so no slack is read and ``make eq-pnr`` has no routed netlist to check.
 - seed sweep: the 20-seed sweep of the top-level random and workload tests (``dv/top/sweep_seeds.py``) has not been run on the present RTL, the newer top-level tests were swept under the simulator only, and ``full_smoke`` and ``full_random`` have never been swept.
 
@@ -34,5 +32,3 @@ The points below were found by reading the design or from the models, and no tes
 - stale load: the live flag of a queued load is never cleared, so a transactional load held in its queue across an abort, the restart and a BEGIN counts as R for one or two cycles at its first pass and can draw one unneeded Nack or abort. Section 8.1 of the Interface Specification leaves this free, and a directed test that snoops the line of such a load would show it.
 - split proofs: the proofs that the unit splits kept the logic were made on a revision outside the history of this repository, and neither ``make eq-unit`` nor ``make eq-split`` can repeat them from a revision here.
 - atomics: the core port has no atomic operation, so the core models take the fallback lock inside a small transaction and then run the body as plain accesses.
-- update pass bound: the bound on the wait of a snoop update pass (``update_wait_bounded``) is checked in simulation but not in the snoop formal job, and no test has given an update the pass ahead of the lookup of a conflicting forward, so its cost to the 8-cycle limit is not measured. ``snoop_update_behind_stream`` reaches the bound without a conflicting forward.
-- lookup hold: the hold of snoop lookups behind a starved L2 fill or L1 request (``fill_starve_bounded``, ``req_starve_bounded``) is tied low in every formal harness and is never raised in ``sr5_conflict_data_latency`` or ``sr5_conflict_l1_data_latency``, so its cost to the 8-cycle limit is not measured.
