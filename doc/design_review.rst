@@ -374,3 +374,22 @@ Issues.
      - The L1 data of an eviction goes to a buffer of its own that feeds only the update pass, and
        only forwards take answer slots.
      - ``snp_hold_eviction_slot``, the snoop checker and proof (``snp_hold_allowed``)
+   * - PR-6
+     - A stream of one conflicting forward per cycle meets the snoop-lookup hold of the L2 arbiter
+       or a forced update pass. Each pass given away leaves an accepted snoop waiting for its
+       lookup, the wait lasts as long as the stream, and forwards are answered after up to 12
+       cycles.
+     - medium
+     - SNP is held in every cycle in which an accepted snoop could not start its lookup in the
+       next one, from the 15th snoop pass past a waiting fill or L1 miss, before a forced update
+       pass and while two snoops wait, so every accepted snoop starts its lookup on time.
+     - ``fwd_hold_latency_chain``, ``fwd_hold_latency_wins``, the snoop checker
+       (``snp_hold_allowed``, ``lookup_start_bounded``)
+   * - PR-7
+     - A GetS or GetX of a set pins a free way while a fill of that set waits in the L2 MSHRs
+       behind the fill held for the pipeline, where the Interface Specification asks for a
+       writeback reservation.
+     - low
+     - The L2 MSHRs show every entry whose answer waits to enter the L2, and no way is pinned
+       while one of them belongs to the set.
+     - ``l2s_pinned``, the L2 pipeline checker (``claim_without_waiting_fill``)
