@@ -750,7 +750,9 @@ without coverage and a wall-clock limit of 1,800 s per run. The group
 ``default`` holds the ten random and workload tests ``random_seed1``,
 ``reset_seed1``, ``randinit``, ``bank_transfer``, ``hot_counter``,
 ``zipf_mix``, ``contention``, ``throughput``, ``hot_counter_rw`` and
-``layout_random``. The group ``newer`` holds the 29 directed and measuring
+``layout_random``. The group ``random`` adds to them ``random_levels`` and
+``backoff_random``, the two other tests whose stimulus draws from
+``+seed``, and is the release sweep. The group ``newer`` holds the 29 directed and measuring
 top-level tests whose delays follow the simulator's seed. A failing test and
 seed is kept as a line of ``dv/top/tests.list`` with both ``+seed=N`` and
 ``sim_seed=N``.
