@@ -11,7 +11,6 @@ without failing ``make test``. Every other item starts with a short label.
 
 The block misses the targets and lacks the runs listed below.
 
-- pnr: ``make pnr`` has not passed, because detailed routing stops with 2,128 router violations, most of them on M4 where pins meet the supply wires at the pin edges of the RAM macros, and with unrouted nets, so no slack is read and ``make eq-pnr`` has no routed netlist to check.
 - seed sweep: the 20-seed sweep of the top-level random and workload tests (``dv/top/sweep_seeds.py``) has not been run on the present RTL, the newer top-level tests were swept under the simulator only, and ``full_smoke`` and ``full_random`` have never been swept.
 
 2. Weaknesses Found by Analysis
