@@ -6,14 +6,7 @@ A failing test is listed as a bullet that starts with the test name in literal q
 colon and the reason. The test runner reads these bullets and reports the failure of such a test
 without failing ``make test``. Every other item starts with a short label.
 
-1. Missed Targets and Open Runs
-===============================
-
-The block misses the targets and lacks the runs listed below.
-
-- seed sweep: the 20-seed sweep of the top-level random and workload tests (``dv/top/sweep_seeds.py``) has not been run on the present RTL, the newer top-level tests were swept under the simulator only, and ``full_smoke`` and ``full_random`` have never been swept.
-
-2. Weaknesses Found by Analysis
+1. Weaknesses Found by Analysis
 ===============================
 
 The points below were found by reading the design or from the models, and no test fails on them. Where a test or run would show one, it is named.
@@ -21,7 +14,7 @@ The points below were found by reading the design or from the models, and no tes
 - conflict model: the top-level conflict model sees only the ports, so it cannot tell when a store drains or tell an ownership request from a drain miss, and it checks the Nack-received, retry and stall counters against a range. A miscount inside that range is caught only by the exact counter checks of ``level_saturate``, ``level_underflow`` and the tests from ``case_levels`` to ``counter_clear``.
 - forward timing: the conflict model times a conflicting forward only when the ports show its line in the L1, so the first forward of a line after its fill is not timed, and in ``random_seed1`` to ``random_seed3`` only lines whose W bit an earlier Nack has shown are timed. Each top-level test prints how many forward Nacks it timed, which shows how much of its stream was checked.
 - forward margin: the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with one cycle to spare, because its act can wait one cycle for a line read. ``sr5_conflict_l1_data_latency`` and ``sr5_two_conflict_abort`` measure exactly 8 cycles and will show any added wait.
-- synthesis timing: ``make synth`` times the design before placement, with an ideal clock and wires estimated by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Its worst paths also move by tens of picoseconds after RTL changes elsewhere. Only a passing ``make pnr`` will show the margin after layout.
+- synthesis timing: ``make synth`` times the design before placement, with an ideal clock and wires estimated by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Its worst paths also move by tens of picoseconds after RTL changes elsewhere, so the full size, which is not laid out, has only this estimate of its margin. A layout of the full size would show it.
 - coverage waivers: a waiver in ``dv/cover/waivers.txt`` names its RTL lines by their text, so an edit of a waived line stops ``make coverage``, and a new point added inside a waived range is waived with it. No run shows the second case, which needs a reading of the waived ranges after each RTL change.
 - drain cancel: a drain miss that the L2 answers from its own copy is cancelled by a snoop that takes the line before the L1 install, and the store drains again to the home. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx`` show at most two requests per store, but their home never Nacks the second request, the Interface Specification does not bound the retries of a Nacked one, and the tests read the cancel through the hierarchy, so they cannot run on a netlist.
 - serial drain misses: the store buffer sends nothing after a drain miss until its wake, so drain misses go one at a time about 16 cycles apart, and the L1 capacity abort of ``capacity_l1`` comes 129 to 131 cycles after the last DAT flit while nine stores drain. No limit of the Interface Specification is broken, and letting several drain misses wait at once would shorten the wait.

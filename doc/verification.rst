@@ -773,18 +773,23 @@ Test group  Seeds          Simulators Revision        Result
                                                       and ``snoop_latency``)
 ``default`` 1 and 2, and 3 simulator  an older RTL    22 of 22 passed
             for two tests
-``default`` 3 and 4        simulator  RTL of REVISION 20 of 20 passed, with an older testbench
-``default`` 1 to 20        both       REVISION        not run
+``default`` 3 and 4        simulator  an older RTL    20 of 20 passed
+``random``  1 to 20        both       7f095cf         480 of 480 passed, 240 under each simulator
+full size   1 to 20        simulator  7f095cf         20 of 20 runs of ``full_random`` passed
 =========== ============== ========== =============== ===============================================
 
+The release sweep ran ``dv/top/sweep_seeds.py --tests random`` and, for the
+full size, ``--tests full_random --sim simulator``, from a copy of the release
+revision, with the Verilator models built without coverage and one simulator
+thread for each run. No run reached its wall-clock limit. ``full_random``
+runs under the simulator only, as its ``tests.list`` line does.
 ``registers`` and ``unused_op`` are not swept, because their core models send
 APB and command transfers without a random draw, and ``snoop_latency`` is not
 in the ``newer`` group, because it turns every stall and delay off and retries
 no transaction. ``capacity_l2_sure``, ``capacity_l1_busy``, ``put_several``,
-the ``reset_one_`` tests, ``full_smoke`` and ``full_random`` are in no group
-and have not been swept. The release RTL has not run under Verilator at any
-seed other than that of its ``tests.list`` line, and no test of the ``newer``
-group has run under Verilator at another seed.
+the ``reset_one_`` tests and ``full_smoke`` are in no group and have not been
+swept. The tests of the ``newer`` group have not been swept on the release
+RTL, and none of them has run under Verilator at another seed.
 
 3.3 Directed tests
 ------------------
@@ -1914,51 +1919,41 @@ the run. The other checks run outside CI, by their own make targets or by
 not install, and the targets from ``make synth`` to ``make eq-pnr`` need the
 ASAP7 platform of the flow.
 
-The checks and their state on the present RTL are listed below.
+The checks and their state on the release RTL, the RTL of the revision that the
+README's results name, are listed below.
 
 ================== ======= ==================================== ====================================
-Check              Runs    Pass condition                       State on the present RTL
+Check              Runs    Pass condition                       State on the release RTL
 ================== ======= ==================================== ====================================
 ``make lint``      CI      Verilator ``-Wall`` and slang pass   passed
                            at every build size, and the
                            register header is current
-``make test``      CI      every run prints ``TEST PASSED``     every unit and directed test passed
-                                                                under both simulators. Every
-                                                                top-level line passed except
-                                                                ``randinit`` and
-                                                                ``randinit_seed4_sim4`` under
-                                                                Verilator, which failed on a fault
-                                                                of the testbench reset. With the fix
-                                                                both passed under Verilator when run
-                                                                by hand, and a whole ``make test``
-                                                                has not been run with it.
-``make elab``      CI      no latch, loop, undriven or multiply not run
+``make test``      CI      every run prints ``TEST PASSED``     passed, 510 runs
+``make elab``      CI      no latch, loop, undriven or multiply passed
                            driven net at any build size
 ``make formal``    CI      every task of every job, Section 6   passed
 ``make mutants``   CI      every row killed, Section 8          passed, 30 of 30 killed
-``make coverage``  CI      90 % of lines and of branches, every passed, 2,998 of 3,001 lines, 1,249
-                           cover bin hit or waived, Section 4   of 1,254 branches and 171 of 171
-                                                                bins, with the two failed Verilator
-                                                                runs taken as known failures
-``make synth``     outside setup slack not negative at 2.5 ns   passed, +68.4 ps at full size and
-                           at the full and layout sizes, before +162.4 ps at layout size
+``make coverage``  CI      90 % of lines and of branches, every passed, 3,231 of 3,234 lines, 1,333
+                           cover bin hit or waived, Section 4   of 1,338 branches and 171 of 171
+                                                                bins
+``make synth``     outside setup slack not negative at 2.5 ns   passed, +48.2 ps at full size and
+                           at the full and layout sizes, before +118.1 ps at layout size
                            placement
 ``make gls``       outside Section 3.8                          passed
 ``make gls-x``     outside Section 3.8                          passed
-``make gls-top``   outside Section 3.8                          passed, with an older top-level
-                                                                testbench
-``make pnr``       outside every net routed, no DRC violation,  failed, detailed routing ends with
-                           and no negative setup or hold slack  violations and unrouted nets
+``make gls-top``   outside Section 3.8                          passed
+``make pnr``       outside every net routed, no DRC violation,  passed, +231.0 ps WC setup and
+                           and no negative setup or hold slack  +11.2 ps BC hold at worst
                            at WC or BC
-``make eq-pnr``    outside the routed netlist of ``make pnr``   not run, because ``make pnr`` writes
-                           equal to the RTL                     no routed netlist
+``make eq-pnr``    outside the routed netlist of ``make pnr``   passed
+                           equal to the RTL
 ``make model``     outside every configuration of Section 7     passed
                            within 300 s of CPU
 ``make eq-unit``   outside the unit equal to the same unit at   no proof, Section 6.1
                            an earlier revision, Section 6.1
 ``make eq-split``  outside every eqy partition proved, Section  not run
                            6.1
-seed sweep         outside Section 3.2.2                        not run
+seed sweep         outside Section 3.2.2                        passed, 500 of 500 runs
 ================== ======= ==================================== ====================================
 
 10. CI Run Time
