@@ -31,7 +31,7 @@ tools-check:
 	done
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each build size, register header
+# Lint: Verilator -Wall and slang on each build size, generated files
 # -----------------------------------------------------------------------------
 
 lint: tools-check
@@ -45,6 +45,7 @@ lint: tools-check
 	@slang --quiet $(subst -G,-G ,$(PARAMS_layout)) -D BFT_ASAP7_MACROS \
 	  -f rtl/bft_top.f -f rtl/lib/macros/bft_macros.f --top bft_top
 	python3 doc/gen_regs_header.py --check
+	python3 rtl/pkg/gen_sig_masks.py --check
 
 # -----------------------------------------------------------------------------
 # Tests on both simulators
