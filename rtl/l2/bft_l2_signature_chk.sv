@@ -88,8 +88,10 @@ module bft_l2_signature_chk
   inserted_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sig_apb_inserted_p2_o == insert_fire);
 
+  // Flops whose start value is random see no reset edge when the reset is
+  // low from time zero, so they clear at the first clock edge in reset
   reset_empties : assert property (@(posedge clk_i)
-    !rst_ni |-> bits_q == '0);
+    !rst_ni |=> bits_q == '0);
 
   clear_empties : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ac_sig_clear_i |=> bits_q == '0);
