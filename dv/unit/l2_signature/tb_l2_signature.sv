@@ -172,6 +172,7 @@ module tb_l2_signature;
   int unsigned false_hits;
   int unsigned true_misses;
   int unsigned clears_done;
+  int unsigned resets_done;
 
   function automatic line_addr_t random_line();
     return line_addr_t'({$urandom, $urandom});
@@ -229,6 +230,9 @@ module tb_l2_signature;
     if (look_hit !== 1'b0) fail("line lookup hits in reset");
     if (index_hit !== 1'b0) fail("index lookup hits in reset");
     model_clear();
+    resets_done++;
+    insert_valid = 1'b0;
+    clear        = 1'b0;
     repeat (2) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -250,6 +254,8 @@ module tb_l2_signature;
     end
     index_line_q = random_line();
     index_q      = model_index(index_line_q);
+    @(posedge clk);
+    #1;
   endtask
 
   task automatic check_same_cycle();
@@ -318,9 +324,9 @@ module tb_l2_signature;
       int unsigned insert_rate;
       int unsigned reset_cycle;
 
-      length      = ($urandom_range(3) == 0) ? $urandom_range(3000, 1000) : $urandom_range(600);
+      length      = ($urandom_range(3) == 0) ? $urandom_range(3000, 1000) : $urandom_range(600, 1);
       insert_rate = $urandom_range(90, 10);
-      reset_cycle = (epoch == reset_epoch) ? $urandom_range(length) : length + 1;
+      reset_cycle = (epoch == reset_epoch) ? $urandom_range(length - 1) : length;
       for (int unsigned count = 0; count < length; count++) begin
         logic       insert_now;
         line_addr_t insert_now_line;
@@ -345,8 +351,14 @@ module tb_l2_signature;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("epochs=%d", epochs)) epochs = 40;
     void'($urandom(seed));
-    errors       = 0;
-    cycle        = 0;
+    errors        = 0;
+    cycle         = 0;
+    inserts_done  = 0;
+    inserted_hits = 0;
+    false_hits    = 0;
+    true_misses   = 0;
+    clears_done   = 0;
+    resets_done   = 0;
     rst_n        = 1'b0;
     clear        = 1'b0;
     insert_valid = 1'b0;
@@ -376,9 +388,11 @@ module tb_l2_signature;
     run_random(epochs, epochs / 2);
     check_false_positive();
 
-    $display("%0d inserts, %0d clears, lookups: %0d inserted, %0d false hits, %0d misses",
-             inserts_done, clears_done, inserted_hits, false_hits, true_misses);
-    if ((false_hits == 0) || (inserted_hits == 0) || (true_misses == 0)) fail("traffic incomplete");
+    $display("%0d inserts, %0d clears, %0d resets, lookups: %0d inserted, %0d false hits, %0d misses",
+             inserts_done, clears_done, resets_done, inserted_hits, false_hits, true_misses);
+    if ((false_hits == 0) || (inserted_hits == 0) || (true_misses == 0) || (resets_done == 0)) begin
+      fail("traffic incomplete");
+    end
 
     repeat (3) @(posedge clk);
     if (errors == 0) begin
