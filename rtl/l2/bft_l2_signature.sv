@@ -89,14 +89,14 @@ module bft_l2_signature
   // Lookups
   // ===========================================================================
 
-  function automatic logic filter_hit(sig_index_t index);
-    filter_hit = 1'b1;
+  // One bit select per bank, hit when every bank has its bit set
+  always_comb begin
+    sig_l2p_look_hit_p1_o  = 1'b1;
+    sig_l2p_index_hit_p1_o = 1'b1;
     for (int unsigned bank = 0; bank < SigBanks; bank++) begin
-      filter_hit = filter_hit && bits_q[bank][index[bank]];
+      sig_l2p_look_hit_p1_o  &= bits_q[bank][look_index[bank]];
+      sig_l2p_index_hit_p1_o &= bits_q[bank][l2p_sig_look_index_p1_i[bank]];
     end
-  endfunction
-
-  assign sig_l2p_look_hit_p1_o  = filter_hit(look_index);
-  assign sig_l2p_index_hit_p1_o = filter_hit(l2p_sig_look_index_p1_i);
+  end
 
 endmodule

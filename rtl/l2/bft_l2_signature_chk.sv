@@ -131,7 +131,8 @@ module bft_l2_signature_chk
       inserted_lines.delete();
       inserted_indices.delete();
     end else begin
-      if (!$isunknown(l2p_sig_look_line_p1_i) && inserted_lines.exists(l2p_sig_look_line_p1_i)) begin
+      if (!$isunknown(l2p_sig_look_line_p1_i)
+          && inserted_lines.exists(l2p_sig_look_line_p1_i)) begin
         inserted_line_hits : assert (sig_l2p_look_hit_p1_o)
         else $error("inserted line %h misses", l2p_sig_look_line_p1_i);
       end

@@ -13,48 +13,48 @@ package bft_sig_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [SigMaskWidth-1:0] SigMasks[SigMaskBanks][SigMaskBits] = '{
     '{
-      42'h223CCA5E197,  // bank 0 bit 0
-      42'h2417F2EC4E1,  // bank 0 bit 1
-      42'h3BBC10D36C8,  // bank 0 bit 2
-      42'h0B695426577,  // bank 0 bit 3
-      42'h35D43C36744,  // bank 0 bit 4
-      42'h1F72A33D818,  // bank 0 bit 5
-      42'h29D30E8897D,  // bank 0 bit 6
-      42'h19548EE7CC2,  // bank 0 bit 7
-      42'h19E34D0592F   // bank 0 bit 8
+      42'h223CCA5E197, // bank 0 bit 0
+      42'h2417F2EC4E1, // bank 0 bit 1
+      42'h3BBC10D36C8, // bank 0 bit 2
+      42'h0B695426577, // bank 0 bit 3
+      42'h35D43C36744, // bank 0 bit 4
+      42'h1F72A33D818, // bank 0 bit 5
+      42'h29D30E8897D, // bank 0 bit 6
+      42'h19548EE7CC2, // bank 0 bit 7
+      42'h19E34D0592F  // bank 0 bit 8
     },
     '{
-      42'h0E08797AE5A,  // bank 1 bit 0
-      42'h3C9AF20A31D,  // bank 1 bit 1
-      42'h1DEE9836162,  // bank 1 bit 2
-      42'h0BA9C95F885,  // bank 1 bit 3
-      42'h03E41CD5C6E,  // bank 1 bit 4
-      42'h335A3D01F58,  // bank 1 bit 5
-      42'h087C2B116F7,  // bank 1 bit 6
-      42'h0E52245BD5D,  // bank 1 bit 7
-      42'h31F14E0B687   // bank 1 bit 8
+      42'h0E08797AE5A, // bank 1 bit 0
+      42'h3C9AF20A31D, // bank 1 bit 1
+      42'h1DEE9836162, // bank 1 bit 2
+      42'h0BA9C95F885, // bank 1 bit 3
+      42'h03E41CD5C6E, // bank 1 bit 4
+      42'h335A3D01F58, // bank 1 bit 5
+      42'h087C2B116F7, // bank 1 bit 6
+      42'h0E52245BD5D, // bank 1 bit 7
+      42'h31F14E0B687  // bank 1 bit 8
     },
     '{
-      42'h253426E6EE1,  // bank 2 bit 0
-      42'h362FD608467,  // bank 2 bit 1
-      42'h0781EC147AF,  // bank 2 bit 2
-      42'h248C634BDCD,  // bank 2 bit 3
-      42'h36B7B352508,  // bank 2 bit 4
-      42'h2C501D6EE78,  // bank 2 bit 5
-      42'h05E51FEA429,  // bank 2 bit 6
-      42'h3C7392DA458,  // bank 2 bit 7
-      42'h2B2739740BC   // bank 2 bit 8
+      42'h253426E6EE1, // bank 2 bit 0
+      42'h362FD608467, // bank 2 bit 1
+      42'h0781EC147AF, // bank 2 bit 2
+      42'h248C634BDCD, // bank 2 bit 3
+      42'h36B7B352508, // bank 2 bit 4
+      42'h2C501D6EE78, // bank 2 bit 5
+      42'h05E51FEA429, // bank 2 bit 6
+      42'h3C7392DA458, // bank 2 bit 7
+      42'h2B2739740BC  // bank 2 bit 8
     },
     '{
-      42'h1C65A831ED3,  // bank 3 bit 0
-      42'h31D02FB00FE,  // bank 3 bit 1
-      42'h3A83CF45329,  // bank 3 bit 2
-      42'h39178B33196,  // bank 3 bit 3
-      42'h2D515B38BA4,  // bank 3 bit 4
-      42'h32A9D22D7C4,  // bank 3 bit 5
-      42'h0EC8BC968F1,  // bank 3 bit 6
-      42'h3C39B543C0B,  // bank 3 bit 7
-      42'h32294BBC64E   // bank 3 bit 8
+      42'h1C65A831ED3, // bank 3 bit 0
+      42'h31D02FB00FE, // bank 3 bit 1
+      42'h3A83CF45329, // bank 3 bit 2
+      42'h39178B33196, // bank 3 bit 3
+      42'h2D515B38BA4, // bank 3 bit 4
+      42'h32A9D22D7C4, // bank 3 bit 5
+      42'h0EC8BC968F1, // bank 3 bit 6
+      42'h3C39B543C0B, // bank 3 bit 7
+      42'h32294BBC64E  // bank 3 bit 8
     }
   };
   /* verilator lint_on UNUSEDPARAM */

@@ -150,7 +150,8 @@ def render_package(table):
         out.append("    '{")
         for bit, mask in enumerate(bank):
             separator = "," if bit < len(bank) - 1 else ""
-            out.append(f"      {ADDRESS_BITS}'h{hex_mask(mask)}{separator:<1}  // bank {number} bit {bit}")
+            value = f"{ADDRESS_BITS}'h{hex_mask(mask)}{separator}"
+            out.append(f"      {value:<{HEX_DIGITS + 5}} // bank {number} bit {bit}")
         out.append("    }," if number < len(table) - 1 else "    }")
     out += ["  };", "  /* verilator lint_on UNUSEDPARAM */", "", "endpackage", ""]
     return "\n".join(out)

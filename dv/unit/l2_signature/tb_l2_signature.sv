@@ -388,8 +388,9 @@ module tb_l2_signature;
     run_random(epochs, epochs / 2);
     check_false_positive();
 
-    $display("%0d inserts, %0d clears, %0d resets, lookups: %0d inserted, %0d false hits, %0d misses",
-             inserts_done, clears_done, resets_done, inserted_hits, false_hits, true_misses);
+    $display("%0d inserts, %0d clears, %0d resets", inserts_done, clears_done, resets_done);
+    $display("lookups: %0d inserted, %0d false hits, %0d misses", inserted_hits, false_hits,
+             true_misses);
     if ((false_hits == 0) || (inserted_hits == 0) || (true_misses == 0) || (resets_done == 0)) begin
       fail("traffic incomplete");
     end
