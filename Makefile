@@ -235,7 +235,7 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT   := 300
-MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_hold \
+MODELS        := protocol_mixed protocol_tx3 protocol_sig pipeline_two pipeline_evict pipeline_hold \
                  pipeline_acts pipeline_three
 MODEL_THREADS ?= 1
 
@@ -276,6 +276,10 @@ MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \
                             -e 's/QueueDepth : 3;/QueueDepth : 2;/'
+MODEL_SED_protocol_sig   := -e 's/Signature  : false;/Signature  : true;/' \
+                            -e 's/NumValues  : 3;/NumValues  : 2;/' \
+                            -e 's/QueueDepth : 3;/QueueDepth : 2;/' \
+                            -e 's/PlainLoads : false;/PlainLoads : true;/'
 
 model:
 	@command -v rumur > /dev/null || { echo "missing tool: rumur (Debian package rumur)"; exit 1; }

@@ -16,6 +16,8 @@ const
   TxAccesses : 2;     -- accesses per transaction
   NumTxCores : 2;     -- cores below this run transactions, the others non-transactional stores
   Evictions  : true;  -- voluntary PutM/PutE of idle E and M lines
+  Signature  : false; -- read-set signature and keep-sharer Puts
+  PlainLoads : false; -- transactions also make non-transactional loads
 
 -- =============================================================================
 -- Types
@@ -44,7 +46,7 @@ type
     line  : line_t;
     core  : core_t;      -- sender; requester on SNP; Nacker on a relayed Nack
     level : level_t;
-    tx    : boolean;
+    tx    : boolean;     -- keep-sharer on PutM and PutE
     value : value_t;
     excl  : boolean;     -- Data grants E
     txid  : 0..3;        -- ghost: transaction instance of a Nacker
@@ -89,6 +91,8 @@ type
     nacker_txid : 0..3;
     txid        : 0..3;      -- ghost: transaction instance
     acc_left    : 0..TxAccesses;
+    sig         : array [line_t] of boolean;   -- lines that hit the signature
+    read        : array [line_t] of boolean;   -- ghost: read set of the transaction
   end;
 
   home_line_t : record
@@ -111,14 +115,15 @@ type
 -- =============================================================================
 
 var
-  core   : array [core_t] of core_rec_t;
-  home   : array [line_t] of home_line_t;
-  req_q  : array [core_t] of queue_t;
-  snp_q  : array [core_t] of queue_t;
-  rsp_q  : array [core_t] of queue_t;
-  dat_q  : array [core_t] of queue_t;
-  golden : array [line_t] of value_t;
-  chain  : boolean;
+  core       : array [core_t] of core_rec_t;
+  home       : array [line_t] of home_line_t;
+  req_q      : array [core_t] of queue_t;
+  snp_q      : array [core_t] of queue_t;
+  rsp_q      : array [core_t] of queue_t;
+  dat_q      : array [core_t] of queue_t;
+  golden     : array [line_t] of value_t;
+  chain      : boolean;
+  sig_shared : boolean;   -- the two lines share their signature bits
 
 -- =============================================================================
 -- Helpers
@@ -170,6 +175,14 @@ begin
   return l;
 end;
 
+-- A line leaves with R set. With shared bits, the insert sets the bits of both lines
+procedure insert(c : core_t; l : line_t);
+begin
+  for k : line_t do
+    if k = l | sig_shared then core[c].sig[k] := true; endif;
+  endfor;
+end;
+
 -- Transaction end: abort discards W data, both clear set bits and the level
 procedure end_tx(c : core_t; commit : boolean);
 begin
@@ -183,6 +196,8 @@ begin
     endif;
     core[c].lines[l].rset := false;
     core[c].lines[l].wset := false;
+    core[c].sig[l] := false;
+    core[c].read[l] := false;
   endfor;
   core[c].active := false;
   core[c].level := no_level();
@@ -219,7 +234,10 @@ begin
     endif;
     core[c].lines[l].state := StM;
   else
-    if core[c].busy_tx then core[c].lines[l].rset := true; endif;
+    if core[c].busy_tx then
+      core[c].lines[l].rset := true;
+      core[c].read[l] := true;
+    endif;
   endif;
   if core[c].role = RoleNtx then core[c].done := true; endif;
   core[c].busy := false;
@@ -282,6 +300,8 @@ begin
       core[c].lines[l].rset := false;
       core[c].lines[l].wset := false;
       core[c].lines[l].wb := false;
+      core[c].sig[l] := false;
+      core[c].read[l] := false;
     endfor;
     core[c].busy := false;
     core[c].pending := ReqNone;
@@ -295,10 +315,11 @@ begin
   endfor;
 end;
 
-ruleset policy : boolean do
+ruleset policy : boolean; shared_bits : boolean do
 startstate "start"
   initialize();
   chain := policy;
+  sig_shared := Signature & shared_bits;
 endstartstate;
 endruleset;
 
@@ -317,16 +338,17 @@ ruleset c : core_t do
     core[c].acc_left := TxAccesses;
   endrule;
 
-  ruleset l : line_t; store : boolean do
+  ruleset l : line_t; store : boolean; plain : boolean do
     rule "access"
       !core[c].busy & !core[c].done & !core[c].lines[l].wb &
-      ((core[c].role = RoleTx & core[c].active & core[c].acc_left > 0) |
-       (core[c].role = RoleNtx & store))
+      ((core[c].role = RoleTx & core[c].active & core[c].acc_left > 0 &
+        (!plain | (PlainLoads & !store & core[c].sig[l] & core[c].lines[l].state = StI))) |
+       (core[c].role = RoleNtx & store & !plain))
     ==>
       core[c].busy := true;
       core[c].busy_line := l;
       core[c].busy_store := store;
-      core[c].busy_tx := core[c].role = RoleTx;
+      core[c].busy_tx := core[c].role = RoleTx & !plain;
       if core[c].role = RoleTx then core[c].acc_left := core[c].acc_left - 1; endif;
       if (store & (core[c].lines[l].state = StE | core[c].lines[l].state = StM)) |
          (!store & core[c].lines[l].state != StI & core[c].lines[l].state != StT) then
@@ -349,20 +371,31 @@ ruleset c : core_t do
     send_request(c);
   endrule;
 
+  -- Without the signature only idle E and M lines leave. With it, only lines
+  -- that leave into the signature or hit it, an S line silently.
   ruleset l : line_t do
     rule "evict"
-      Evictions & (core[c].lines[l].state = StE | core[c].lines[l].state = StM) &
-      !core[c].lines[l].rset & !core[c].lines[l].wset &
-      !(core[c].busy & core[c].busy_line = l) & req_q[c].count < QueueDepth
+      Evictions & !core[c].lines[l].wset & !(core[c].busy & core[c].busy_line = l) &
+      ((core[c].lines[l].state = StE | core[c].lines[l].state = StM) &
+       req_q[c].count < QueueDepth &
+       (Signature & (core[c].lines[l].rset | core[c].sig[l]) | !Signature & !core[c].lines[l].rset) |
+       Signature & core[c].lines[l].state = StS & core[c].lines[l].rset)
     ==>
     var m : msg_t;
     begin
-      m := make_msg((core[c].lines[l].state = StM) ? PutM : PutE, l, c);
-      m.value := core[c].lines[l].committed;
-      push(req_q[c], m);
-      core[c].lines[l].wb := true;
-      core[c].lines[l].wb_value := core[c].lines[l].committed;
+      if core[c].lines[l].state = StS then
+        insert(c, l);
+      else
+        m := make_msg((core[c].lines[l].state = StM) ? PutM : PutE, l, c);
+        m.value := core[c].lines[l].committed;
+        m.tx := core[c].lines[l].rset | core[c].sig[l];
+        if core[c].lines[l].rset then insert(c, l); endif;
+        push(req_q[c], m);
+        core[c].lines[l].wb := true;
+        core[c].lines[l].wb_value := core[c].lines[l].committed;
+      endif;
       core[c].lines[l].state := StI;
+      core[c].lines[l].rset := false;
       undefine core[c].lines[l].committed;
     endrule;
   endruleset;
@@ -423,6 +456,7 @@ ruleset c : core_t do
         if m.kind = PutM then home[l].memory := m.value; endif;
         home[l].owner_v := false;
         undefine home[l].owner;
+        if m.tx then home[l].sharers[c] := true; endif;
       endif;
       push(dat_q[c], make_msg(PutAck, l, c));
     else
@@ -530,7 +564,8 @@ ruleset k : core_t do
     j := m.core;
     pop(snp_q[k]);
     conflict := core[k].active &
-                (((m.kind = Inv | m.kind = FwdGetX) & (core[k].lines[l].rset | core[k].lines[l].wset)) |
+                (((m.kind = Inv | m.kind = FwdGetX) &
+                  (core[k].lines[l].rset | core[k].lines[l].wset | core[k].sig[l])) |
                  (m.kind = FwdGetS & core[k].lines[l].wset));
     lose := false;
     nack := false;
@@ -780,4 +815,108 @@ cover "Put served after its owner answered a forward"
 invariant "a stalled level never changes"
   forall c : core_t do
     core[c].stalled -> (core[c].level.valid & core[c].level.value = core[c].stall_level.value)
+  endforall;
+
+-- =============================================================================
+-- Read-set signature
+-- =============================================================================
+
+invariant "a line of an active read set is writable in no other core"
+  forall c : core_t do
+    forall l : line_t do
+      (core[c].active & core[c].read[l]) ->
+      forall k : core_t do
+        k != c -> (core[k].lines[l].state != StE & core[k].lines[l].state != StM)
+      endforall
+    endforall
+  endforall;
+
+invariant "an active read-set line is held with R or hits the signature"
+  forall c : core_t do
+    forall l : line_t do
+      (core[c].active & core[c].read[l]) -> (core[c].lines[l].rset | core[c].sig[l])
+    endforall
+  endforall;
+
+invariant "the signature is empty outside a transaction"
+  forall c : core_t do
+    forall l : line_t do
+      core[c].sig[l] -> core[c].active
+    endforall
+  endforall;
+
+cover "Inv of a read-set line that has left its core"
+  !Signature |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind = Inv & core[c].active &
+    core[c].read[snp_q[c].slot[0].line] &
+    core[c].lines[snp_q[c].slot[0].line].state = StI &
+    !core[c].lines[snp_q[c].slot[0].line].wb
+  endexists;
+
+cover "FwdGetS meets a keep-sharer writeback"
+  !Signature |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind = FwdGetS &
+    core[c].lines[snp_q[c].slot[0].line].wb & core[c].sig[snp_q[c].slot[0].line]
+  endexists;
+
+cover "FwdGetX meets a keep-sharer writeback"
+  !Signature |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind = FwdGetX &
+    core[c].lines[snp_q[c].slot[0].line].wb & core[c].sig[snp_q[c].slot[0].line]
+  endexists;
+
+cover "Inv meets a keep-sharer writeback"
+  !Signature |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind = Inv &
+    core[c].lines[snp_q[c].slot[0].line].wb & core[c].sig[snp_q[c].slot[0].line]
+  endexists;
+
+cover "keep-sharer Put served for its owner"
+  !Signature |
+  exists c : core_t do
+    req_q[c].count > 0 &
+    (req_q[c].slot[0].kind = PutM | req_q[c].slot[0].kind = PutE) & req_q[c].slot[0].tx &
+    !home[req_q[c].slot[0].line].busy &
+    home[req_q[c].slot[0].line].owner_v & home[req_q[c].slot[0].line].owner = c
+  endexists;
+
+cover "keep-sharer Put served after its owner answered a forward"
+  !Signature |
+  exists c : core_t do
+    req_q[c].count > 0 &
+    (req_q[c].slot[0].kind = PutM | req_q[c].slot[0].kind = PutE) & req_q[c].slot[0].tx &
+    !home[req_q[c].slot[0].line].busy &
+    !(home[req_q[c].slot[0].line].owner_v & home[req_q[c].slot[0].line].owner = c)
+  endexists;
+
+cover "signature line fetched again in E without R"
+  !Signature | !PlainLoads |
+  exists c : core_t do
+    exists l : line_t do
+      core[c].active & core[c].sig[l] & core[c].lines[l].state = StE & !core[c].lines[l].rset
+    endexists
+  endexists;
+
+cover "snoop of a line that only a false positive of the signature holds"
+  !Signature |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind != FwdGetS & core[c].active &
+    core[c].sig[snp_q[c].slot[0].line] & !core[c].read[snp_q[c].slot[0].line]
+  endexists;
+
+cover "non-transactional write meets a line in the signature"
+  !Signature | NumTxCores = NumCores |
+  exists c : core_t do
+    snp_q[c].count > 0 & snp_q[c].slot[0].kind != FwdGetS & !snp_q[c].slot[0].tx &
+    core[c].active & core[c].sig[snp_q[c].slot[0].line] &
+    !core[c].lines[snp_q[c].slot[0].line].rset
+  endexists;
+
+invariant "the home lists an owner or sharers, never both"
+  forall l : line_t do
+    home[l].owner_v -> forall k : core_t do !home[l].sharers[k] endforall
   endforall;
