@@ -71,6 +71,8 @@ Maximum nesting depth               15
 Physical address width              48
 Core ID width                       6
 Chain level width (valid + value)   7
+Read-set signature banks            4
+Read-set signature bits per bank    512
 =================================== =====
 
 2.3 Addresses and byte order
@@ -336,13 +338,14 @@ that event and the last DAT flit.
 5.1 Beginning a transaction
 ---------------------------
 
-A BEGIN at depth 0 starts a transaction. The policy (``CTRL.policy``) and the
-initial level (``INIT_LEVEL``) are latched at that moment and hold for the
-whole transaction, so a register write takes effect at the next transaction.
-The transaction starts with no level. Nesting is flattened. Inner BEGIN and
-COMMIT commands only change the depth, and an abort always aborts the
-outermost transaction. Transactional loads and stores must be issued after the response
-to the outermost BEGIN. One accepted earlier is outside the transaction.
+A BEGIN at depth 0 starts a transaction. The policy (``CTRL.policy``), the
+signature enable (``CTRL.sig_enable``) and the initial level (``INIT_LEVEL``)
+are latched at that moment and hold for the whole transaction, so a register
+write takes effect at the next transaction. The transaction starts with no
+level. Nesting is flattened. Inner BEGIN and COMMIT commands only change the
+depth, and an abort always aborts the outermost transaction. Transactional
+loads and stores must be issued after the response to the outermost BEGIN. One
+accepted earlier is outside the transaction.
 
 5.2 Commit
 ----------
@@ -350,9 +353,10 @@ to the outermost BEGIN. One accepted earlier is outside the transaction.
 The outermost COMMIT is carried out once every transactional store of the
 transaction has been written into the L1 and no request of the transaction is
 outstanding in either cache. The cycle in which the commit is applied is the
-commit point. At the commit point every R and W bit and every tracked L2
-read-set line is cleared, the level is cleared, and the transaction ends, all
-in one cycle. Its stores are visible to other cores from then on.
+commit point. At the commit point every R and W bit, every tracked L2 read-set
+line and the read-set signature are cleared, the level is cleared, and the
+transaction ends, all in one cycle. Its stores are visible to other cores from
+then on.
 
 The core issues the outermost COMMIT after every transactional load of the
 transaction has been answered. A transactional load still unanswered at the
@@ -374,14 +378,15 @@ COMMIT response ABORTED (Section 8.6).
 ---------
 
 An abort ends the transaction at the abort point. In that cycle every line
-with W set is invalidated in the L1, every R and W bit and every tracked L2
-read-set line is cleared, every transactional store still in the store buffer
-is dropped, every miss waiting for a Nack retry is cancelled, and the level is
-cleared. Fills already on their way are installed without set bits, except
-those that a snoop has cancelled (Section 6.6), which are not installed. A
-transactional miss that has no fabric request by the abort point may be
-dropped, and it is then never sent on REQ. Its non-transactional loads and
-drain are requested again. The abort point is not visible at the ports.
+with W set is invalidated in the L1, every R and W bit, every tracked L2 read-
+set line and the read-set signature are cleared, every transactional store
+still in the store buffer is dropped, every miss waiting for a Nack retry is
+cancelled, and the level is cleared. Fills already on their way are installed
+without set bits, except those that a snoop has cancelled (Section 6.6), which
+are not installed. A transactional miss that has no fabric request by the
+abort point may be dropped, and it is then never sent on REQ. Its non-
+transactional loads and drain are requested again. The abort point is not
+visible at the ports.
 
 The restart window lasts from the abort point to the transfer on the restart
 handshake. For an abort requested by a command (ABORT, or BEGIN at depth 15)
@@ -407,7 +412,8 @@ Code Name                  Abort taken when
 1    ``CauseConflictTx``   a snoop conflict with a transactional requester is lost
 2    ``CauseConflictNtx``  a snoop conflict with a non-transactional requester
 3    ``CauseL1Capacity``   an L1 fill finds every way of its set with W set
-4    ``CauseL2Capacity``   the L2 must evict a tracked line, or an L1 line with R or W set
+4    ``CauseL2Capacity``   the L2 must evict a tracked line, or an L1 line with R or W set,
+                           and with the signature enabled only an L1 line with W set
 5    ``CauseUnderflow``    a received Nack would take the level below 0
 6    ``CauseNackOrder``    a received Nack breaks the rank order (Section 8.4)
 7    ``CauseNesting``      BEGIN at depth 15
@@ -476,7 +482,7 @@ Field           Bits      Type     Meaning
 ``core_id``     [272:267] 6 bits   core ID, see Section 6.3
 ``level.valid`` [266]     1 bit    chain level valid
 ``level.value`` [265:260] 6 bits   chain level value
-``tx``          [259]     1 bit    transactional requester
+``tx``          [259]     1 bit    transactional requester, keep-sharer on a Put
 ``beat``        [258]     1 bit    data beat number
 ``state``       [257:256] 2 bits   line state, ``MesiS`` (1), ``MesiE`` (2), ``MesiM`` (3)
 ``data``        [255:0]   256 bits data beat
@@ -498,8 +504,8 @@ Message     Flits addr    core_id           level             tx           beat 
 GetS        1     line    own ID            own level         request tx   0    0         0
 GetX        1     line    own ID            own level         request tx   0    0         0
 Upgrade     1     line    own ID            own level         request tx   0    0         0
-PutM        2     line    own ID            0                 0            0, 1 M         line
-PutE        1     line    own ID            0                 0            0    E         0
+PutM        2     line    own ID            0                 keep-sharer  0, 1 M         line
+PutE        1     line    own ID            0                 keep-sharer  0    E         0
 FwdGetS     1     line    requester ID      requester level   requester tx 0    0         0
 FwdGetX     1     line    requester ID      requester level   requester tx 0    0         0
 Inv         1     line    requester ID      requester level   requester tx 0    0         0
@@ -518,7 +524,9 @@ first offered on REQ. It is held with the rest of the payload until the
 transfer, so a change of level under backpressure is not seen. It is
 all zeros when the requester has no level, under the requester-wins policy,
 and outside a transaction. The level of a Nack sent on RSP is the Nacker's
-level after its decision and always has the valid bit set. The state of
+level after its decision and always has the valid bit set. The ``tx`` bit of
+PutM and PutE is the keep-sharer flag of Section 6.7, and both beats of a
+PutM carry the same value. The state of
 AckData is M when the line was dirty in the block and E when it was clean.
 The home takes the data in both cases.
 
@@ -630,7 +638,40 @@ an Inv is answered Ack. The Put is not withdrawn. The home serves the snoop's
 transaction before it reaches the Put, so the Put then comes from a core that
 is no longer the owner. The home answers it PutAck and drops its data
 (Section 7.2). A core that answered a FwdGetS this way stays listed as a
-sharer of a line it no longer holds, and a later Inv to it is answered Ack.
+sharer of a line it no longer holds, and a later Inv to it is answered Ack
+unless it conflicts (Section 8.7).
+
+6.7 Keep-sharer flag
+--------------------
+
+A PutM or PutE with the keep-sharer flag (``tx`` = 1) asks the home to keep
+the sender listed as a sharer of the line it gives up, so that the sender
+still receives the Invs of a line that its transaction has read (Section 13).
+The block sets the flag when the line, in the L2 pass that chooses it as the
+victim and removes it, is a tracked read-set line or hits the read-set
+signature. The flag is decided in that pass and held with the rest of the
+Put until PutAck, so a Put that leaves REQ after its transaction has ended
+may still carry it. With ``CTRL.sig_enable`` clear at BEGIN the flag is never
+set, and every Put is the same as without the feature. The home's action for
+each Put is given in Section 7.2.
+
+A Put with the flag meets snoops and Nacks in the same way as any other Put.
+
+- A forward that meets the line in its writeback entry is answered from the
+  entry's data (Section 6.6), after the conflict check. A FwdGetS does not
+  conflict, so it is answered AckData and the home lists both cores as
+  sharers. A FwdGetX or an Inv conflicts while the transaction is active,
+  because the line hits the signature (Section 8.7).
+- A conflict answered Nack leaves the writeback entry as it is, and the
+  relayed Nack unblocks the line at the home without changing the owner or
+  the sharers. The Put is then served from the owner and keeps the sender
+  listed.
+- A conflict that aborts the transaction is answered as Section 6.6 gives
+  for an aborted transaction, AckData with the entry's data for a forward
+  and Ack for an Inv.
+- An Inv of a line that the home lists after a keep-sharer Put, while the
+  PutAck is still on its way, meets the writeback entry and is decided in
+  the same way.
 
 7. Home Node Model
 ==================
@@ -671,9 +712,12 @@ GetX, owner is another core       FwdGetX to the owner, then Section 7.3.
 Upgrade, requester is a sharer    Inv to each of the others, then Section 7.3. With no others,
                                   Grant at once. Owner becomes the requester, sharers cleared.
 Upgrade, requester not a sharer   Served exactly as GetX, with Data M.
-PutM, sender is the owner         Memory takes the data, owner cleared, PutAck.
-PutE, sender is the owner         Owner cleared, memory unchanged, PutAck.
-PutM or PutE, sender not owner    PutAck, data dropped, directory unchanged.
+PutM, sender is the owner         Memory takes the data, owner cleared, PutAck. With keep-sharer,
+                                  the sender becomes the only sharer.
+PutE, sender is the owner         Owner cleared, memory unchanged, PutAck. With keep-sharer, the
+                                  sender becomes the only sharer.
+PutM or PutE, sender not owner    PutAck, data dropped, directory unchanged, with or without
+                                  keep-sharer.
 ================================= ==================================================================
 
 A Put is served in one step and ends at its PutAck. Every other transaction
@@ -713,8 +757,8 @@ The home model reports an error for every message that the state of its line
 does not expect. The list is complete for a correct block.
 
 - Any flit with an unused field not zero, a code of another channel or code
-  0, a beat sent out of order, or a second flit of another message between
-  the two beats of one message.
+  0, a beat sent out of order, a second flit of another message between
+  the two beats of one message, or a PutM whose beats differ in ``tx``.
 - A GetS, GetX or Upgrade from a core that already has one for the same line
   queued or in service. A request in service that waits only for the
   CompAck of that core does not count, because REQ and RSP are not ordered
@@ -730,6 +774,23 @@ does not expect. The list is complete for a correct block.
 - A CompAck for a line that is not waiting for a CompAck from that core.
 - A PutM or PutE from a core that is not the owner of the line and has not
   answered a forward of the line with AckData since it last obtained it.
+
+7.5 Keep-sharer Puts
+--------------------
+
+A core listed after a keep-sharer Put holds no copy. A later GetX or Upgrade
+of another core sends it an Inv, which it answers by Section 8.7. A later
+GetS of another core is served from memory without a message to it, with
+Data S, because the listed core counts as another sharer. A GetS of the
+listed core itself finds no other sharer and is granted E.
+
+A keep-sharer Put from a core that is not the owner is treated as any other
+such Put and changes nothing. The home serves the Put after the forward that
+took the line, so the sender is either listed already as a sharer (a FwdGetS
+answered from its writeback entry) or has answered a FwdGetX with AckData,
+which it does only after its transaction has ended, by commit or by losing
+the conflict. Listing it as a sharer would be needless in the first
+case and would give the line an owner and a sharer at once in the second.
 
 8. Conflict Resolution
 ======================
@@ -869,6 +930,32 @@ conflict. A Nack applied after an abort of the same transaction changes
 nothing. A snoop decision in the cycle of a BEGIN finds no active
 transaction.
 
+8.7 Signature conflicts
+-----------------------
+
+While a transaction with ``CTRL.sig_enable`` set is active, a line that hits
+the read-set signature (Section 13) counts exactly as a line tracked in the
+L2, under both policies. The rules of Section 8.1 then give the following.
+
+- An Inv or a FwdGetX of a line that hits the signature conflicts, whether
+  the block holds the line, holds it in a writeback entry, or does not hold
+  it at all.
+- A FwdGetS of such a line does not conflict, unless W is set in the line.
+- A non-transactional requester wins, so the receiver aborts with
+  ``CauseConflictNtx``. A write to a fallback lock that has left the block
+  therefore still aborts every transaction that read it.
+- A transactional requester is resolved by the six cases of Section 8.3, or
+  aborts the receiver under the requester-wins policy.
+- A hit of a line that the transaction has not read (a false positive of the
+  filter) is a conflict like any other. It can cost a Nack or an abort, and
+  never a wrong value.
+
+A core listed as a sharer of a line it no longer holds answers an Inv of that
+line with Ack once its transaction has ended, because the signature is then
+empty (Sections 5.2 and 5.3). The Nacks that it sends while the transaction
+is active leave it listed (Section 7.3), so the requester's retry reaches it
+again.
+
 9. Requests Meeting on One Line or Resource
 ===========================================
 
@@ -1002,6 +1089,25 @@ Restart transfer and a command     A command accepted in the cycle of the restar
 Two SNP messages for one line      Never sent, because the home is blocking.
 Two loads of one row               Two loads of the same bank row in one cycle share the read.
 Store and load in one cycle        The store is younger than the load (Section 4.3).
+Signature insert and snoop         Every L2 pass sees the inserts of the passes ahead of it, so a snoop
+                                   that finds a read-set line gone from the L2 finds it in the signature.
+                                   A snoop that reaches the line before its removal pass finds it tracked.
+Keep-sharer Put and FwdGetS        The forward is answered AckData from the writeback entry without a
+                                   conflict, and the home lists both cores as sharers. The Put then comes
+                                   from a core that is not the owner and is acknowledged, so the sender
+                                   stays listed.
+Keep-sharer Put and FwdGetX        The forward conflicts while the transaction is active. A Nack leaves the
+                                   owner unchanged, and the Put that follows lists the sender as a sharer.
+                                   An abort is answered AckData from the writeback entry, and the Put
+                                   that follows is acknowledged and changes nothing.
+Keep-sharer Put and Inv            An Inv sent after the home has served the Put, while its PutAck is on
+                                   the way, meets the writeback entry and conflicts while the
+                                   transaction is active. After the transaction it is answered Ack.
+Signature clear and snoop          The signature is cleared at the commit point or abort point. A snoop
+                                   decision applied after that point finds no conflict (Section 8.6).
+Plain load of a signature line     A non-transactional load issued during a transaction may fetch a line
+                                   that hits the signature. It is installed untracked, possibly in E, and
+                                   its later Put carries keep-sharer because the line hits the signature.
 ================================== ==========================================================================
 
 10. APB Registers
@@ -1030,7 +1136,8 @@ clear.
 =============== ======================= ====== ========== ====================================================
 Offset          Name                    Access Reset      Fields
 =============== ======================= ====== ========== ====================================================
-``0x000``       ``CTRL``                RW     ``0x1``    [0] ``policy``: 0 requester-wins, 1 chain-level
+``0x000``       ``CTRL``                RW     ``0x1``    [0] ``policy``: 0 requester-wins, 1 chain-level,
+                                                          [1] ``sig_enable``: read-set signature
 ``0x004``       ``INIT_LEVEL``          RW     ``0x20``   [5:0] initial level L_init
 ``0x008``       ``BACKOFF_MIN``         RW     ``0x4``    [15:0] shortest retry delay in cycles
 ``0x00C``       ``BACKOFF_MAX``         RW     ``0x40``   [15:0] longest retry delay in cycles
@@ -1046,6 +1153,8 @@ Offset          Name                    Access Reset      Fields
 ``0x13C``       ``STALL_CYCLES``        RW0C   ``0x0``    cycles with a transaction active and stalled
 ``0x140``       ``FUTILE_STALL_CYCLES`` RW0C   ``0x0``    stall cycles of transactions that aborted
 ``0x144``       ``DROPPED_STORES``      RW0C   ``0x0``    transactional stores dropped outside a transaction
+``0x148``       ``SIG_INSERTS``         RW0C   ``0x0``    lines inserted into the read-set signature
+``0x14C``       ``SIG_CONFLICTS``       RW0C   ``0x0``    snoop conflicts that only the signature reported
 =============== ======================= ====== ========== ====================================================
 
 Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
@@ -1112,13 +1221,31 @@ accepted on DAT to 8 cycles after it, and it lasts until a cycle from the
 acceptance of the last DAT flit of the miss's Data or Grant to 32 cycles
 after it, or until the end of the transaction if that comes first.
 
+10.4 Signature control and counters
+-----------------------------------
+
+``CTRL.sig_enable`` is latched at BEGIN with the policy and is 0 after reset.
+A transaction that began with it clear inserts no line, sends no keep-sharer
+flag and changes neither counter below, and the block then behaves exactly
+as without the signature, including the L2 capacity aborts of Section 5.4.
+
+The two counters follow the rules of Section 10.2. The event of
+``SIG_INSERTS`` is an insert, which is the L2 pass that removes a tracked
+line of the active transaction (Section 13.3). A line that is inserted,
+fetched again by a transactional load and removed again counts twice. The
+event of ``SIG_CONFLICTS`` is a snoop decision that conflicts (a Nack, or an
+abort with ``CauseConflictTx`` or ``CauseConflictNtx``) on a line that hit
+the signature while it had neither R nor W in the L1, no set bit of a granted
+fill, and no counted tracked bit. The ranges in which a test checks them are
+given in Section 13.4.
+
 11. Reset and Initialization
 ============================
 
 ``rst_ni`` resets the whole block, which is one clock domain. Its assertion
 acts at once. Its release is synchronized inside the block by two flops. A
-reset clears every line state, R, W and tracked bit, the level, the depth, the
-store buffer, every miss and writeback entry, every register and counter, and
+reset clears every line state, R, W and tracked bit, the read-set signature,
+the level, the depth, the store buffer, every miss and writeback entry, every register and counter, and
 every pending response, handshake and restart. Dirty data held by the block
 is lost. RAM contents are not cleared, and the line state makes them unused.
 
@@ -1178,3 +1305,95 @@ Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of i
 Progress under contention       16 cores on a hot counter with the chain-level policy, at least    ``+test=contention``
                                 one commit in every 4,000-cycle window
 =============================== ================================================================== =========================
+
+Every target holds with ``CTRL.sig_enable`` set or clear. With it set, a
+forward or Inv whose conflict only the signature reports is held to the
+conflicting-forward target as well, unless a fill of its line is on its way
+to the L1 when the SNP is accepted.
+
+13. Read-Set Signature
+======================
+
+13.1 Operation
+--------------
+
+A transaction that began with ``CTRL.sig_enable`` set does not abort when
+the L2 must evict a line of its read set. The line address is inserted into
+the read-set signature, a Bloom filter held in flops, and the transaction
+goes on. While it is active, every snoop of a line that hits the signature
+is decided as a snoop of a tracked line (Section 8.7). An S line leaves the
+block without a message and stays listed at the home, so its Invs still
+arrive. An E or M line leaves with a keep-sharer Put (Section 6.7), so the
+home lists the core as a sharer and sends it the Inv of the next write.
+
+A line with W set never leaves this way. The L2 capacity abort stays for it,
+because its speculative data exists only in the L1.
+
+13.2 Structure and hash
+-----------------------
+
+The signature has four banks of 512 bits. Bank k (k = 0 to 3) is indexed by
+a 9-bit hash h_k(a) of the 42-bit line address a (physical address bits
+[47:6]). Bit i of h_k(a) (i = 0 to 8) is the parity of a AND M_k,i, where
+M_k,i is a fixed 42-bit mask with about half of its bits set (an H3 hash).
+An insert of a sets bit h_k(a) of every bank k. A line a hits when bit
+h_k(a) is set in all four banks. A line that was never inserted can hit (a
+false positive), and a line that was inserted always hits until the
+signature is cleared.
+
+The masks are listed in the table below, with M_k,i as a 42-bit hexadecimal
+value. The table is generated from the same source as the constant in
+``bft_pkg`` and is not edited by hand.
+
+.. include:: sig_masks.rst
+
+13.3 Inserts, clear and victim choice
+-------------------------------------
+
+A line is inserted by the L2 pass that removes it from the L2 while it is
+tracked by the active transaction. There is at most one insert per cycle. A
+line that the L1 holds with R set by the active transaction becomes tracked
+in the pass of the probe that removes it from the L1, so its later removal
+from the L2 always inserts it, and a snoop between the two passes finds it
+tracked. Every L2 pass sees the inserts of the passes ahead of it. A read-set
+line of the active transaction is therefore held with R, tracked, or in the
+signature from its first read until the transaction ends.
+
+The signature is cleared at every commit point and abort point (Sections 5.2
+and 5.3) and by reset (Section 11). No single line is ever removed from it.
+
+With the signature enabled, the L2 victim of a set is taken in the order:
+free way, way neither present in the L1 nor tracked, tracked way, and only
+then a way present in the L1. A tracked victim costs an insert, while a line
+present in the L1 may have W set and cost an abort. ``CauseL2Capacity`` is
+then taken only when the chosen victim is held in the L1 with W set.
+
+13.4 Reference model
+--------------------
+
+Which lines are inserted depends on evictions of S lines, which the ports
+never show, so a reference model cannot predict the hits of the signature.
+It follows the rules below instead.
+
+- It keeps a filter of the same structure and masks over every line that
+  the transaction has read, from BEGIN to the end of the transaction. A line
+  counts as read once a transactional load of it is accepted. The filter is
+  a superset of the block's signature.
+- It accepts a conflict on every Inv or FwdGetX of a line that hits its
+  filter, besides the conflicts of Section 8.1.
+- It requires a conflict on every Inv or FwdGetX of a line that a
+  transactional load answered ``LdOk`` has read, when the transaction is
+  still active at the decision (Section 8.6), wherever the line is held.
+- It requires keep-sharer on a PutM or PutE that leaves REQ while the
+  transaction is active, after a transactional load of the line was answered
+  ``LdOk`` in that transaction. It accepts keep-sharer on any other Put, and
+  rejects it when no transaction since reset began with ``CTRL.sig_enable``
+  set.
+- It checks the counters as ranges. Over any interval, the increase of
+  ``SIG_CONFLICTS`` is at least the number of conflicts on lines that the
+  transaction had neither read nor written, and at most the increase of
+  ``NACKS_SENT`` plus those of ``ABORTS_1`` and ``ABORTS_2``. In each
+  transaction the increase of ``SIG_INSERTS`` is at most the number of lines
+  read plus the number of Data messages received for them during the
+  transaction. Neither counter changes in a transaction that began with
+  ``CTRL.sig_enable`` clear.
