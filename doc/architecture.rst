@@ -918,3 +918,109 @@ The block runs on one clock near 400 MHz in ASAP7. ``rst_ni`` is asserted
 asynchronously and released through a two-flop synchronizer. Control state is
 reset, and RAM contents are not. During reset and the L2 sweep every ready
 output is low.
+
+11. Read-Set Signature
+======================
+
+11.1 Structure
+--------------
+
+The read-set signature keeps a transaction going when the L2 must evict one
+of its read-set lines. It is a parallel Bloom filter of four banks of 512
+bits (``SigBanks`` and ``SigBankBits`` in ``bft_pkg``), 2,048 flops inside
+the L2 pipeline unit. Bank k is indexed by its own 9-bit H3 hash of the
+42-bit line address, each index bit being the parity of the address under a
+fixed mask. The masks are a constant table in ``bft_pkg``, produced by a
+committed generator that also writes the table of the Interface
+Specification. A line hits when its bit is set in all four banks. Inserts
+and look-ups use no RAM, so there is no array search and no read port to
+share.
+
+The signature works only in a transaction that began with
+``CTRL.sig_enable`` set. The CRU latches the enable at BEGIN with the policy
+and broadcasts it. With the enable clear nothing is inserted, no Put carries
+keep-sharer, and the victim order and capacity rule are those of Section 5.3.
+
+11.2 Inserts
+------------
+
+An insert writes one bit in each bank in P2 of the pass that removes a line
+from the L2 while the line is tracked in the current epoch. Only one pass is
+in P2 per cycle, so there is at most one insert per cycle. Removal of an S
+victim overwrites the way, and removal of an E or M victim moves it into the
+writeback register. Both insert in the same way.
+
+An inclusion eviction takes two passes. The probe's update pass removes the
+line from the L1, and a later pass of the fill removes it from the L2,
+possibly after choosing another victim in between. The probe's update pass
+therefore writes the tracked bit of the L2 line when the probe found R set
+by the live transaction, with R including transactional loads in stages L0
+and L1, exactly as an L1 victim with R is marked. Without this the line
+would sit in the L2 untracked between the two passes and would be dropped
+without an insert. A snoop between the two passes finds it tracked.
+
+A pass reads the signature in P1. P0 holds back an operation whose set is
+in P1 or P2, and a removal pass is never a snoop pass, so every pass of the
+removed line's set that follows the removal sees its insert. A snoop that
+finds the line gone from the L2 always finds it in the signature.
+
+The commit and abort pulses of the abort and commit engine clear all 2,048
+bits in the cycle that clears the L2 current flags, and reset clears them
+too. A snoop entry's live flag falls in the same cycle, so a hit taken
+before the clear never counts afterwards.
+
+11.3 Snoop look-up
+------------------
+
+Every snoop lookup pass reports a signature-hit flag beside the tracked
+flag, from the same pass. The hash of the snoop's line is computed from the
+SNP flit register before the pass, and the bank select and the AND of the
+four banks are taken in P1 from flops, so no stage is added. The pass
+reports the flag whether the line hits the L2, misses it or sits in a
+writeback entry. The snoop handler counts the flag in S2 exactly as the
+tracked bit, under the entry's live flag, so an Inv or FwdGetX conflicts
+and a FwdGetS does not.
+
+A conflict whose only cause is the signature flag, with no L1 R or W, no
+fill set bit and no counted tracked bit, sends a pulse to the register block
+for ``SIG_CONFLICTS`` with the decision. The insert in P2 sends the pulse for
+``SIG_INSERTS``.
+
+11.4 Keep-sharer Puts
+---------------------
+
+A Put of a line that the transaction still needs must keep the core listed
+at the home. The pass that moves an E or M victim into the writeback
+register looks the victim's line up in the signature through the look-up
+port that every pass uses, with the victim line registered at the end of P1
+in place of the pass's own line. The result ORed with the victim's counted
+tracked bit is the keep-sharer flag, which is written into the writeback
+entry with the line and sent in the ``tx`` bit of the PutM or PutE. The Put
+leaves REQ at least a cycle after P2, so the flag is off the critical path.
+
+The look-up of the victim, and not the tracked bit alone, is needed for a
+line that has left the L2 once, has been fetched again by a plain load of
+the same transaction, and is installed untracked, possibly in E. Its second
+Put would otherwise drop the core from the directory while the line is
+still in the signature, and a write of another core would then take the
+line without an Inv.
+
+11.5 Victim choice
+------------------
+
+With the enable set, the L2 victim is taken from the first non-empty class
+in the order free, clean (neither hinted nor tracked), tracked, hinted. A
+tracked victim now costs only an insert, while a hinted line may have W set
+in the L1 and cost an abort. The capacity abort is taken only when the probe
+of a hinted victim finds W set, or a fill of the line carries W. A probe that
+finds only R marks the line tracked and takes no abort.
+
+11.6 Budgets
+------------
+
+Each index bit is an XOR tree of five levels over about 21 address bits,
+followed by a 512-to-1 select in each bank and an AND of four, all from
+flops, which fits the 2.5 ns cycle in P1. The L2 pipeline keeps one pass per
+cycle, and the conflicting-forward budget of 8 cycles, the load throughput
+and the commit and abort budgets are unchanged. The signature adds about
+2,100 flops with their reset, including the enable and the two counters.
