@@ -405,20 +405,19 @@ The abort causes and their codes (``abort_cause_e``) are listed below. The code
 is reported on the restart handshake and in ``LAST_ABORT``, and each cause
 ``c`` is counted in ``ABORTS_c``.
 
-==== ===================== ================================================================
+==== ===================== ===========================================================================================
 Code Name                  Abort taken when
-==== ===================== ================================================================
+==== ===================== ===========================================================================================
 0    ``CauseNone``         never reported, reset value of ``LAST_ABORT``
 1    ``CauseConflictTx``   a snoop conflict with a transactional requester is lost
 2    ``CauseConflictNtx``  a snoop conflict with a non-transactional requester
 3    ``CauseL1Capacity``   an L1 fill finds every way of its set with W set
-4    ``CauseL2Capacity``   the L2 must evict a tracked line, or an L1 line with R or W set,
-                           and with the signature enabled only an L1 line with W set
+4    ``CauseL2Capacity``   the L2 must evict a tracked line, or an L1 line with R or W set (W only with the signature)
 5    ``CauseUnderflow``    a received Nack would take the level below 0
 6    ``CauseNackOrder``    a received Nack breaks the rank order (Section 8.4)
 7    ``CauseNesting``      BEGIN at depth 15
 8    ``CauseExplicit``     ABORT at depth 1 or more
-==== ===================== ================================================================
+==== ===================== ===========================================================================================
 
 Under the requester-wins policy every lost conflict with a transactional
 requester is reported as ``CauseConflictTx``.
@@ -1133,11 +1132,10 @@ after it. A clearing write in cycle ``w`` removes the events of cycles up to
 ``w-2``, and the events of cycles ``w-1`` and ``w`` are counted after the
 clear.
 
-=============== ======================= ====== ========== ====================================================
+=============== ======================= ====== ========== ===================================================================
 Offset          Name                    Access Reset      Fields
-=============== ======================= ====== ========== ====================================================
-``0x000``       ``CTRL``                RW     ``0x1``    [0] ``policy``: 0 requester-wins, 1 chain-level,
-                                                          [1] ``sig_enable``: read-set signature
+=============== ======================= ====== ========== ===================================================================
+``0x000``       ``CTRL``                RW     ``0x1``    [0] ``policy``: 0 requester-wins, 1 chain-level, [1] ``sig_enable``
 ``0x004``       ``INIT_LEVEL``          RW     ``0x20``   [5:0] initial level L_init
 ``0x008``       ``BACKOFF_MIN``         RW     ``0x4``    [15:0] shortest retry delay in cycles
 ``0x00C``       ``BACKOFF_MAX``         RW     ``0x40``   [15:0] longest retry delay in cycles
@@ -1155,7 +1153,7 @@ Offset          Name                    Access Reset      Fields
 ``0x144``       ``DROPPED_STORES``      RW0C   ``0x0``    transactional stores dropped outside a transaction
 ``0x148``       ``SIG_INSERTS``         RW0C   ``0x0``    lines inserted into the read-set signature
 ``0x14C``       ``SIG_CONFLICTS``       RW0C   ``0x0``    snoop conflicts that only the signature reported
-=============== ======================= ====== ========== ====================================================
+=============== ======================= ====== ========== ===================================================================
 
 Offsets ``0x124`` to ``0x12C`` and every offset not listed are not in the map.
 

@@ -30,6 +30,8 @@
 #define BFT_REG_STALL_CYCLES                     0x13Cu          /* RW0C */
 #define BFT_REG_FUTILE_STALL_CYCLES              0x140u          /* RW0C */
 #define BFT_REG_DROPPED_STORES                   0x144u          /* RW0C */
+#define BFT_REG_SIG_INSERTS                      0x148u          /* RW0C */
+#define BFT_REG_SIG_CONFLICTS                    0x14Cu          /* RW0C */
 #define BFT_REG_ABORTS(cause)                    (0x104u + 4u * ((cause) - 1u))
 
 /* ============================================================================
@@ -57,6 +59,8 @@
 #define BFT_STALL_CYCLES_RESET                   0x00000000u
 #define BFT_FUTILE_STALL_CYCLES_RESET            0x00000000u
 #define BFT_DROPPED_STORES_RESET                 0x00000000u
+#define BFT_SIG_INSERTS_RESET                    0x00000000u
+#define BFT_SIG_CONFLICTS_RESET                  0x00000000u
 
 /* ============================================================================
  * Fields
@@ -64,6 +68,8 @@
 
 #define BFT_CTRL_POLICY_SHIFT                    0u
 #define BFT_CTRL_POLICY_MASK                     0x00000001u
+#define BFT_CTRL_SIG_ENABLE_SHIFT                1u
+#define BFT_CTRL_SIG_ENABLE_MASK                 0x00000002u
 
 #define BFT_INIT_LEVEL_VALUE_SHIFT               0u
 #define BFT_INIT_LEVEL_VALUE_MASK                0x0000003Fu
