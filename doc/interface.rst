@@ -650,8 +650,9 @@ The block sets the flag when the line, in the L2 pass that chooses it as the
 victim and removes it, is a tracked read-set line or hits the read-set
 signature. The flag is decided in that pass and held with the rest of the
 Put until PutAck, so a Put that leaves REQ after its transaction has ended
-may still carry it. With ``CTRL.sig_enable`` clear at BEGIN the flag is never
-set, and every Put is the same as without the feature. The home's action for
+may still carry it. A pass made while no transaction with
+``CTRL.sig_enable`` set is active never sets the flag, so with the enable
+clear every Put is the same as without the feature. The home's action for
 each Put is given in Section 7.2.
 
 A Put with the flag meets snoops and Nacks in the same way as any other Put.
@@ -1223,7 +1224,7 @@ after it, or until the end of the transaction if that comes first.
 -----------------------------------
 
 ``CTRL.sig_enable`` is latched at BEGIN with the policy and is 0 after reset.
-A transaction that began with it clear inserts no line, sends no keep-sharer
+A transaction that began with it clear inserts no line, sets no keep-sharer
 flag and changes neither counter below, and the block then behaves exactly
 as without the signature, including the L2 capacity aborts of Section 5.4.
 
