@@ -925,16 +925,15 @@ output is low.
 11.1 Structure
 --------------
 
-The read-set signature keeps a transaction going when the L2 must evict one
-of its read-set lines. It is a parallel Bloom filter of four banks of 512
-bits (``SigBanks`` and ``SigBankBits`` in ``bft_pkg``), 2,048 flops inside
-the L2 pipeline unit. Bank k is indexed by its own 9-bit H3 hash of the
-42-bit line address, each index bit being the parity of the address under a
-fixed mask. The masks are a constant table in ``bft_pkg``, produced by a
-committed generator that also writes the table of the Interface
-Specification. A line hits when its bit is set in all four banks. Inserts
-and look-ups use no RAM, so there is no array search and no read port to
-share.
+The read-set signature keeps a transaction going when the L2 must evict one of
+its read-set lines. It is a parallel Bloom filter of four banks of 512 bits
+(``SigBanks`` and ``SigBankBits`` in ``bft_pkg``), 2,048 flops inside the L2
+pipeline unit. Bank k is indexed by its own 9-bit H3 hash of the 42-bit line
+address, each index bit being the parity of the address under a fixed mask.
+The masks are a constant table in ``bft_pkg``, produced by a committed
+generator that also writes the table of the Interface Specification. A line
+hits when its bit is set in all four banks. Inserts and look-ups use no RAM,
+so there is no array search.
 
 The signature works only in a transaction that began with
 ``CTRL.sig_enable`` set. The CRU latches the enable at BEGIN with the policy
@@ -945,10 +944,11 @@ keep-sharer, and the victim order and capacity rule are those of Section 5.3.
 ------------
 
 An insert writes one bit in each bank in P2 of the pass that removes a line
-from the L2 while the line is tracked in the current epoch. Only one pass is
-in P2 per cycle, so there is at most one insert per cycle. Removal of an S
-victim overwrites the way, and removal of an E or M victim moves it into the
-writeback register. Both insert in the same way.
+from the L2 while the line is tracked in the current epoch. The victim line is
+registered at the end of P1, and P2 computes its hash for the write. Only one
+pass is in P2 per cycle, so there is at most one insert per cycle. Removal of
+an S victim overwrites the way, and removal of an E or M victim moves it into
+the writeback register. Both insert in the same way.
 
 An inclusion eviction takes two passes. The probe's update pass removes the
 line from the L1, and a later pass of the fill removes it from the L2,
@@ -991,12 +991,13 @@ for ``SIG_CONFLICTS`` with the decision. The insert in P2 sends the pulse for
 
 A Put of a line that the transaction still needs must keep the core listed
 at the home. The pass that moves an E or M victim into the writeback
-register looks the victim's line up in the signature through the look-up
-port that every pass uses, with the victim line registered at the end of P1
-in place of the pass's own line. The result ORed with the victim's counted
-tracked bit is the keep-sharer flag, which is written into the writeback
-entry with the line and sent in the ``tx`` bit of the PutM or PutE. The Put
-leaves REQ at least a cycle after P2, so the flag is off the critical path.
+register looks the victim's line up in the signature in P2. The victim is
+known only at the end of P1, when P1's look-up port already serves the pass
+behind it, so P2 reads the four bits selected by the insert hash of the
+victim before the insert writes them. The hit ORed with the victim's counted
+tracked bit is the keep-sharer flag. It is written into the writeback
+register with the line, travels with it into the writeback entry and is sent
+in the ``tx`` bit of the PutM or PutE.
 
 The look-up of the victim, and not the tracked bit alone, is needed for a
 line that has left the L2 once, has been fetched again by a plain load of
@@ -1012,15 +1013,19 @@ With the enable set, the L2 victim is taken from the first non-empty class
 in the order free, clean (neither hinted nor tracked), tracked, hinted. A
 tracked victim now costs only an insert, while a hinted line may have W set
 in the L1 and cost an abort. The capacity abort is taken only when the probe
-of a hinted victim finds W set, or a fill of the line carries W. A probe that
-finds only R marks the line tracked and takes no abort.
+of a hinted victim finds W set, which includes W installed by a fill that
+the probe waited for. A probe that finds only R marks the line tracked and
+takes no abort.
 
 11.6 Budgets
 ------------
 
 Each index bit is an XOR tree of five levels over about 21 address bits,
-followed by a 512-to-1 select in each bank and an AND of four, all from
-flops, which fits the 2.5 ns cycle in P1. The L2 pipeline keeps one pass per
-cycle, and the conflicting-forward budget of 8 cycles, the load throughput
-and the commit and abort budgets are unchanged. The signature adds about
-2,100 flops with their reset, including the enable and the two counters.
+followed by a 512-to-1 select in each bank and an AND of four, all from flops,
+which fits the 2.5 ns cycle in P1. The victim path in P2 is the same tree and
+select, followed by the OR with the tracked bit into the writeback register,
+and the insert decode of the same hash drives the bank write enables. The L2
+pipeline keeps one pass per cycle, and the conflicting-forward budget of 8
+cycles, the load throughput and the commit and abort budgets are unchanged.
+The signature adds about 2,100 flops with their reset, including the enable
+and the two counters.
