@@ -235,8 +235,8 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT   := 300
-MODELS        := protocol_mixed protocol_tx3 protocol_sig pipeline_two pipeline_evict pipeline_hold \
-                 pipeline_acts pipeline_three
+MODELS        := protocol_mixed protocol_tx3 protocol_sig pipeline_two pipeline_evict \
+                 pipeline_hold pipeline_acts pipeline_three
 MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants

@@ -1566,7 +1566,7 @@ Unit             Checker                                      Result
 ==================
 
 Two Rumur models check the protocol before and beside the RTL. ``make model``
-runs them outside CI, in the seven configurations of its ``MODELS`` list. A
+runs them outside CI, in the eight configurations of its ``MODELS`` list. A
 configuration fails when Rumur reports an error, a deadlock or a cover that is
 not hit, or when the verifier uses more than 300 s of CPU on one core. The
 configurations are made from the two model files by substituting constants,
@@ -1582,8 +1582,11 @@ counted modulo their number, and each transaction makes two accesses. A
 message that a state does not expect is an error. The model checks a single
 writer per line, that every readable copy holds the last committed value, that
 write-set lines are exclusive, that every wait-for edge points to a higher
-rank, that a stalled level never changes, and that the system does not
-deadlock.
+rank, that a stalled level never changes, that the home never lists an
+owner and sharers at once, that no other core can write a line of an active
+transaction's read set, and that the system does not deadlock. The read set
+is a ghost record of every line read by the transaction, whether the core
+still holds it or not.
 
 The model also covers the race of a snoop with a Put. A core answers a
 forward that meets its waiting Put from the Put's data and an Inv with Ack,
@@ -1593,7 +1596,29 @@ home still lists as owner carries the last committed value. Three cover
 properties require a forward and an Inv that meet a waiting Put and a Put
 served after its sender answered a forward.
 
-The two configurations and what each leaves out are listed below.
+With ``Signature`` set, a transaction's read-set line may leave its core. An
+S line leaves without a message and an E or M line with a PutE or PutM that
+carries keep-sharer in its ``tx`` field, and the line is inserted into the
+core's signature. A Put of a line that hits the signature carries the flag
+as well. The home lists the sender of a keep-sharer Put as a sharer when it
+is the owner and otherwise acknowledges the Put without a change. An Inv or
+FwdGetX of a line that hits the signature of an active transaction conflicts
+and is decided by the six cases or by the requester-wins policy. With
+``PlainLoads`` set, a transaction may also fetch a line of its signature
+with a non-transactional load, which installs it without R, in E when no
+other core is listed. The start states give both policies, each with an
+exact signature and with one in which the two lines share every bit, so an
+insert of either makes both hit and every snoop of the other line is a
+false positive. Further invariants require every read-set line of an active
+transaction to be held with R or to hit the signature, and the signature to
+be empty outside a transaction. Nine covers require an Inv of a read-set
+line that has left its core, a FwdGetS, a FwdGetX and an Inv that meet a
+keep-sharer writeback, a keep-sharer Put served for its owner and one
+served after a forward, a signature line fetched again in E without R, a
+snoop that only a false positive can hit, and a non-transactional write of
+a line in the signature.
+
+The three configurations and what each leaves out are listed below.
 
 ==================== =============================================== =================================
 Configuration        Size                                            Left out
@@ -1603,13 +1628,34 @@ Configuration        Size                                            Left out
                      values, queues of three messages
 ``protocol_tx3``     three transactional cores, two data values,     evictions, so the Put covers hold
                      queues of two messages                          trivially
+``protocol_sig``     two transactional cores and one                 a mix of transactions with the
+                     non-transactional core, signature and plain     signature enabled and disabled,
+                     loads, two data values, queues of two messages  evictions of lines outside the
+                                                                     read set and the signature, a
+                                                                     third transactional core
 ==================== =============================================== =================================
 
-Both configurations leave out the following:
+Only ``protocol_sig`` has the signature, so its covers hold trivially in the
+other two. It also leaves out the following:
+
+- the split of a core into L1 and L2, so R stands for both R and the
+  tracked bit, and the two passes of an inclusion eviction, the probe that
+  marks the line tracked, and the order of an insert and a snoop in the L2
+  pipeline are not modeled (the pipeline model has no signature either),
+- the L2 capacity abort of a line with W set, because a line with W set
+  never leaves,
+- S lines without R leaving their core, and plain loads of lines that do
+  not hit the signature or that the core still holds,
+- a false positive made by the bits of several other lines, because with
+  two lines every false positive is the shared case,
+- the enable bit, its latch at BEGIN, the victim order and the two counters.
+
+Every configuration of the message model leaves out the following:
 
 - an L2 and a fill victim, because the cores evict lines by choice,
 - a request that follows its own Put on REQ, because a core accesses a line
-  only after the PutAck of its Put,
+  only after the PutAck of its Put, so a keep-sharer Put is never followed
+  by a GetS of the same core before it is served,
 - a request for a free line passing a request of the same core for a busy
   line, because the home serves the REQ queue of each core in order, which
   the Interface Specification does not require,
@@ -1826,18 +1872,29 @@ configuration found no error and hit every cover that it can reach.
 =================== ============ ========
 Configuration       States       CPU
 =================== ============ ========
-``protocol_mixed``  3,213,693    127 s
-``protocol_tx3``    4,008,539    148 s
-``pipeline_two``    415,756      191 s
-``pipeline_evict``  698,778      227 s
-``pipeline_hold``   596,081      181 s
-``pipeline_acts``   890,379      272 s
-``pipeline_three``  758,437      273 s
+``protocol_mixed``  3,213,693    132 s
+``protocol_tx3``    4,008,539    157 s
+``protocol_sig``    3,498,202    175 s
+``pipeline_two``    415,756      64 s
+``pipeline_evict``  698,778      109 s
+``pipeline_hold``   596,081      83 s
+``pipeline_acts``   890,379      135 s
+``pipeline_three``  758,437      117 s
 =================== ============ ========
 
-``pipeline_acts`` and ``pipeline_three`` use 91 % of the CPU limit. If either
-runs past it, the ownership requests are the part to cut, which
-``pipeline_two`` keeps.
+The CPU time of the pipeline configurations has been seen to double on a
+loaded machine, while the state counts do not change. If ``pipeline_acts``
+or ``pipeline_three`` runs past the limit, the ownership requests are the
+part to cut, which ``pipeline_two`` keeps. If ``protocol_sig`` does, the
+start states with shared signature bits are moved to a configuration of
+their own.
+
+``protocol_sig`` was also run with each of four faulty rules, and each run
+failed on an invariant within 25 s of CPU. The rules were a Put flagged only
+when its line has R, a home that ignores the flag, a snoop decision that
+ignores the signature, and a home that lists the sender of every flagged
+Put as a sharer. The first three let another core write a line of an
+active read set, and the last lists an owner and a sharer at once.
 
 The cases that the pipeline model found are written up in ``dv/tests/cases``
 as ``model_push_response.txt``, ``model_fill_victim_drain.txt``,
