@@ -1882,8 +1882,9 @@ Configuration       States       CPU
 ``pipeline_three``  758,437      117 s
 =================== ============ ========
 
-The CPU time of the pipeline configurations has been seen to double on a
-loaded machine, while the state counts do not change. If ``pipeline_acts``
+The CPU time of the pipeline configurations has been seen to vary by up to
+a factor of three with the load of the machine, while the state counts do
+not change. If ``pipeline_acts``
 or ``pipeline_three`` runs past the limit, the ownership requests are the
 part to cut, which ``pipeline_two`` keeps. If ``protocol_sig`` does, the
 start states with shared signature bits are moved to a configuration of
