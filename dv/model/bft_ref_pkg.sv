@@ -531,7 +531,7 @@ package bft_ref_pkg;
     function void write(int unsigned addr, logic [31:0] data, core_model state);
       if (!decoded(addr)) return;
       case (addr)
-        RegCtrl:       ctrl        = data & 32'h1;
+        RegCtrl:       ctrl        = data & 32'h3;
         RegInitLevel:  init_level  = data & 32'h3F;
         RegBackoffMin: backoff_min = data & 32'hFFFF;
         RegBackoffMax: backoff_max = data & 32'hFFFF;

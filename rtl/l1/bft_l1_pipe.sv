@@ -683,7 +683,7 @@ module bft_l1_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_tx_state;
   assign unused_tx_state = ^{tx_state_i.level, tx_state_i.stalled, tx_state_i.chain_policy,
-                             tx_state_i.init_level};
+                             tx_state_i.init_level, tx_state_i.sig_enable};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -272,7 +272,7 @@ module bft_l2_mshr_chk
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;
   assign unused_inputs = ^{tx_state_i.level, tx_state_i.stalled, tx_state_i.chain_policy,
-                           tx_state_i.init_level};
+                           tx_state_i.init_level, tx_state_i.sig_enable};
 
 endmodule
 

@@ -303,6 +303,6 @@ module bft_l2_mshr_msg
 
   logic unused_fields;
 
-  assign unused_fields = ^{tx_state_i.epoch, tx_state_i.stalled, tx_state_i.init_level};
+  assign unused_fields = ^{tx_state_i.epoch, tx_state_i.stalled, tx_state_i.init_level, tx_state_i.sig_enable};
 
 endmodule

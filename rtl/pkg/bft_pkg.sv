@@ -236,6 +236,7 @@ package bft_pkg;
     logic                  stalled;
     logic                  chain_policy;
     logic [LevelWidth-1:0] init_level;
+    logic                  sig_enable;
   } tx_state_t;
 
   // One-cycle gang operations at the commit point or abort

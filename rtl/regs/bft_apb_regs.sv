@@ -25,6 +25,7 @@ module bft_apb_regs
   output logic                    apb_pslverr_o,
 
   output cfg_t                    cfg_o,
+  output logic                    apb_cru_sig_enable_o,
 
   // Status
   input  tx_state_t               tx_state_i,
@@ -61,6 +62,7 @@ module bft_apb_regs
   // ===========================================================================
 
   logic                  policy_q;
+  logic                  sig_enable_q;
   logic [LevelWidth-1:0] init_level_q;
   backoff_t              backoff_min_q;
   backoff_t              backoff_max_q;
@@ -69,9 +71,11 @@ module bft_apb_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      policy_q <= CtrlReset[CtrlPolicyBit];
+      policy_q     <= CtrlReset[CtrlPolicyBit];
+      sig_enable_q <= CtrlReset[CtrlSigEnableBit];
     end else if (write && (address == RegCtrl)) begin
-      policy_q <= apb_pwdata_i[CtrlPolicyBit];
+      policy_q     <= apb_pwdata_i[CtrlPolicyBit];
+      sig_enable_q <= apb_pwdata_i[CtrlSigEnableBit];
     end
   end
 
@@ -121,6 +125,8 @@ module bft_apb_regs
     cfg_o.backoff_min  = backoff_min_q;
     cfg_o.backoff_max  = backoff_top_q;
   end
+
+  assign apb_cru_sig_enable_o = sig_enable_q;
 
   // ===========================================================================
   // Counters
@@ -190,7 +196,10 @@ module bft_apb_regs
     mapped    = address_in_range;
     read_data = '0;
     unique case (address)
-      RegCtrl:       read_data[CtrlPolicyBit]     = policy_q;
+      RegCtrl: begin
+        read_data[CtrlPolicyBit]    = policy_q;
+        read_data[CtrlSigEnableBit] = sig_enable_q;
+      end
       RegInitLevel:  read_data[LevelWidth-1:0]   = init_level_q;
       RegBackoffMin: read_data[BackoffWidth-1:0] = backoff_min_q;
       RegBackoffMax: read_data[BackoffWidth-1:0] = backoff_max_q;
@@ -232,6 +241,7 @@ module bft_apb_regs
   endfunction
 
   logic unused_bits;
-  assign unused_bits = ^{tx_state_i.epoch, tx_state_i.chain_policy, tx_state_i.init_level};
+  assign unused_bits = ^{tx_state_i.epoch, tx_state_i.chain_policy, tx_state_i.init_level,
+                         tx_state_i.sig_enable};
 
 endmodule

@@ -43,6 +43,7 @@ package bft_regs_pkg;
   // ===========================================================================
 
   localparam int unsigned CtrlPolicyBit       = 0;
+  localparam int unsigned CtrlSigEnableBit    = 1;
   localparam int unsigned StatusActiveBit     = 0;
   localparam int unsigned StatusDepthLsb      = 1;
   localparam int unsigned StatusLevelValidBit = 5;

@@ -71,6 +71,7 @@ module bft_top
   tx_state_t tx_state;
   gang_t     ac_gang;
   cfg_t      cfg;
+  logic      apb_cru_sig_enable;
 
   bft_rst_sync u_rst_sync (
     .clk_i  (clk_i),
@@ -276,6 +277,7 @@ module bft_top
     .rst_ni                  (rst_n),
     .core_id_i               (core_id_i),
     .cfg_i                   (cfg),
+    .apb_cru_sig_enable_i    (apb_cru_sig_enable),
     .cp_cru_begin_valid_i    (cp_cru_begin_valid),
     .cru_cp_begin_ready_o    (cru_cp_begin_ready),
     .snp_cru_decide_valid_i  (snp_cru_decide_valid),
@@ -701,22 +703,23 @@ module bft_top
   bft_apb_regs #(
     .ApbAddrWidth (ApbAddrWidth)
   ) u_apb_regs (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .init_done_i         (init_done),
-    .apb_psel_i          (apb_psel_i),
-    .apb_penable_i       (apb_penable_i),
-    .apb_pwrite_i        (apb_pwrite_i),
-    .apb_paddr_i         (apb_paddr_i),
-    .apb_pwdata_i        (apb_pwdata_i),
-    .apb_pready_o        (apb_pready_o),
-    .apb_prdata_o        (apb_prdata_o),
-    .apb_pslverr_o       (apb_pslverr_o),
-    .cfg_o               (cfg),
-    .tx_state_i          (tx_state),
-    .cp_apb_depth_i      (cp_apb_depth),
-    .cp_apb_last_abort_i (cp_apb_last_abort),
-    .evt_i               (count_evt)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .init_done_i          (init_done),
+    .apb_psel_i           (apb_psel_i),
+    .apb_penable_i        (apb_penable_i),
+    .apb_pwrite_i         (apb_pwrite_i),
+    .apb_paddr_i          (apb_paddr_i),
+    .apb_pwdata_i         (apb_pwdata_i),
+    .apb_pready_o         (apb_pready_o),
+    .apb_prdata_o         (apb_prdata_o),
+    .apb_pslverr_o        (apb_pslverr_o),
+    .cfg_o                (cfg),
+    .apb_cru_sig_enable_o (apb_cru_sig_enable),
+    .tx_state_i           (tx_state),
+    .cp_apb_depth_i       (cp_apb_depth),
+    .cp_apb_last_abort_i  (cp_apb_last_abort),
+    .evt_i                (count_evt)
   );
 
 endmodule

@@ -318,6 +318,6 @@ module bft_abort_commit
   // Only the active flag of the broadcast state is needed here
   logic unused_tx_state;
   assign unused_tx_state = ^{tx_state_i.epoch, tx_state_i.level, tx_state_i.stalled,
-                             tx_state_i.chain_policy, tx_state_i.init_level};
+                             tx_state_i.chain_policy, tx_state_i.init_level, tx_state_i.sig_enable};
 
 endmodule

@@ -119,7 +119,7 @@ module bft_abort_commit_chk
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;
   assign unused_inputs = ^{ac_cp_abort_o.code, tx_state_i.epoch, tx_state_i.level,
-                           tx_state_i.stalled, tx_state_i.chain_policy, tx_state_i.init_level,
+                           tx_state_i.stalled, tx_state_i.chain_policy, tx_state_i.init_level, tx_state_i.sig_enable,
                            cru_ac_end_i.cause};
 
 endmodule

@@ -164,7 +164,7 @@ module bft_backoff
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.chain_policy, cfg_i.init_level,
                            tx_state_i.epoch, tx_state_i.level, tx_state_i.chain_policy,
-                           tx_state_i.init_level, cru_bo_end_i.cause,
+                           tx_state_i.init_level, tx_state_i.sig_enable, cru_bo_end_i.cause,
                            random_q[RandomWidth-1:BackoffWidth]};
 
 endmodule

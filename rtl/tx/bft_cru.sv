@@ -9,6 +9,8 @@ module bft_cru
   input  logic         rst_ni,
   input  core_id_t     core_id_i,
   input  cfg_t         cfg_i,
+  // Left open, the signature stays off
+  input  logic         apb_cru_sig_enable_i = 1'b0,
 
   // Begin event (depth 0 to 1)
   input  logic         cp_cru_begin_valid_i,
@@ -56,6 +58,7 @@ module bft_cru
   epoch_t                epoch_q;
   level_t                level_q;
   logic                  policy_q;
+  logic                  sig_enable_q;
   logic [LevelWidth-1:0] init_level_q;
 
   logic                  stalled;
@@ -293,9 +296,11 @@ module bft_cru
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       policy_q     <= 1'b0;
+      sig_enable_q <= 1'b0;
       init_level_q <= '0;
     end else if (begin_apply) begin
       policy_q     <= cfg_i.chain_policy;
+      sig_enable_q <= apb_cru_sig_enable_i;
       init_level_q <= cfg_i.init_level;
     end
   end
@@ -315,6 +320,7 @@ module bft_cru
     tx_state_o.stalled      = stalled;
     tx_state_o.chain_policy = policy_q;
     tx_state_o.init_level   = init_level_q;
+    tx_state_o.sig_enable   = sig_enable_q;
   end
 
   assign cru_apb_nack_sent_o     = decide_fire && decide_nack;

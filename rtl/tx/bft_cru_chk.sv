@@ -90,6 +90,11 @@ module bft_cru_chk
   requester_wins_has_no_level : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !tx_state_o.chain_policy |-> !tx_state_o.level.valid);
 
+  // Signature enable and policy change only at BEGIN
+  latched_only_at_begin : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(begin_fire && !tx_state_o.active)
+      |=> $stable(tx_state_o.sig_enable) && $stable(tx_state_o.chain_policy));
+
   stalled_only_when_active : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tx_state_o.stalled |-> tx_state_o.active);
 
@@ -147,7 +152,7 @@ module bft_cru_chk
 
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;
-  assign unused_inputs = ^{l2m_cru_nack_i.sent_level, cru_ac_end_o.cause, tx_state_o.init_level};
+  assign unused_inputs = ^{l2m_cru_nack_i.sent_level, cru_ac_end_o.cause, tx_state_o.init_level, tx_state_o.sig_enable};
 
 endmodule
 

@@ -265,7 +265,7 @@ module tb_apb_regs;
 
   task automatic test_config();
     write_reg(0, AddrCtrl, 32'hFFFF_FFFE, 1'b0, "CTRL");
-    expect_read(0, AddrCtrl, 32'h0, "CTRL policy 0");
+    expect_read(0, AddrCtrl, 32'h2, "CTRL policy 0, sig_enable 1");
     check(!cfg[0].chain_policy, "policy output");
     write_reg(0, AddrCtrl, 32'h0000_0001, 1'b0, "CTRL");
     expect_read(0, AddrCtrl, 32'h1, "CTRL policy 1");
