@@ -496,6 +496,8 @@ package bft_ref_pkg;
   localparam int unsigned RegStall       = 'h13C;
   localparam int unsigned RegFutile      = 'h140;
   localparam int unsigned RegDropped     = 'h144;
+  localparam int unsigned RegSigInserts  = 'h148;
+  localparam int unsigned RegSigConflict = 'h14C;
 
   // Under requester-wins no Nack is sent, received or retried
   bit requester_wins_all;
@@ -507,6 +509,7 @@ package bft_ref_pkg;
     logic [31:0] backoff_max;
     logic [31:0] last_abort;
     bit          exact_counts;
+    bit          sig_used;
 
     function new();
       reset();
@@ -519,13 +522,14 @@ package bft_ref_pkg;
       backoff_max  = 32'd64;
       last_abort   = '0;
       exact_counts = 1;
+      sig_used     = 0;
     endfunction
 
     function bit decoded(int unsigned addr);
       if (addr inside {RegCtrl, RegInitLevel, RegBackoffMin, RegBackoffMax, RegStatus,
                        RegLastAbort}) return 1;
       if (addr > RegAborts + 4 * (NumCauses - 2) && addr < RegNacksSent) return 0;
-      return addr >= RegCommits && addr <= RegDropped && addr[1:0] == 2'b00;
+      return addr >= RegCommits && addr <= RegSigConflict && addr[1:0] == 2'b00;
     endfunction
 
     function void write(int unsigned addr, logic [31:0] data, core_model state);
@@ -568,6 +572,11 @@ package bft_ref_pkg;
           if (addr >= RegAborts && addr < RegNacksSent) begin
             known = exact_counts;
             return state.aborts[(addr - RegAborts) / 4 + 1];
+          end
+          // Signature counters stay at zero until a transaction begins with the enable set
+          if (addr inside {RegSigInserts, RegSigConflict}) begin
+            known = !sig_used;
+            return '0;
           end
           known = exact_counts && requester_wins_all;
           return '0;

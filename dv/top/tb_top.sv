@@ -418,6 +418,7 @@ module tb_top;
           if (!seen.window) begin
             if (seen.op == CmdBegin && seen.depth == 0) begin
               model.begin_accepted(regs_of(core).ctrl[0], int'(regs_of(core).init_level));
+              if (regs_of(core).ctrl[1]) regs_of(core).sig_used = 1;
             end else if ((seen.op == CmdAbort && seen.depth != 0)
                          || (seen.op == CmdBegin && seen.depth == DepthMax)) begin
               model.abort_command_accepted();

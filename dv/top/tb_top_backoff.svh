@@ -335,8 +335,8 @@
   task automatic test_apb_edges();
     int unsigned mapped[$] = '{RegCtrl, RegInitLevel, RegBackoffMin, RegBackoffMax, RegStatus,
                                RegLastAbort, RegCommits, RegNacksSent, RegNacksRecv, RegRetries,
-                               RegStall, RegFutile, RegDropped};
-    int unsigned holes[$]  = '{'h018, 'h01C, 'h020, 'h0FC, 'h124, 'h128, 'h12C, 'h148, 'h14C,
+                               RegStall, RegFutile, RegDropped, RegSigInserts, RegSigConflict};
+    int unsigned holes[$]  = '{'h018, 'h01C, 'h020, 'h0FC, 'h124, 'h128, 'h12C, 'h150, 'h154,
                                'h200, 'h400, 'h408, 'h500, 'h800, 'h808, 'h900, 'hD00, 'hD34,
                                'hFFC, 'hFFF};
     int unsigned cores     = 4;

@@ -535,6 +535,8 @@ package bft_pkg;
     logic                 futile_valid;
     logic [CounterWidth-1:0] futile_cycles;
     logic                 dropped_store;
+    logic                 sig_insert;
+    logic                 sig_conflict;
   } count_evt_t;
 
   // ===========================================================================

@@ -160,6 +160,8 @@ module bft_apb_regs
     count_add[CntRetries]       = count_t'(evt_q.retry);
     count_add[CntStallCycles]   = count_t'(evt_q.stall_cycle);
     count_add[CntDropped]       = count_t'(evt_q.dropped_store);
+    count_add[CntSigInserts]    = count_t'(evt_q.sig_insert);
+    count_add[CntSigConflicts]  = count_t'(evt_q.sig_conflict);
     if (evt_q.futile_valid) begin
       count_add[CntFutile] = saturate(evt_q.futile_cycles);
     end

@@ -28,6 +28,8 @@ package bft_regs_pkg;
   localparam reg_addr_t RegStallCycles       = 12'h13C;
   localparam reg_addr_t RegFutileStallCycles = 12'h140;
   localparam reg_addr_t RegDroppedStores     = 12'h144;
+  localparam reg_addr_t RegSigInserts        = 12'h148;
+  localparam reg_addr_t RegSigConflicts      = 12'h14C;
 
   // ===========================================================================
   // Reset values
@@ -65,7 +67,9 @@ package bft_regs_pkg;
   localparam int unsigned CntStallCycles   = 12;
   localparam int unsigned CntFutile        = 13;
   localparam int unsigned CntDropped       = 14;
-  localparam int unsigned NumCounters      = 15;
+  localparam int unsigned CntSigInserts    = 15;
+  localparam int unsigned CntSigConflicts  = 16;
+  localparam int unsigned NumCounters      = 17;
 
   localparam reg_addr_t CounterOffset[NumCounters] = '{
     RegCommits,
@@ -82,7 +86,9 @@ package bft_regs_pkg;
     RegRetries,
     RegStallCycles,
     RegFutileStallCycles,
-    RegDroppedStores
+    RegDroppedStores,
+    RegSigInserts,
+    RegSigConflicts
   };
 
 endpackage

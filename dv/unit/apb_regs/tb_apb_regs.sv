@@ -23,6 +23,8 @@ module tb_apb_regs;
   localparam logic [11:0] AddrStalls      = 12'h13C;
   localparam logic [11:0] AddrFutile      = 12'h140;
   localparam logic [11:0] AddrDropped     = 12'h144;
+  localparam logic [11:0] AddrSigInserts  = 12'h148;
+  localparam logic [11:0] AddrSigConflict = 12'h14C;
 
   // ===========================================================================
   // DUTs: full counters and narrow counters for saturation
@@ -167,7 +169,7 @@ module tb_apb_regs;
   // Counter model
   // ===========================================================================
 
-  localparam int unsigned NumCounters = 15;
+  localparam int unsigned NumCounters = 17;
 
   logic [11:0] counter_address [NumCounters];
   longint      expected_count  [NumTargets][NumCounters];
@@ -192,6 +194,8 @@ module tb_apb_regs;
         evt.futile_cycles = amount[31:0];
       end
       14: evt.dropped_store = 1'b1;
+      15: evt.sig_insert = 1'b1;
+      16: evt.sig_conflict = 1'b1;
       default: begin
         evt.abort_event = 1'b1;
         evt.abort_cause = abort_cause_e'(index);
@@ -304,7 +308,7 @@ module tb_apb_regs;
   endtask
 
   task automatic test_unmapped();
-    logic [11:0] addresses [10] = '{12'h018, 12'h0FC, 12'h124, 12'h128, 12'h12C, 12'h148,
+    logic [11:0] addresses [10] = '{12'h018, 12'h0FC, 12'h124, 12'h128, 12'h12C, 12'h150,
                                     12'hFFC, 12'h001, 12'h102, 12'h007};
     logic [31:0] value;
     bit          error;
@@ -432,6 +436,8 @@ module tb_apb_regs;
     counter_address[12] = AddrStalls;
     counter_address[13] = AddrFutile;
     counter_address[14] = AddrDropped;
+    counter_address[15] = AddrSigInserts;
+    counter_address[16] = AddrSigConflict;
 
     do_reset(1'b0);
     test_not_ready_until_init();
