@@ -31,7 +31,7 @@ tools-check:
 	done
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each build size, register header
+# Lint: Verilator -Wall and slang on each build size, generated files
 # -----------------------------------------------------------------------------
 
 lint: tools-check
@@ -45,6 +45,7 @@ lint: tools-check
 	@slang --quiet $(subst -G,-G ,$(PARAMS_layout)) -D BFT_ASAP7_MACROS \
 	  -f rtl/bft_top.f -f rtl/lib/macros/bft_macros.f --top bft_top
 	python3 doc/gen_regs_header.py --check
+	python3 rtl/pkg/gen_sig_masks.py --check
 
 # -----------------------------------------------------------------------------
 # Tests on both simulators
@@ -238,8 +239,8 @@ mutants: tools-check
 # -----------------------------------------------------------------------------
 
 MODEL_LIMIT   := 300
-MODELS        := protocol_mixed protocol_tx3 pipeline_two pipeline_evict pipeline_hold \
-                 pipeline_acts pipeline_three
+MODELS        := protocol_mixed protocol_tx3 protocol_sig pipeline_two pipeline_evict \
+                 pipeline_hold pipeline_acts pipeline_three
 MODEL_THREADS ?= 1
 
 # Configurations of the message-level model, made by substituting constants
@@ -279,6 +280,10 @@ MODEL_SED_protocol_tx3   := -e 's/NumTxCores : 2;/NumTxCores : 3;/' \
                             -e 's/Evictions  : true;/Evictions  : false;/' \
                             -e 's/NumValues  : 3;/NumValues  : 2;/' \
                             -e 's/QueueDepth : 3;/QueueDepth : 2;/'
+MODEL_SED_protocol_sig   := -e 's/Signature  : false;/Signature  : true;/' \
+                            -e 's/NumValues  : 3;/NumValues  : 2;/' \
+                            -e 's/QueueDepth : 3;/QueueDepth : 2;/' \
+                            -e 's/PlainLoads : false;/PlainLoads : true;/'
 
 model:
 	@command -v rumur > /dev/null || { echo "missing tool: rumur (Debian package rumur)"; exit 1; }

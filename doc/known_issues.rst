@@ -6,7 +6,14 @@ A failing test is listed as a bullet that starts with the test name in literal q
 colon and the reason. The test runner reads these bullets and reports the failure of such a test
 without failing ``make test``. Every other item starts with a short label.
 
-1. Weaknesses Found by Analysis
+1. Features Not Yet Built
+=========================
+
+The feature below is specified but not yet built.
+
+- feature: read-set signature: not yet built. ``CTRL.sig_enable`` is latched at BEGIN and the counters ``SIG_INSERTS`` and ``SIG_CONFLICTS`` are mapped, but the filter is not instantiated in the L2 pipeline, so no line is inserted, no snoop reports a signature hit, no Put carries the keep-sharer flag and both counters read 0.
+
+2. Weaknesses Found by Analysis
 ===============================
 
 The points below were found by reading the design or from the models, and no test fails on them. Where a test or run would show one, it is named.

@@ -236,6 +236,7 @@ package bft_pkg;
     logic                  stalled;
     logic                  chain_policy;
     logic [LevelWidth-1:0] init_level;
+    logic                  sig_enable;
   } tx_state_t;
 
   // One-cycle gang operations at the commit point or abort
@@ -534,6 +535,8 @@ package bft_pkg;
     logic                 futile_valid;
     logic [CounterWidth-1:0] futile_cycles;
     logic                 dropped_store;
+    logic                 sig_insert;
+    logic                 sig_conflict;
   } count_evt_t;
 
   // ===========================================================================
