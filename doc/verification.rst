@@ -299,7 +299,7 @@ network and the core models follow the simulator's seed.
 --------------
 
 The unit testbenches are listed below. Each line of a ``tests.list`` is one
-test, and every test runs under both simulators. There are 85 unit tests.
+test, and every test runs under both simulators. There are 88 unit tests.
 
 =================== ================================ ==================================================
 Testbench           Tests                            Checks
@@ -400,6 +400,13 @@ Testbench           Tests                            Checks
 ``tb_rst_sync``     ``rst_sync_timing``              the timing of the reset synchronizer
 ``tb_ram``          ``ram_views``                    the RAM wrappers with their macro views, which
                                                      the testbench size does not elaborate
+``tb_l2_signature`` ``l2_signature_random``,         the read-set signature filter against a filter
+                    ``l2_signature_random_seed2``,   model with its own hash: every inserted line
+                    ``l2_signature_random_init``     hits, other lines hit exactly when the model's
+                                                     filter does, inserts are seen from the next
+                                                     cycle, a clear wins over an insert, reset in
+                                                     traffic and from a random state, and false
+                                                     positives built from the null space of the masks
 =================== ================================ ==================================================
 
 The L1 pipeline hands over every load miss as GetS, so in the product a drain
