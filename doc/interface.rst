@@ -163,6 +163,28 @@ delivered in the one cycle its valid is high, and the core must take it.
 ``core_id_i`` must be unique among the cores on one fabric and must not
 change while ``rst_ni`` is high.
 
+3.3 Port timing
+---------------
+
+The ports are timed for a 2.5 ns clock. The delays outside the block, the
+drive of every input and the load of every output are listed below. The
+delays are measured from the edge of ``clk_i`` as it reaches the registers of
+the block, not at the ``clk_i`` pin, and the registers of the neighbours are
+taken to see the same edge at the same time. An integrator who balances
+``clk_i`` at the block pin instead misses these budgets by the insertion
+delay of the block's clock tree, which the layout sets.
+
+===================== ============================ =======================
+Item                  Ports                        Value
+===================== ============================ =======================
+Input delay, maximum  every input except ``clk_i`` 500 ps
+Input delay, minimum  every input except ``clk_i`` 100 ps
+Output delay, maximum every output                 500 ps
+Output delay, minimum every output                 50 ps
+Input drive           every input except ``clk_i`` ``BUFx2_ASAP7_75t_R``
+Output load           every output                 4 fF
+===================== ============================ =======================
+
 4. Core Interface
 =================
 
