@@ -215,14 +215,15 @@ Field      Bits    Type    Meaning
 Every accepted load is answered exactly once, on the response channel of the
 port that accepted it. Responses of one port may come in any order. The core
 must not reuse a load ID on a port until that ID has been answered on that
-port. The two ports use their IDs independently.
+port. An ID may be reused from the cycle after its answer. The two ports use
+their IDs independently.
 
 A load that hits in the L1 is answered in the second cycle after its
 acceptance (accepted in cycle ``t``, ``core_ld_rsp_valid_o`` high in cycle
 ``t+2``) when the port's load queue was empty, no load of the other port
 needed another row of the same bank, and no miss answer was waiting for the
-port. The load queue of each port holds four loads, and ``core_ld_ready_o``
-of a port is low while its queue is full.
+port. The load queue of each port holds four loads. After initialization,
+``core_ld_ready_o`` of a port is low exactly while its queue is full.
 
 A response with ``LdOk`` carries the value of the word as seen by this core
 (Section 4.3). A response with ``LdAborted`` carries zero data. A load is
@@ -252,8 +253,9 @@ Field     Bits     Type    Meaning
 ``tx``    [0]      1 bit   transactional store
 ========= ======== ======= ==============================================
 
-The mask must not be zero. The store buffer holds 16 stores, and
-``core_st_ready_o`` is low while it is full. Stores are not answered.
+The mask must not be zero. The store buffer holds 16 stores. After
+initialization, ``core_st_ready_o`` is low exactly while the buffer is full.
+Stores are not answered.
 
 A non-transactional store becomes visible to other cores after it is written
 into the L1. A transactional store becomes visible at the commit point of its
@@ -303,8 +305,8 @@ Field      Bits  Type   Meaning
 ========== ===== ====== ======================================================
 
 Every accepted command is answered exactly once, and responses come in the
-order of acceptance. The block may hold ``core_cmd_ready_o`` low while an
-earlier command is still unanswered. The action of each command depends on
+order of acceptance. After initialization, ``core_cmd_ready_o`` is low only
+while an earlier command is unanswered. The action of each command depends on
 the nesting depth ``d`` at its acceptance, as listed in the following table.
 The restart window of the last row is defined in Section 5.3, and the other
 rows apply outside it.
