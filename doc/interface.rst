@@ -364,12 +364,17 @@ that event and the last DAT flit.
 
 A BEGIN at depth 0 starts a transaction. The policy (``CTRL.policy``), the
 signature enable (``CTRL.sig_enable``) and the initial level (``INIT_LEVEL``)
-are latched at that moment and hold for the whole transaction, so a register
-write takes effect at the next transaction. The transaction starts with no
-level. Nesting is flattened. Inner BEGIN and COMMIT commands only change the
-depth, and an abort always aborts the outermost transaction. Transactional
-loads and stores must be issued after the response to the outermost BEGIN. One
-accepted earlier is outside the transaction.
+are latched from the register values of the cycle in which the BEGIN is
+applied, which is the cycle of its acceptance unless a snoop decision or a
+received Nack is applied in it (Section 8.6), so a register write completed
+in an earlier cycle applies. They hold for the whole transaction, and a
+write made during it takes effect at the next transaction. The transaction
+starts with no level. Nesting is flattened. Inner BEGIN and COMMIT commands
+only change the depth, and an abort always aborts the outermost transaction.
+Transactional loads and stores must be issued after the response to the
+outermost BEGIN. One accepted earlier is outside the transaction. A
+transactional load or store accepted in the cycle of the response is inside
+the transaction.
 
 5.2 Commit
 ----------
