@@ -555,8 +555,9 @@ and outside a transaction. The level of a Nack sent on RSP is the Nacker's
 level after its decision and always has the valid bit set. The ``tx`` bit of
 PutM and PutE is the keep-sharer flag of Section 6.7, and both beats of a
 PutM carry the same value. The state of
-AckData is M when the line was dirty in the block and E when it was clean.
-The home takes the data in both cases.
+AckData is M when the block holds the line in M, also when it was received
+with Data M or Grant and not written, and E when it holds it in E. The home
+takes the data in both cases.
 
 6.4 Data beats
 --------------
