@@ -856,8 +856,11 @@ core, in these cases:
 A transactional load of the line that is inside the L1 pipeline counts as R
 set, and loads of the line still in a load queue wait for the decision. For a
 transactional load that is accepted but not yet answered when the SNP message
-arrives, whether it counts is free. The decision uses the level, the
-transaction state and the set bits of the cycle in which it is applied.
+arrives, whether it counts is free. This holds also for a transactional load
+of an ended transaction still in a load queue, which may count as R of the
+next transaction before it is answered ``LdAborted``. The decision uses the
+level, the transaction state and the set bits of the cycle in which it is
+applied.
 
 For a line that the L1 holds while a permission fill of it is granted but
 not yet installed (Section 6.6), the set bits that the fill would install
@@ -882,6 +885,8 @@ the lower core ID ranks higher.
 
 A transaction is stalled from the Nack of one of its load or drain misses
 until that miss is granted. The level of a stalled transaction never rises.
+Whether a transactional load that joins a miss Nacked before its transaction
+began stalls the transaction is free.
 
 8.3 Receiver decisions under the chain-level policy
 ---------------------------------------------------
