@@ -1052,10 +1052,13 @@ Commit and snoop decision          The order of Section 8.6 applies. Before the 
                                    may abort and the COMMIT is answered ABORTED. After it there is no
                                    conflict and the answer carries the committed data.
 Ownership request and drain miss   A store entering the store buffer may send a write-permission prefetch
-                                   (ownership request) for its line. At most one fabric request per line is
-                                   outstanding. An ownership request that finds one may be dropped, and a
-                                   drain miss that finds one waits for it to end and then looks up the L2
-                                   again. Correctness never depends on the prefetch.
+                                   (ownership request) for its line. At most one is sent per store. It may
+                                   leave REQ after its store has been written or its transaction has
+                                   ended, and it then still carries the store's transactional flag (Section
+                                   5.5). At most one fabric request per line is outstanding. An ownership
+                                   request that finds one may be dropped, and a drain miss that finds one
+                                   waits for it to end and then looks up the L2 again. Correctness never
+                                   depends on the prefetch.
 Own request and forward            A forward or Inv that meets an outstanding request of this core for the
                                    same line is answered from the state the line has in this core (Section
                                    6.6). The request is served later by the home.
