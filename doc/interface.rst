@@ -1223,9 +1223,12 @@ read returns the value written. ``CTRL`` and ``INIT_LEVEL`` are latched at
 BEGIN. A write to a backoff bound applies to every delay sampled from the
 cycle after the write.
 
-Each retry delay is sampled when the Nack arrives and is drawn uniformly from
-a pseudo-random sequence over a range that grows with the Nacks of the same
-miss. The Nacks of a miss are counted from the allocation of its L1 miss entry
+Each retry delay is sampled when the Nack reaches its L1 miss entry, 4
+cycles after its acceptance on DAT when the L2 pipeline takes it at once, and
+later while snoop passes hold it (Section 6.5). It is drawn uniformly from a
+pseudo-random sequence over a range that grows with the Nacks of the same
+miss. Every core draws from the same sequence, which starts at reset. The
+Nacks of a miss are counted from the allocation of its L1 miss entry
 until the entry frees, also across an abort for an entry that keeps
 non-transactional work. With S the span ``BACKOFF_MAX`` minus ``BACKOFF_MIN``
 (zero when ``BACKOFF_MAX`` is not above ``BACKOFF_MIN``), the ranges are
