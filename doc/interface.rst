@@ -1258,6 +1258,12 @@ Bits    Field           Meaning
 [12]    ``stalled``     the transaction is stalled
 ======= =============== ==========================================
 
+``depth`` follows the command responses. After a commit point it keeps the
+old depth until the COMMIT response and reads 0 from the cycle of the
+response, while ``active`` reads 0 from the cycle after the commit point. At
+an abort point both fall together, and for an abort requested by a command
+``depth`` reads 0 from the cycle after the command is accepted.
+
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
 commit points only, so inner COMMITs are not counted. The event of an
