@@ -1284,7 +1284,9 @@ The stall of a Nacked miss is not visible at the ports, so its extent is
 bounded from them. It begins in a cycle from the one after the Nack is
 accepted on DAT to 8 cycles after it, and it lasts until a cycle from the
 acceptance of the last DAT flit of the miss's Data or Grant to 32 cycles
-after it, or until the end of the transaction if that comes first.
+after it, or until the end of the transaction if that comes first. When the
+retried miss is answered by the L2 without a fabric request, the stall lasts
+at most until its loads are answered.
 
 10.4 Signature control and counters
 -----------------------------------
