@@ -76,8 +76,11 @@ APB register block              ``bft_apb_regs``      configuration, status and 
 =============================== ===================== ====================================================
 
 The library in ``rtl/lib`` contains the RAM wrappers, a FIFO, the arbiters,
-the reset synchronizer and an LFSR. Every shared struct is defined in
-``bft_pkg``.
+the reset synchronizer and an LFSR. The FIFO drops a push made in the cycle
+of a flush. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13 and 11
+(toggle mask ``0xB400``) and a default seed of ``0xACE1``. No unit
+instantiates the FIFO or the LFSR, and the retry delay has a generator of its
+own (Section 7.4). Every shared struct is defined in ``bft_pkg``.
 
 3. L1 Data Cache
 ================
