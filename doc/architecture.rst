@@ -265,8 +265,8 @@ entry frees. Each entry sends one request to the L2
 and receives two fill beats or a Nack. After the fill the entry answers its
 loads, wakes the store buffer if it held a drain, and frees.
 
-A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
-in the cycle before the Nack reached it, and sends its request again with the
+A Nacked entry keeps its slot, waits for the delay that the backoff unit gives
+in the cycle the Nack reaches it, and sends its request again with the
 level held at that time. Each entry counts its own Nacks from its allocation,
 saturating at four, and reports the count of the Nacked entry to the backoff
 unit as the growth step of the delay. An entry whose transaction has ended
