@@ -76,8 +76,11 @@ APB register block              ``bft_apb_regs``      configuration, status and 
 =============================== ===================== ====================================================
 
 The library in ``rtl/lib`` contains the RAM wrappers, a FIFO, the arbiters,
-the reset synchronizer and an LFSR. Every shared struct is defined in
-``bft_pkg``.
+the reset synchronizer and an LFSR. The FIFO drops a push made in the cycle
+of a flush. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13 and 11
+(toggle mask ``0xB400``) and a default seed of ``0xACE1``. No unit
+instantiates the FIFO or the LFSR, and the retry delay has a generator of its
+own (Section 7.4). Every shared struct is defined in ``bft_pkg``.
 
 3. L1 Data Cache
 ================
@@ -262,8 +265,8 @@ entry frees. Each entry sends one request to the L2
 and receives two fill beats or a Nack. After the fill the entry answers its
 loads, wakes the store buffer if it held a drain, and frees.
 
-A Nacked entry keeps its slot, waits for the delay that the backoff unit gave
-in the cycle before the Nack reached it, and sends its request again with the
+A Nacked entry keeps its slot, waits for the delay that the backoff unit gives
+in the cycle the Nack reaches it, and sends its request again with the
 level held at that time. Each entry counts its own Nacks from its allocation,
 saturating at four, and reports the count of the Nacked entry to the backoff
 unit as the growth step of the delay. An entry whose transaction has ended
