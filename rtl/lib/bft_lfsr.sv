@@ -11,7 +11,7 @@ module bft_lfsr #(
   output logic [15:0] value_o
 );
 
-  // Taps 16, 15, 13, 4: maximal length
+  // Taps 16, 14, 13, 11: maximal length
   localparam logic [15:0] Taps = 16'hB400;
 
   logic [15:0] state_q;
