@@ -81,9 +81,12 @@ PNR_SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) syn/bft_top.sdc $(PNR_COR
 PNR_MACRO_ARGS = -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
   -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -target_util $$(PLACE_DENSITY) -use_full_halo
 
-# Unbounded, the clock tree of laypnr had 364 ps of skew on the final RTL and
-# the hold repair inserted 62,415 buffers. -max_skew bounds it at 100 ps.
-PNR_CTS_ARGS = -max_skew 100
+# CTS_ARGS takes the place of the whole argument list of the flow's CTS step,
+# so its defaults -sink_clustering_enable and -repair_clock_nets are passed
+# again. laypnr does both whether asked or not. Unbounded, the clock tree of
+# laypnr had 364 ps of skew on the final RTL and the hold repair inserted
+# 62,415 buffers, so -max_skew bounds it at 100 ps.
+PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 100
 
 # The flow does not read PNR_ALIGN_VIRTUAL_CLOCKS of laypnr, so a hook after the
 # floorplan gives core_clk_ports of syn/bft_top.sdc the latency of the tree.
