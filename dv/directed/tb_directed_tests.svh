@@ -1385,6 +1385,12 @@
       "live_compack_waits_putack": live_compack_waits_putack();
       "progress_fill_behind_drains": progress_fill_behind_drains();
       "progress_port1_behind_port0": progress_port1_behind_port0();
+      "snoop_stream_victim_dirty": snoop_stream_starve(StarveVictimDirty);
+      "snoop_stream_victim_stored": snoop_stream_starve(StarveVictimStored);
+      "snoop_stream_victim_clean": snoop_stream_starve(StarveVictimClean);
+      "snoop_stream_push":         snoop_stream_starve(StarvePush);
+      "snoop_stream_ownership":    snoop_stream_starve(StarveOwnership);
+      "snoop_stream_conflict_latency": snoop_stream_conflict_latency();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
