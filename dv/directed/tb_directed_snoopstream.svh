@@ -79,13 +79,14 @@
     return -1;
   endfunction
 
-  // A plain store to a line not held drains once its GetX is acknowledged
-  task automatic wait_owned(line_addr_t line);
-    int waited = 0;
-    while (req_cycle_of(line, MsgGetX, 0) < 0 || !compack_due.exists(line) || compack_due[line] != 0) begin
-      tick();
-      if (++waited > int'(ReqTimeout)) hang($sformatf("store to line 0x%0h never drained", line));
-    end
+  // Stores become visible in program order, so once a committed
+  // transactional store to the line is answered every older plain store has
+  // been written into the L1. A GetX with its CompAck alone is not enough,
+  // because it may answer the ownership request while the drain still waits.
+  task automatic store_barrier(line_addr_t line, word_t value);
+    command_expect(CmdBegin, CmdOk, 1, "barrier begin");
+    store(word_at(line, 7), value, 1'b1);
+    command_expect(CmdCommit, CmdOk, 0, "barrier commit");
   endtask
 
   // ===========================================================================
@@ -216,9 +217,7 @@
       if (!by_miss) fetch_line(lines[k], "line of the set");
       if (dirty) store(word_at(lines[k], 0), {16'h57A4, 16'(k), 32'h1}, 1'b0);
     end
-    foreach (lines[k]) begin
-      if (by_miss) wait_owned(lines[k]);
-    end
+    if (dirty) store_barrier(lines[7], 64'h57A4_0000_0000_0BA7);
     tick(20);
 
     starve_begin(set);
@@ -281,7 +280,7 @@
 
     if (push) begin
       store(word_at(line, 0), plain, 1'b0);
-      wait_owned(line);
+      store_barrier(line, 64'h57A4_0000_0000_0BA7);
       tick(20);
     end
     command_expect(CmdBegin, CmdOk, 1, "begin");
@@ -354,9 +353,42 @@
   mesi_e      cf_state   [line_addr_t];
   line_data_t cf_value   [line_addr_t];
   int         cf_fill_due [line_addr_t];
+  line_addr_t cf_hold_line;
+  bit         cf_hold_asked;
   int         cf_worst;
   int         cf_late;
   int         cf_timed;
+  int         cf_same_set;
+  int         cf_in_flight;
+
+  // Data flits of new lines, as cycle and line
+  int         cf_dat_cycle [$];
+  line_addr_t cf_dat_line  [$];
+
+  always @(posedge clk) begin
+    if (rst_n && cf_loader_on && dat_valid && dat_ready && dat_flit.hdr.msg == MsgData) begin
+      cf_dat_cycle.push_back(cycle);
+      cf_dat_line.push_back(dat_flit.hdr.addr);
+    end
+  end
+
+  // Fill of the L2 set of the forward just ahead, accepted on DAT from four
+  // cycles before that forward to the cycle after it
+  function automatic bit cf_fill_near(line_addr_t ahead, int ahead_cycle);
+    foreach (cf_dat_cycle[i]) begin
+      if (cf_dat_line[i] % L2SetsTest == ahead % L2SetsTest
+          && cf_dat_cycle[i] >= ahead_cycle - 4 && cf_dat_cycle[i] <= ahead_cycle + 1) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int cf_fills_between(int first, int last);
+    int count = 0;
+    foreach (cf_dat_cycle[i]) count += (cf_dat_cycle[i] >= first && cf_dat_cycle[i] <= last);
+    return count;
+  endfunction
 
   // New lines are answered Data E after a random delay, so L1 fills keep
   // arriving while the forwards are in flight
@@ -367,7 +399,8 @@
       while (script_req_q.size() > 0) begin
         m = script_req_q.pop_front();
         if (m.msg != MsgGetS) fail($sformatf("new line requested by %s", msg_text(m)));
-        cf_fill_due[m.addr] = cycle + $urandom_range(cf_delay_max);
+        if (m.addr == cf_hold_line) cf_hold_asked = 1'b1;
+        else cf_fill_due[m.addr] = cycle + $urandom_range(cf_delay_max);
       end
       foreach (cf_fill_due[line]) begin
         if (cf_fill_due[line] <= cycle) begin
@@ -377,6 +410,33 @@
         end
       end
     end
+  endtask
+
+  // Plain load of a new line, checked when it is answered
+  task automatic cf_load(int port, int set, int slice, output line_addr_t line);
+    int id;
+    line = line_in(ConflictNewTag + cf_new_count, set, slice);
+    cf_new_count++;
+    cf_held[set]++;
+    cf_loads_open++;
+    scripted[line] = 1'b1;
+    issue_load(port, word_at(line, 0), 1'b0, id);
+    fork
+      begin
+        word_t      data;
+        ld_status_e status;
+        line_addr_t loaded = line;
+        int         on     = port;
+        int         ticket = id;
+        wait_load(on, ticket, data, status);
+        if (status != LdOk || data != word_of(memory_of(loaded), 0)) begin
+          fail($sformatf("load of new line 0x%0h: %s 0x%0h", loaded, status.name(), data));
+        end
+        cf_state[loaded] = MesiE;
+        cf_value[loaded] = memory_of(loaded);
+        cf_loads_open--;
+      end
+    join_none
   endtask
 
   // The L1 sets are never overfilled, so no line of the transaction is
@@ -391,30 +451,8 @@
       end
       if (sets.size() == 0 || cf_loads_open >= cf_loads_target) continue;
       begin
-        int         set  = sets[$urandom_range(sets.size() - 1)];
-        line_addr_t line = line_in(ConflictNewTag + cf_new_count, set, $urandom_range(3));
-        int         id;
-        cf_new_count++;
-        cf_held[set]++;
-        cf_loads_open++;
-        scripted[line] = 1'b1;
-        issue_load(port, word_at(line, 0), 1'b0, id);
-        fork
-          begin
-            word_t      data;
-            ld_status_e status;
-            line_addr_t loaded = line;
-            int         on     = port;
-            int         ticket = id;
-            wait_load(on, ticket, data, status);
-            if (status != LdOk || data != word_of(memory_of(loaded), 0)) begin
-              fail($sformatf("load of new line 0x%0h: %s 0x%0h", loaded, status.name(), data));
-            end
-            cf_state[loaded] = MesiE;
-            cf_value[loaded] = memory_of(loaded);
-            cf_loads_open--;
-          end
-        join_none
+        line_addr_t line;
+        cf_load(port, sets[$urandom_range(sets.size() - 1)], $urandom_range(3), line);
       end
     end
   endtask
@@ -472,7 +510,8 @@
       cf_value[owned[k]] = with_word(memory_of(owned[k]), 0, stored);
       cf_held[set]++;
     end
-    foreach (owned[k]) wait_owned(owned[k]);
+    store_barrier(owned[ConflictOwned-1], 64'hCF57_0000_0000_0BA7);
+    cf_value[owned[ConflictOwned-1]] = with_word(cf_value[owned[ConflictOwned-1]], 7, 64'hCF57_0000_0000_0BA7);
     tick(20);
 
     // The transaction reads one line of each L1 set
@@ -488,7 +527,7 @@
     end
     foreach (order[i]) kinds.push_back($urandom_range(1) ? MsgFwdGetX : MsgFwdGetS);
     target   = $urandom_range(ConflictRead - 1);
-    position = $urandom_range(order.size());
+    position = $urandom_range(order.size(), 1);
     order.insert(position, owned[target]);
     kinds.insert(position, MsgFwdGetX);
 
@@ -497,13 +536,37 @@
     cf_delay_max    = $urandom_range(24);
     lead            = $urandom_range(24);
     cf_loader_on    = 1'b1;
+    cf_hold_asked   = 1'b0;
+    cf_hold_line    = '1;
     fork
       cf_server();
+    join_none
+
+    // The fill of one new line in the L2 set of the forward ahead of the
+    // conflicting one is held until that forward is near acceptance
+    begin
+      line_addr_t ahead = order[position - 1];
+      line_addr_t line;
+      cf_hold_line = line_in(ConflictNewTag + cf_new_count, l1_set_of(ahead),
+                             int'(ahead % L2SetsTest) / L1SetsTest);
+      cf_load(0, l1_set_of(ahead), int'(ahead % L2SetsTest) / L1SetsTest, line);
+    end
+    fork
       cf_loader(0);
       cf_loader(1);
     join_none
     tick(lead);
     foreach (order[i]) numbers.push_back(send_snp(kinds[i], order[i], HigherId, '0, 1'b0));
+    fork
+      begin
+        int back  = $urandom_range(position - 1 < 2 ? position - 1 : 2);
+        int delay = $urandom_range(2);
+        while (snp_accept_q.size() <= numbers[position - 1 - back]) tick();
+        tick(delay);
+        while (!cf_hold_asked) tick();
+        cf_fill_due[cf_hold_line] = cycle;
+      end
+    join_none
 
     // Answers in the order sent. The FwdGetX answers free L1 ways for more
     // new lines.
@@ -528,11 +591,16 @@
         cf_state[line] = MesiS;
       end
       if (i == position) begin
+        bit near   = 1'b0;
+        int flight = cf_fills_between(accepted, answer.cycle);
+        if (i > 0) near = cf_fill_near(order[i-1], snp_accept_q[numbers[i-1]]);
         cf_timed++;
+        cf_same_set  += near;
+        cf_in_flight += (flight > 0);
         if (latency > cf_worst) cf_worst = latency;
-        note($sformatf("round %0d: conflicting FwdGetX of read-set line 0x%0h, forward %0d of %0d, accepted in %0d, first RSP flit in %0d, %0d cycles (limit %0d), %0d loads kept open, fill delay up to %0d",
+        note($sformatf("round %0d: conflicting FwdGetX of read-set line 0x%0h, forward %0d of %0d, accepted in %0d, first RSP flit in %0d, %0d cycles (limit %0d), %0d loads kept open, fill delay up to %0d, fill of the L2 set ahead %0d, %0d Data flits in flight",
                        round, line, position, order.size(), accepted, answer.cycle, latency,
-                       SnoopLimit, cf_loads_target, cf_delay_max));
+                       SnoopLimit, cf_loads_target, cf_delay_max, near, flight));
         if (latency > int'(SnoopLimit)) begin
           cf_late++;
           fail($sformatf("round %0d: conflicting FwdGetX of read-set line 0x%0h accepted in %0d, first RSP flit in %0d, %0d cycles after acceptance, limit %0d",
@@ -568,8 +636,18 @@
     rsp_stall_percent = 0;
     rsp_hold          = 1'b0;
 
-    for (int round = 0; round < rounds; round++) cf_round(round);
+    cf_same_set  = 0;
+    cf_in_flight = 0;
+    for (int round = 0; round < rounds; round++) begin
+      cf_dat_cycle.delete();
+      cf_dat_line.delete();
+      cf_round(round);
+    end
     $display("snoop_stream_conflict_latency: %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late",
              cf_timed, cf_worst, SnoopLimit, cf_late);
+    $display("snoop_stream_conflict_latency: %0d behind a fill of the L2 set of the forward ahead, %0d with Data flits in flight",
+             cf_same_set, cf_in_flight);
+    if (cf_in_flight == 0) fail("no L1 fill arrived while a conflicting forward was in flight");
+    if (cf_same_set == 0) fail("no fill of the L2 set of the forward ahead arrived with it");
     if (cf_timed != rounds) fail($sformatf("%0d conflicting forwards timed, expected %0d", cf_timed, rounds));
   endtask
