@@ -39,6 +39,20 @@
     StarveOwnership
   } starve_kind_e;
 
+  // Own generator, so a seed gives the same stream under both simulators
+  logic [63:0] stream_state;
+
+  function automatic void stream_seed();
+    stream_state = 64'h5EED_0000_0000_0001 ^ (64'(seed) << 20);
+  endfunction
+
+  function automatic int stream_pick(int low, int high);
+    stream_state ^= stream_state << 13;
+    stream_state ^= stream_state >> 7;
+    stream_state ^= stream_state << 17;
+    return low + int'(stream_state[62:32] % 64'(high - low + 1));
+  endfunction
+
   // Line of one L1 set, in one of the L2 sets that map to it
   function automatic line_addr_t line_in(int tag, int l1_set, int slice);
     int slices = L2SetsTest / L1SetsTest;
@@ -152,7 +166,7 @@
     fork
       starve_stream();
     join_none
-    tick(StarveLead + $urandom_range(StarveLeadSpread));
+    tick(StarveLead + stream_pick(0, StarveLeadSpread));
   endtask
 
   int starve_stopped;
@@ -203,7 +217,7 @@
   task automatic starve_victim(bit dirty, bit by_miss = 1'b0);
     int         set = 1;
     line_addr_t lines [8];
-    line_addr_t ninth = line_in(StarveSetTag + 8, set, $urandom_range(3));
+    line_addr_t ninth = line_in(StarveSetTag + 8, set, stream_pick(0, 3));
     int         id;
     int         accepted;
     int         wait_cycles;
@@ -320,8 +334,12 @@
       if (cycle > deadline + int'(ReqTimeout)) hang("COMMIT never answered");
     end
     rsp = cmd_rsp_q.pop_front();
-    note($sformatf("stream stopped in %0d, COMMIT answered in %0d, GetX of the line in %0d",
-                   starve_stopped, cmd_rsp_cycle_q[0], req_cycle_of(line, MsgGetX, stored)));
+    if (push) begin
+      note($sformatf("stream stopped in %0d, COMMIT answered in %0d", starve_stopped, cmd_rsp_cycle_q[0]));
+    end else begin
+      note($sformatf("stream stopped in %0d, COMMIT answered in %0d, GetX of the line in %0d",
+                     starve_stopped, cmd_rsp_cycle_q[0], req_cycle_of(line, MsgGetX, stored)));
+    end
     void'(cmd_rsp_cycle_q.pop_front());
     if (rsp.status != CmdOk || rsp.depth != 0) begin
       fail($sformatf("COMMIT answered %s depth %0d", rsp.status.name(), rsp.depth));
@@ -331,6 +349,7 @@
   endtask
 
   task automatic snoop_stream_starve(starve_kind_e kind);
+    stream_seed();
     case (kind)
       StarveVictimDirty: starve_victim(1'b1);
       StarveVictimStored: starve_victim(1'b1, 1'b1);
@@ -400,7 +419,7 @@
         m = script_req_q.pop_front();
         if (m.msg != MsgGetS) fail($sformatf("new line requested by %s", msg_text(m)));
         if (m.addr == cf_hold_line) cf_hold_asked = 1'b1;
-        else cf_fill_due[m.addr] = cycle + $urandom_range(cf_delay_max);
+        else cf_fill_due[m.addr] = cycle + stream_pick(0, cf_delay_max);
       end
       foreach (cf_fill_due[line]) begin
         if (cf_fill_due[line] <= cycle) begin
@@ -452,7 +471,7 @@
       if (sets.size() == 0 || cf_loads_open >= cf_loads_target) continue;
       begin
         line_addr_t line;
-        cf_load(port, sets[$urandom_range(sets.size() - 1)], $urandom_range(3), line);
+        cf_load(port, sets[stream_pick(0, sets.size() - 1)], stream_pick(0, 3), line);
       end
     end
   endtask
@@ -523,18 +542,18 @@
     // Forwards of the other lines in random order, FwdGetX or FwdGetS, with
     // the plain FwdGetX of one read-set line among them
     for (int k = int'(ConflictRead); k < int'(ConflictOwned); k++) begin
-      order.insert($urandom_range(order.size()), owned[k]);
+      order.insert(stream_pick(0, order.size()), owned[k]);
     end
-    foreach (order[i]) kinds.push_back($urandom_range(1) ? MsgFwdGetX : MsgFwdGetS);
-    target   = $urandom_range(ConflictRead - 1);
-    position = $urandom_range(order.size(), 1);
+    foreach (order[i]) kinds.push_back(stream_pick(0, 1) ? MsgFwdGetX : MsgFwdGetS);
+    target   = stream_pick(0, ConflictRead - 1);
+    position = stream_pick(1, order.size());
     order.insert(position, owned[target]);
     kinds.insert(position, MsgFwdGetX);
 
     // Loads of new lines, then the burst after a random lead
-    cf_loads_target = $urandom_range(ConflictLoadsMax, ConflictLoadsMin);
-    cf_delay_max    = $urandom_range(24);
-    lead            = $urandom_range(24);
+    cf_loads_target = stream_pick(ConflictLoadsMin, ConflictLoadsMax);
+    cf_delay_max    = stream_pick(0, 24);
+    lead            = stream_pick(0, 24);
     cf_loader_on    = 1'b1;
     cf_hold_asked   = 1'b0;
     cf_hold_line    = '1;
@@ -559,8 +578,8 @@
     foreach (order[i]) numbers.push_back(send_snp(kinds[i], order[i], HigherId, '0, 1'b0));
     fork
       begin
-        int back  = $urandom_range(position - 1 < 2 ? position - 1 : 2);
-        int delay = $urandom_range(2);
+        int back  = stream_pick(0, position - 1 < 2 ? position - 1 : 2);
+        int delay = stream_pick(0, 2);
         while (snp_accept_q.size() <= numbers[position - 1 - back]) tick();
         tick(delay);
         while (!cf_hold_asked) tick();
@@ -627,6 +646,7 @@
   task automatic snoop_stream_conflict_latency();
     int rounds = ConflictRounds;
     void'($value$plusargs("rounds=%d", rounds));
+    stream_seed();
     cf_worst     = 0;
     cf_late      = 0;
     cf_timed     = 0;
