@@ -318,7 +318,7 @@ def main():
         cpu_spent[simulator] += cpu
         word = "PASS " if passed else "FAIL "
         detail = (f"{seconds:6.1f} s, {cpu:6.1f} s CPU" if passed
-                  else f"{reason} ({log.relative_to(ROOT)})")
+                  else f"{reason} ({os.path.relpath(log, ROOT)})")
         print(f"{word} {test['name']} [{simulator}] {detail}", flush=True)
 
     # One Verilator build per file list and top
