@@ -1155,6 +1155,7 @@ module tb_directed;
   `include "tb_directed_progress.svh"
   `include "tb_directed_snooppick.svh"
   `include "tb_directed_fwdhold.svh"
+  `include "tb_directed_txrules.svh"
 
   // ===========================================================================
   // Main

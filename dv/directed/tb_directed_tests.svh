@@ -1385,6 +1385,18 @@
       "live_compack_waits_putack": live_compack_waits_putack();
       "progress_fill_behind_drains": progress_fill_behind_drains();
       "progress_port1_behind_port0": progress_port1_behind_port0();
+      "txr_restart_upgrade_data":  txr_restart_late("upgrade", 1'b0);
+      "txr_restart_upgrade_nack":  txr_restart_late("upgrade", 1'b1);
+      "txr_restart_getx_data":     txr_restart_late("getx", 1'b0);
+      "txr_restart_getx_nack":     txr_restart_late("getx", 1'b1);
+      "txr_restart_load_data":     txr_restart_late("load", 1'b0);
+      "txr_restart_load_nack":     txr_restart_late("load", 1'b1);
+      "txr_level_after_commit":    txr_level_after_commit();
+      "txr_level_after_abort":     txr_level_after_abort(CauseExplicit);
+      "txr_level_after_nesting":   txr_level_after_abort(CauseNesting);
+      "txr_level_on_change":       txr_level_on_change();
+      "txr_dropped_abort":         txr_dropped_window(CauseExplicit);
+      "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
