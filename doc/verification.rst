@@ -805,7 +805,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each Design Review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 99 tests of
+offset between the two racing events over several cycles. The 111 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ============================================ ======================================================
@@ -963,6 +963,31 @@ Test                                         Case or stimulus
                                              (Section 10.3 of the Interface Specification)
 ``progress_port1_behind_port0``              load misses of port 1 while port 0 keeps missing, each
                                              sent on REQ behind at most 16 misses of port 0
+``txr_restart_upgrade_data``                 restart after an abort by a plain Inv while the
+                                             Upgrade of a transactional store waits 300 cycles at
+                                             the home and is then answered with Data, raised after
+                                             its last DAT flit and within 24 cycles of it
+``txr_restart_upgrade_nack``                 the same with the Upgrade answered by a Nack
+``txr_restart_getx_data``                    the same with the GetX of a transactional store to a
+                                             line not held, answered after 400 cycles with Data,
+                                             and the Inv of another read-set line
+``txr_restart_getx_nack``                    the same with the GetX answered by a Nack
+``txr_restart_load_data``                    the same with a transactional load miss in place of
+                                             the store
+``txr_restart_load_nack``                    the same with the load miss answered by a Nack
+``txr_level_after_commit``                   level 32 from a case 1 Nack, then a plain GetS first
+                                             offered 3 cycles before to 5 cycles after the commit
+                                             point, whose level must be zero after that point
+``txr_level_after_abort``                    the same around an ABORT, with the abort point
+                                             bounded by reads of ``ABORTS_8`` on both cycle phases
+``txr_level_after_nesting``                  the same around a BEGIN at depth 15
+``txr_level_on_change``                      plain GetS first offered around a case 1 decision and
+                                             around a relayed Nack, which must carry the new level
+                                             once the change is bound to have been applied
+``txr_dropped_abort``                        a transactional store accepted 0 to 5 cycles after an
+                                             ABORT, each counted once in ``DROPPED_STORES``, and a
+                                             store of the next transaction not counted
+``txr_dropped_nesting``                      the same with a BEGIN at depth 15
 ============================================ ======================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
