@@ -1156,6 +1156,7 @@ module tb_directed;
   `include "tb_directed_snooppick.svh"
   `include "tb_directed_fwdhold.svh"
   `include "tb_directed_snoopstream.svh"
+  `include "tb_directed_txrules.svh"
 
   // ===========================================================================
   // Main

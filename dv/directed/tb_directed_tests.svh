@@ -1391,6 +1391,18 @@
       "snoop_stream_push":         snoop_stream_starve(StarvePush);
       "snoop_stream_ownership":    snoop_stream_starve(StarveOwnership);
       "snoop_stream_conflict_latency": snoop_stream_conflict_latency();
+      "txr_restart_upgrade_data":  txr_restart_late("upgrade", 1'b0);
+      "txr_restart_upgrade_nack":  txr_restart_late("upgrade", 1'b1);
+      "txr_restart_getx_data":     txr_restart_late("getx", 1'b0);
+      "txr_restart_getx_nack":     txr_restart_late("getx", 1'b1);
+      "txr_restart_load_data":     txr_restart_late("load", 1'b0);
+      "txr_restart_load_nack":     txr_restart_late("load", 1'b1);
+      "txr_level_after_commit":    txr_level_after_commit();
+      "txr_level_after_abort":     txr_level_after_abort(CauseExplicit);
+      "txr_level_after_nesting":   txr_level_after_abort(CauseNesting);
+      "txr_level_on_change":       txr_level_on_change();
+      "txr_dropped_abort":         txr_dropped_window(CauseExplicit);
+      "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
