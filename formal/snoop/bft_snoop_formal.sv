@@ -18,6 +18,8 @@ module bft_snoop_formal
   input logic     look_ready,
   input logic     act_ready,
   input logic     pass_ready,
+  input logic     arrive_late,
+  input logic     fill_wait,
   input logic     l2_hit_other,
   input logic     l2_tracked,
   input logic     l2_modified,
@@ -126,6 +128,8 @@ module bft_snoop_formal
     .l1_snp_act_valid_i      (act_rsp_valid_q),
     .l1_snp_act_i            (act_rsp_q),
     .l1_snp_act_beat_i       (act_beat_q),
+    .snp_l1_read_hold_o      (),
+    .l1_snp_fill_wait_i      (fill_wait),
     .snp_cru_decide_valid_o  (decide_valid),
     .cru_snp_decide_ready_i  (1'b1),
     .snp_cru_decide_o        (decide),
@@ -142,6 +146,10 @@ module bft_snoop_formal
     .l2p_snp_hold_soon_i     (1'b0),
     .snp_l2p_pass_o          (pass),
     .snp_l2p_lock_o          (locks),
+    .snp_l2p_arrive_valid_o  (),
+    .snp_l2p_arrive_line_o   (),
+    .snp_l2p_lookup_wait_o   (),
+    .l2p_snp_arrive_late_i   (arrive_late),
     .l2p_snp_look_valid_i    (look_l2_valid),
     .l2p_snp_look_i          (look_l2),
     .l2p_snp_beat_valid_i    (beat_valid),
@@ -456,8 +464,8 @@ module bft_snoop_formal
   // ===========================================================================
 
   // Held only for a full entry table, four forwards in the answer slots, the
-  // cycle an eviction enters, a lookup backlog or a forced update pass due.
-  // The pipeline's lookup hold is tied low here.
+  // cycle an eviction enters, a lookup backlog, a forced update pass due or an
+  // L1 fill waiting for the tag copy. The pipeline's lookup hold is tied low here.
   logic [SnpEntries-1:0] forward_held;
 
   always_comb begin
@@ -469,7 +477,8 @@ module bft_snoop_formal
 
   snp_hold_allowed : assert property (@(posedge clk)
     !(rst_n && !snp_ready && (u_snoop.valid_q != '1) && ($countones(forward_held) < SnpDataSlots)
-      && !(evict_valid_q && evict_ready) && !u_snoop.u_entry.backlog_q && !u_snoop.update_soon));
+      && !(evict_valid_q && evict_ready) && !u_snoop.u_entry.backlog_q && !u_snoop.update_soon
+      && !fill_wait));
 
   // ===========================================================================
   // No other core reads a write-set line before commit

@@ -28,6 +28,7 @@ module bft_l1_fill
 
   // Tag look-up on the probe tag copy, data one cycle later
   output logic                           tag_rd_en_o,
+  input  logic                           tag_rd_taken_i,
   output logic [SetWidth-1:0]            fill_set_o,
   input  logic [L1Ways-1:0][TagWidth-1:0] tag_rd_data_i,
 
@@ -320,7 +321,9 @@ module bft_l1_fill
         end
       end
       FillLookup: begin
-        state_d = FillChoose;
+        if (!tag_rd_taken_i) begin
+          state_d = FillChoose;
+        end
       end
       FillChoose: begin
         if (cancel_q) begin
@@ -449,7 +452,7 @@ module bft_l1_fill
   // Outputs
   // ===========================================================================
 
-  assign tag_rd_en_o   = (state_q == FillLookup);
+  assign tag_rd_en_o   = (state_q == FillLookup) && !tag_rd_taken_i;
   assign line_rd_req_o = victim_read_pending_q;
   assign line_rd_way_o = way_q;
 

@@ -80,6 +80,8 @@ module bft_l1_pipe
   output logic                          l1_snp_act_valid_o,
   output probe_act_rsp_t                l1_snp_act_o,
   output beat_t                         l1_snp_act_beat_o,
+  input  logic                          snp_l1_read_hold_i,
+  output logic                          l1_snp_fill_wait_o,
 
   // Every way of a set holds a write-set line
   output logic                          l1_ac_capacity_o
@@ -212,6 +214,9 @@ module bft_l1_pipe
   line_addr_t  look_line;
   logic        look_pending_read;
   logic        look_hold;
+  logic        fill_tag_wait_q;
+  logic        fill_line_rd_req;
+  logic        push_line_rd_req;
   set_t        act_set;
   logic        act_apply;
   l1_way_t     act_way;
@@ -297,7 +302,7 @@ module bft_l1_pipe
   assign tag_rd_en[CopyDrain]  = drain_tag_rd_en;
   assign tag_rd_set[CopyDrain] = drain_tag_rd_set;
   assign tag_rd_en[CopyProbe]  = fill_tag_rd_en || probe_tag_rd_en;
-  assign tag_rd_set[CopyProbe] = fill_tag_rd_en ? fill_set : probe_tag_rd_set;
+  assign tag_rd_set[CopyProbe] = probe_tag_rd_en ? probe_tag_rd_set : fill_set;
 
   bft_l1_bank_ports #(
     .L1Sets    (L1Sets),
@@ -473,6 +478,7 @@ module bft_l1_pipe
     .l1_l1m_fill_done_valid_o (l1_l1m_fill_done_valid_o),
     .l1_l1m_fill_done_o       (l1_l1m_fill_done_o),
     .tag_rd_en_o              (fill_tag_rd_en),
+    .tag_rd_taken_i           (look_fire),
     .fill_set_o               (fill_set),
     .tag_rd_data_i            (tag_rd_data[CopyProbe]),
     .set_state_i              (state_rd[ReadFill]),
@@ -495,7 +501,7 @@ module bft_l1_pipe
     .act_action_i             (act_action),
     .act_cancel_i             (act_cancel),
     .act_line_i               (act_line),
-    .line_rd_req_o            (line_rd_req[LineRdFill]),
+    .line_rd_req_o            (fill_line_rd_req),
     .line_rd_way_o            (line_rd_req_way[LineRdFill]),
     .line_rd_gnt_i            (line_rd_gnt[LineRdFill]),
     .line_rd_done_i           (line_rd_done[LineRdFill]),
@@ -604,7 +610,7 @@ module bft_l1_pipe
     .act_set_i               (act_set),
     .act_way_i               (act_way),
     .act_action_i            (act_action),
-    .line_rd_req_o           (line_rd_req[LineRdPush]),
+    .line_rd_req_o           (push_line_rd_req),
     .line_rd_gnt_i           (line_rd_gnt[LineRdPush]),
     .line_rd_done_i          (line_rd_done[LineRdPush]),
     .line_rd_data_i          (line_rd_data),
@@ -616,6 +622,11 @@ module bft_l1_pipe
     .clean_valid_o           (clean_valid)
   );
 
+  // A line read started now would make the act of a conflicting forward
+  // decided now wait, so victim and push reads hold off for the cycle
+  assign line_rd_req[LineRdFill] = fill_line_rd_req && !snp_l1_read_hold_i;
+  assign line_rd_req[LineRdPush] = push_line_rd_req && !snp_l1_read_hold_i;
+
   assign line_rd_req_set[LineRdPush] = push_set;
   assign line_rd_req_way[LineRdPush] = push_way;
 
@@ -623,12 +634,23 @@ module bft_l1_pipe
   // Probe port
   // ===========================================================================
 
-  // A look waits while the fill reads the shared tag copy, and in an install cycle
-  // of its set, whose tag write it would miss. A look of the fill's own line
-  // goes ahead otherwise, because the install then waits for its lock. This
-  // ready looks at the payload.
-  assign look_hold = fill_tag_busy
-                     || (install_valid && (snp_l1_look_i.line[SetWidth-1:0] == fill_set));
+  // A look takes the shared tag copy ahead of the fill's tag read, and waits
+  // only in an install cycle of its set, whose tag write it would miss. A look
+  // of the fill's own line goes ahead, because the install then waits for its
+  // lock. This ready looks at the payload.
+  assign look_hold = install_valid && (snp_l1_look_i.line[SetWidth-1:0] == fill_set);
+
+  // The snoop handler holds SNP while a fill waits for the tag copy, so the
+  // looks run out within a few cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_tag_wait_q <= 1'b0;
+    end else begin
+      fill_tag_wait_q <= fill_tag_busy && look_fire;
+    end
+  end
+
+  assign l1_snp_fill_wait_o = fill_tag_wait_q;
 
   bft_l1_probe #(
     .L1Sets (L1Sets)

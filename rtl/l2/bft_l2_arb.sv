@@ -40,6 +40,11 @@ module bft_l2_arb
   input  line_addr_t                  wb_line_i,
   input  line_mark_t [SnpEntries-1:0] lock_i,
 
+  // Snoops about to look up
+  input  logic                        arrive_valid_i,
+  input  line_addr_t                  arrive_line_i,
+  input  logic [SnpEntries-1:0]       lookup_wait_i,
+
   // Grant
   output logic [NumOps-1:0]           grant_o,
   output logic                        p0_fire_o,
@@ -47,7 +52,8 @@ module bft_l2_arb
   output line_addr_t                  p0_line_o,
   output logic                        pass_ready_o,
   output logic                        lookup_hold_o,
-  output logic                        lookup_hold_soon_o
+  output logic                        lookup_hold_soon_o,
+  output logic                        arrive_late_o
 );
 
   localparam int unsigned SetWidth = $clog2(L2Sets);
@@ -135,10 +141,32 @@ module bft_l2_arb
     end
   end
 
-  // An install may pick any line of its set, so fills wait while a snoop holds one
+  // Sets that a snoop lookup needs next
+  logic [NumOps-1:0] cand_snoop_set;
+  logic              hold_q;
+
+  // Each lock mark carries its entry's line, locked or not
+  always_comb begin
+    for (int op = 0; op < NumOps; op++) begin
+      cand_snoop_set[op] = arrive_valid_i && (set_of(arrive_line_i) == set_of(cand_line[op]));
+      for (int entry = 0; entry < SnpEntries; entry++) begin
+        cand_snoop_set[op] |= lookup_wait_i[entry]
+                           && (set_of(lock_i[entry].line) == set_of(cand_line[op]));
+      end
+      cand_snoop_set[op] &= !hold_q;
+    end
+  end
+
+  // An install may pick any line of its set, so fills wait while a snoop holds
+  // one. An operation other than a snoop pass keeps its set from snoop lookups
+  // for two cycles, so it waits while a snoop taken in this cycle or a waiting
+  // lookup needs that set, unless the lookups are held for it.
   always_comb begin
     for (int op = 0; op < NumOps; op++) begin
       cand_ok[op] = init_done_i && cand_valid[op] && !op_busy[op] && !cand_same_set[op];
+      if (op != OpSnoop) begin
+        cand_ok[op] &= !cand_snoop_set[op];
+      end
     end
     cand_ok[OpFill]   &= !cand_set_locked[OpFill];
     cand_ok[OpVictim] &= !cand_line_locked[OpVictim];
@@ -172,6 +200,13 @@ module bft_l2_arb
   assign p0_fire_o    = grant_o != '0;
   assign pass_ready_o = init_done_i && !cand_same_set[OpSnoop];
 
+  // A snoop taken now finds its set in P1 in the next cycle when P0 grants that
+  // set now, and in P2 when an operation other than a snoop pass holds it in P1
+  assign arrive_late_o = arrive_valid_i
+                      && ((p0_fire_o && (set_of(p0_line_o) == set_of(arrive_line_i)))
+                          || (p1_valid_i && (p1_op_i != OpSnoop)
+                              && (set_of(p1_line_i) == set_of(arrive_line_i))));
+
   // ===========================================================================
   // Starved fills and L1 requests
   // ===========================================================================
@@ -190,7 +225,6 @@ module bft_l2_arb
   logic [StarveWidth-1:0] req_starve_d;
   logic                   fill_waiting;
   logic                   req_waiting;
-  logic                   hold_q;
   logic                   hold_soon_q;
 
   assign fill_waiting = cand_valid[OpFill] && !grant_o[OpFill];

@@ -92,6 +92,10 @@ module bft_l2_pipe
   output logic                        l2p_snp_hold_o,
   output logic                        l2p_snp_hold_soon_o,
   input  line_mark_t [SnpEntries-1:0] snp_l2p_lock_i,
+  input  logic                        snp_l2p_arrive_valid_i,
+  input  line_addr_t                  snp_l2p_arrive_line_i,
+  input  logic [SnpEntries-1:0]       snp_l2p_lookup_wait_i,
+  output logic                        l2p_snp_arrive_late_o,
   output logic                        l2p_snp_look_valid_o,
   output snp_look_t                   l2p_snp_look_o,
   output logic [1:0]                  l2p_snp_beat_valid_o,
@@ -284,13 +288,17 @@ module bft_l2_pipe
     .wb_busy_i          (wb_busy_q),
     .wb_line_i          (wb_line_q),
     .lock_i             (snp_l2p_lock_i),
+    .arrive_valid_i     (snp_l2p_arrive_valid_i),
+    .arrive_line_i      (snp_l2p_arrive_line_i),
+    .lookup_wait_i      (snp_l2p_lookup_wait_i),
     .grant_o            (grant),
     .p0_fire_o          (p0_fire),
     .p0_op_o            (p0_op),
     .p0_line_o          (p0_line),
     .pass_ready_o       (l2p_snp_pass_ready_o),
     .lookup_hold_o      (l2p_snp_hold_o),
-    .lookup_hold_soon_o (l2p_snp_hold_soon_o)
+    .lookup_hold_soon_o (l2p_snp_hold_soon_o),
+    .arrive_late_o      (l2p_snp_arrive_late_o)
   );
 
   // ===========================================================================

@@ -38,6 +38,8 @@ module bft_snoop
   input  logic                        l1_snp_act_valid_i,
   input  probe_act_rsp_t              l1_snp_act_i,
   input  beat_t                       l1_snp_act_beat_i,
+  output logic                        snp_l1_read_hold_o,
+  input  logic                        l1_snp_fill_wait_i,
 
   // Conflict decision
   output logic                        snp_cru_decide_valid_o,
@@ -60,6 +62,10 @@ module bft_snoop
   input  logic                        l2p_snp_hold_i,
   input  logic                        l2p_snp_hold_soon_i,
   output line_mark_t [SnpEntries-1:0] snp_l2p_lock_o,
+  output logic                        snp_l2p_arrive_valid_o,
+  output line_addr_t                  snp_l2p_arrive_line_o,
+  output logic [SnpEntries-1:0]       snp_l2p_lookup_wait_o,
+  input  logic                        l2p_snp_arrive_late_i,
   input  logic                        l2p_snp_look_valid_i,
   input  snp_look_t                   l2p_snp_look_i,
   input  logic [1:0]                  l2p_snp_beat_valid_i,
@@ -162,6 +168,8 @@ module bft_snoop
     .snp_l2p_evict_ready_o (snp_l2p_evict_ready_o),
     .l2p_snp_evict_i       (l2p_snp_evict_i),
     .l2p_snp_hold_soon_i   (l2p_snp_hold_soon_i),
+    .l2p_snp_arrive_late_i (l2p_snp_arrive_late_i),
+    .l1_snp_fill_wait_i    (l1_snp_fill_wait_i),
     .l2p_snp_look_valid_i  (l2p_snp_look_valid_i),
     .l2p_snp_look_i        (l2p_snp_look_i),
     .l2m_snp_look_i        (l2m_snp_look_i),
@@ -310,7 +318,8 @@ module bft_snoop
     .cru_snp_decide_i       (cru_snp_decide_i),
     .snp_l1_act_valid_o     (snp_l1_act_valid_o),
     .l1_snp_act_ready_i     (l1_snp_act_ready_i),
-    .snp_l1_act_o           (snp_l1_act_o)
+    .snp_l1_act_o           (snp_l1_act_o),
+    .snp_l1_read_hold_o     (snp_l1_read_hold_o)
   );
 
   // ===========================================================================
@@ -420,6 +429,11 @@ module bft_snoop
     .fab_snp_rsp_ready_i     (fab_snp_rsp_ready_i),
     .snp_fab_rsp_o           (snp_fab_rsp_o)
   );
+
+  // The arbiter keeps other operations off the sets these snoops look up next
+  assign snp_l2p_arrive_valid_o = snp_take;
+  assign snp_l2p_arrive_line_o  = fab_snp_i.hdr.addr;
+  assign snp_l2p_lookup_wait_o  = lookup_ready;
 
   assign snp_l2p_evict_done_o = (finish & is_evict) != '0;
   assign snp_l2p_capacity_o   = (plain_decide & conflict & is_evict & ~redo) != '0;

@@ -35,6 +35,9 @@ module bft_snoop_chk
   input logic                        l2p_snp_pass_ready_i,
   input logic                        l2p_snp_hold_i,
   input logic                        l2p_snp_hold_soon_i,
+  input logic                        l2p_snp_arrive_late_i,
+  input logic                        l1_snp_fill_wait_i,
+  input logic                        snp_l1_read_hold_o,
   input logic [SnpEntries-1:0]       valid_q,
   input snp_req_t [SnpEntries-1:0]   req_q,
   input logic [SnpDataSlots-1:0]     slot_busy_q,
@@ -162,7 +165,8 @@ module bft_snoop_chk
   end
 
   // Two or more lookups waiting at the end of a cycle, counting a new entry
-  // that no live entry of its line holds back
+  // that no live entry of its line holds back, or such a new SNP entry whose
+  // set the pipeline holds in the next cycle
   logic [SnpEntries-1:0] line_live;
   logic                  backlog_q;
   logic                  snp_hold_due;
@@ -177,17 +181,19 @@ module bft_snoop_chk
     if (!rst_ni) begin
       backlog_q <= 1'b0;
     end else begin
-      backlog_q <= $countones(lookup_ready & ~lookup_fire)
-                 + ((new_entry != '0) && (line_live == '0) ? 1 : 0) >= 2;
+      backlog_q <= ($countones(lookup_ready & ~lookup_fire)
+                    + ((new_entry != '0) && (line_live == '0) ? 1 : 0) >= 2)
+                || (snp_take && (line_live == '0) && l2p_snp_arrive_late_i);
     end
   end
 
   // After initialization SNP is held exactly for a full entry table, four
   // forwards in the answer slots, an L2 eviction entering, a lookup backlog,
-  // a forced update pass due, or a snoop-lookup hold of the pipeline due
+  // a forced update pass due, a snoop-lookup hold of the pipeline due, or an
+  // L1 fill that waited for the tag copy
   assign snp_hold_due = (valid_q == '1) || ($countones(forward_held) >= SnpDataSlots)
                      || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o)
-                     || backlog_q || update_soon || l2p_snp_hold_soon_i;
+                     || backlog_q || update_soon || l2p_snp_hold_soon_i || l1_snp_fill_wait_i;
 
   snp_hold_allowed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_done_i |-> snp_fab_ready_o == !snp_hold_due);
@@ -257,6 +263,10 @@ module bft_snoop_chk
     lookup_start_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
       timed_q[entry] && !first_q[entry] |-> look_wait_q[entry] <= look_lost_q[entry] + LookupSlack);
   end
+
+  // The act decided in a cycle of the read hold finds the L1 line read free
+  act_after_read_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_read_hold_o |=> l1_snp_act_ready_i);
 
   // Every busy slot belongs to exactly one forward
   slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)

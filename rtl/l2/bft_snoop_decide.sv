@@ -69,7 +69,8 @@ module bft_snoop_decide
   // L1 probe act
   output logic                            snp_l1_act_valid_o,
   input  logic                            l1_snp_act_ready_i,
-  output probe_act_t                      snp_l1_act_o
+  output probe_act_t                      snp_l1_act_o,
+  output logic                            snp_l1_read_hold_o
 );
 
   // ===========================================================================
@@ -229,9 +230,25 @@ module bft_snoop_decide
     end
   end
 
-  assign snp_l1_act_valid_o = act_valid_q;
+  // A forward of a modified L1 line whose L2 result arrives now may be decided
+  // a conflict now, and its act then reads the line in the next cycle. No other
+  // line read starts in this cycle, so that act does not wait out its second
+  // cycle, and only a conflicting act is offered.
+  logic read_hold;
+
+  always_comb begin
+    read_hold = 1'b0;
+    for (int entry = 0; entry < SnpEntries; entry++) begin
+      read_hold |= l2_arrive[entry] && live_q[entry] && l1_modified_q[entry]
+                && (req_q[entry].kind inside {KindFwdGetS, KindFwdGetX});
+    end
+    read_hold &= tx_state_i.active;
+  end
+
+  assign snp_l1_read_hold_o = read_hold;
+  assign snp_l1_act_valid_o = act_valid_q && !(read_hold && !act_urgent_q);
   assign snp_l1_act_o       = act_q;
-  assign act_fire           = act_valid_q && l1_snp_act_ready_i;
+  assign act_fire           = snp_l1_act_valid_o && l1_snp_act_ready_i;
 
   // The L1 data of a conflicting forward arrives two cycles after its act.
   // RSP loads no other data answer in the cycle between.

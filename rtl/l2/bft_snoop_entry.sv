@@ -21,6 +21,8 @@ module bft_snoop_entry
   output logic                                  snp_l2p_evict_ready_o,
   input  line_addr_t                            l2p_snp_evict_i,
   input  logic                                  l2p_snp_hold_soon_i,
+  input  logic                                  l2p_snp_arrive_late_i,
+  input  logic                                  l1_snp_fill_wait_i,
 
   // Results of the L2, the L2 MSHRs, the L1 and the decision
   input  logic                                  l2p_snp_look_valid_i,
@@ -136,7 +138,7 @@ module bft_snoop_entry
   assign snp_l2p_evict_ready_o = room && !evict_held;
   assign evict_take            = l2p_snp_evict_valid_i && snp_l2p_evict_ready_o;
   assign snp_fab_ready_o       = room && (slot_busy_q != '1) && !evict_take && !backlog_q
-                              && !update_soon && !l2p_snp_hold_soon_i;
+                              && !update_soon && !l2p_snp_hold_soon_i && !l1_snp_fill_wait_i;
   assign snp_take              = fab_snp_valid_i && snp_fab_ready_o;
   assign accept                = evict_take || snp_take;
   assign new_entry             = accept ? free_entry : '0;
@@ -167,7 +169,9 @@ module bft_snoop_entry
   // One lookup pass goes per cycle, so a snoop taken while another lookup
   // would still wait in the next cycle starts late. Count the lookups left
   // this cycle and the new entry, unless it is ordered behind an entry of its
-  // line, and hold SNP in the next cycle when two or more would wait.
+  // line, and hold SNP in the next cycle when two or more would wait. A new
+  // entry whose set the pipeline will hold in the next cycle already waits
+  // there alone, so it holds SNP by itself.
   always_comb begin
     for (int other = 0; other < SnpEntries; other++) begin
       new_behind[other] = valid_q[other] && !finish[other] && (req_q[other].line == new_req.line);
@@ -178,7 +182,7 @@ module bft_snoop_entry
 
   always_comb begin
     lookup_seen    = accept && (new_behind == '0);
-    lookup_backlog = 1'b0;
+    lookup_backlog = snp_take && (new_behind == '0) && l2p_snp_arrive_late_i;
     for (int entry = 0; entry < SnpEntries; entry++) begin
       lookup_backlog |= lookup_seen && lookup_left[entry];
       lookup_seen    |= lookup_left[entry];

@@ -208,6 +208,8 @@ module bft_top
   logic            l1_snp_act_valid;
   probe_act_rsp_t  l1_snp_act;
   beat_t           l1_snp_act_beat;
+  logic            snp_l1_read_hold;
+  logic            l1_snp_fill_wait;
 
   // L2 pipeline and L2 MSHRs
   logic          l2p_l2m_alloc_valid;
@@ -441,6 +443,8 @@ module bft_top
     .l1_snp_act_valid_o       (l1_snp_act_valid),
     .l1_snp_act_o             (l1_snp_act),
     .l1_snp_act_beat_o        (l1_snp_act_beat),
+    .snp_l1_read_hold_i       (snp_l1_read_hold),
+    .l1_snp_fill_wait_o       (l1_snp_fill_wait),
     .l1_ac_capacity_o         (l1_ac_capacity)
   );
 
@@ -493,6 +497,10 @@ module bft_top
   logic                                  l2p_snp_hold_soon;
   bft_l2_pkg::snp_pass_t                 snp_l2p_pass;
   bft_l2_pkg::line_mark_t [bft_l2_pkg::SnpEntries-1:0] snp_l2p_lock;
+  logic                                  snp_l2p_arrive_valid;
+  line_addr_t                            snp_l2p_arrive_line;
+  logic [bft_l2_pkg::SnpEntries-1:0]     snp_l2p_lookup_wait;
+  logic                                  l2p_snp_arrive_late;
   logic                                  l2p_snp_look_valid;
   bft_l2_pkg::snp_look_t                 l2p_snp_look;
   logic [1:0]                            l2p_snp_beat_valid;
@@ -567,6 +575,10 @@ module bft_top
     .l2p_snp_hold_soon_o       (l2p_snp_hold_soon),
     .snp_l2p_pass_i            (snp_l2p_pass),
     .snp_l2p_lock_i            (snp_l2p_lock),
+    .snp_l2p_arrive_valid_i    (snp_l2p_arrive_valid),
+    .snp_l2p_arrive_line_i     (snp_l2p_arrive_line),
+    .snp_l2p_lookup_wait_i     (snp_l2p_lookup_wait),
+    .l2p_snp_arrive_late_o     (l2p_snp_arrive_late),
     .l2p_snp_look_valid_o      (l2p_snp_look_valid),
     .l2p_snp_look_o            (l2p_snp_look),
     .l2p_snp_beat_valid_o      (l2p_snp_beat_valid),
@@ -647,6 +659,8 @@ module bft_top
     .l1_snp_act_valid_i      (l1_snp_act_valid),
     .l1_snp_act_i            (l1_snp_act),
     .l1_snp_act_beat_i       (l1_snp_act_beat),
+    .snp_l1_read_hold_o      (snp_l1_read_hold),
+    .l1_snp_fill_wait_i      (l1_snp_fill_wait),
     .snp_cru_decide_valid_o  (snp_cru_decide_valid),
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
@@ -665,6 +679,10 @@ module bft_top
     .l2p_snp_hold_soon_i     (l2p_snp_hold_soon),
     .snp_l2p_pass_o          (snp_l2p_pass),
     .snp_l2p_lock_o          (snp_l2p_lock),
+    .snp_l2p_arrive_valid_o  (snp_l2p_arrive_valid),
+    .snp_l2p_arrive_line_o   (snp_l2p_arrive_line),
+    .snp_l2p_lookup_wait_o   (snp_l2p_lookup_wait),
+    .l2p_snp_arrive_late_i   (l2p_snp_arrive_late),
     .l2p_snp_look_valid_i    (l2p_snp_look_valid),
     .l2p_snp_look_i          (l2p_snp_look),
     .l2p_snp_beat_valid_i    (l2p_snp_beat_valid),

@@ -160,6 +160,8 @@ module tb_l1_pipe;
     .l1_snp_act_valid_o       (act_rsp_valid),
     .l1_snp_act_o             (act_rsp),
     .l1_snp_act_beat_o        (act_beat),
+    .snp_l1_read_hold_i       (1'b0),
+    .l1_snp_fill_wait_o       (),
     .l1_ac_capacity_o         (capacity)
   );
 

@@ -153,6 +153,11 @@ module tb_l2_sys;
   logic                                l2p_snp_hold_soon;
   snp_pass_t                           snp_l2p_pass;
   line_mark_t [SnpEntries-1:0]         snp_l2p_lock;
+  logic                                snp_l2p_arrive_valid;
+  line_addr_t                          snp_l2p_arrive_line;
+  logic [SnpEntries-1:0]               snp_l2p_lookup_wait;
+  logic                                l2p_snp_arrive_late;
+  logic                                snp_l1_read_hold;
   logic                                l2p_snp_look_valid;
   snp_look_t                           l2p_snp_look;
   logic [1:0]                          l2p_snp_beat_valid;
@@ -226,6 +231,10 @@ module tb_l2_sys;
     .l2p_snp_hold_soon_o       (l2p_snp_hold_soon),
     .snp_l2p_pass_i            (snp_l2p_pass),
     .snp_l2p_lock_i            (snp_l2p_lock),
+    .snp_l2p_arrive_valid_i    (snp_l2p_arrive_valid),
+    .snp_l2p_arrive_line_i     (snp_l2p_arrive_line),
+    .snp_l2p_lookup_wait_i     (snp_l2p_lookup_wait),
+    .l2p_snp_arrive_late_o     (l2p_snp_arrive_late),
     .l2p_snp_look_valid_o      (l2p_snp_look_valid),
     .l2p_snp_look_o            (l2p_snp_look),
     .l2p_snp_beat_valid_o      (l2p_snp_beat_valid),
@@ -305,6 +314,8 @@ module tb_l2_sys;
     .l1_snp_act_valid_i      (l1_snp_act_valid),
     .l1_snp_act_i            (l1_snp_act),
     .l1_snp_act_beat_i       (l1_snp_act_beat),
+    .snp_l1_read_hold_o      (snp_l1_read_hold),
+    .l1_snp_fill_wait_i      (1'b0),
     .snp_cru_decide_valid_o  (snp_cru_decide_valid),
     .cru_snp_decide_ready_i  (cru_snp_decide_ready),
     .snp_cru_decide_o        (snp_cru_decide),
@@ -321,6 +332,10 @@ module tb_l2_sys;
     .l2p_snp_hold_soon_i     (l2p_snp_hold_soon),
     .snp_l2p_pass_o          (snp_l2p_pass),
     .snp_l2p_lock_o          (snp_l2p_lock),
+    .snp_l2p_arrive_valid_o  (snp_l2p_arrive_valid),
+    .snp_l2p_arrive_line_o   (snp_l2p_arrive_line),
+    .snp_l2p_lookup_wait_o   (snp_l2p_lookup_wait),
+    .l2p_snp_arrive_late_i   (l2p_snp_arrive_late),
     .l2p_snp_look_valid_i    (l2p_snp_look_valid),
     .l2p_snp_look_i          (l2p_snp_look),
     .l2p_snp_beat_valid_i    (l2p_snp_beat_valid),
