@@ -241,12 +241,16 @@ An act on an M line that asks for data starts a line read in its own cycle
 and is answered dirty two cycles later with beat 0, and beat 1 follows in the
 next cycle on its own output. Any other act is answered in the next cycle.
 Line reads start at most every other cycle, so the two answers never meet.
+The victim read of a fill and the read of a clean-copy push do not start in a
+cycle in which the snoop handler raises its read hold (Section 6).
 
-The look ready depends on the look payload. It is low in the cycle in which a
-fill reads the shared tag copy, and in an install cycle of the looked set,
-whose tag write the look would miss. A look of a line with a fill on its way
-is otherwise taken, because R and W are flops and the beats change only data,
-and the install then waits for the lock. The ready outputs of the L1 rely on
+A look takes the shared tag copy ahead of the fill, whose tag read then waits
+a cycle. A fill that waited raises a registered flag, which the snoop handler
+uses to hold SNP, so the looks run out and the fill reads within a few
+cycles. The look ready depends on the look payload. It is low in an install
+cycle of the looked set, whose tag write the look would miss. A look of a line
+with a fill on its way is otherwise taken, because R and W are flops and the
+beats change only data, and the install then waits for the lock. The ready outputs of the L1 rely on
 ``init_done`` being low during reset and are not reset on their own.
 
 3.6 L1 MSHRs
@@ -407,7 +411,11 @@ P3    beat 1 data access
 The arbitration order in P0 is snoop lookups first, then fabric fills, L1
 victims and pushes, then L1 misses and ownership requests. P0 does not issue
 an operation whose set is in P1, so at most one operation of a set is in P1
-and P2 at a time. An operation whose set is in P2 also waits, unless the P2
+and P2 at a time. An operation other than a snoop pass keeps its set from
+snoop lookups for two cycles, so P0 does not issue it while an SNP message of
+its set is accepted in the same cycle or a snoop lookup of its set waits,
+unless the lookup hold below is up. Each snoop therefore loses at most one
+cycle to a set that is busy in the pipeline. An operation whose set is in P2 also waits, unless the P2
 operation is a snoop pass and the lines differ. A snoop pass changes only
 the entry of its own way, so the later operation reads the set in P0 as the
 pass writes it in P2, and P1 takes the written set from a bypass register in
@@ -666,7 +674,11 @@ writeback buffer, and E otherwise.
 The act is chosen a cycle ahead from the entries decided by then, including
 those deciding in that cycle, and is offered from registers, so the L1 state
 is reached from flops only. A conflicting forward is chosen first, and the
-others in turn. The choice is made again in every cycle, so an offer that the
+others in turn. In a cycle in which the L2 result of a forward arrives while a
+transaction is active and its look found the line M, the handler raises a
+read hold. Only a conflicting act is offered then, and the L1 starts no victim
+or push read, so the act of a conflicting forward decided in that cycle finds
+the line read free in the next. The choice is made again in every cycle, so an offer that the
 L1 does not take may change. An abort decided in a cycle has ended its
 transaction by the next one, when its act is offered.
 
@@ -732,21 +744,30 @@ Flag                Set when
 =================== =====================================================================
 lookup backlog      two or more lookups were left waiting at the end of the last cycle,
                     counting the snoop accepted then unless a live entry of its line holds
-                    it back (registered in ``bft_snoop_entry``)
+                    it back, or the snoop accepted then finds its set in P1 or P2 in its
+                    first lookup cycle (registered in ``bft_snoop_entry``)
 update due          an update waits and the lookup count since the last update pass is 7,
                     or the forced update pass is pending (``bft_snoop_look``)
 lookup hold soon    a fill, or an L1 miss outside the writeback register, has been passed by
                     15 or more snoop passes (registered in ``bft_l2_arb``, one pass ahead of
                     the lookup hold)
+fill tag wait       an L1 fill waited for the tag copy because a look took it
+                    (registered in ``bft_l1_pipe``)
 =================== =====================================================================
 
-A pass that was not predicted, such as an L1 look refused for the tag read of
-an L1 fill, or a lookup refused because its set is in P1 or P2, still leaves
-one snoop waiting for a cycle. The backlog flag then holds SNP for the next
-cycle, so the loss does not accumulate. A lookup pick that did not pass stays
-picked in the next cycle, so the older snoop goes ahead of the one accepted
-behind it, and the pick moves on only when the L1 refuses the same look in
-two cycles running. The early hold flag leaves out the fill-queue credit and
+The pipeline tells the handler in the cycle an SNP message is accepted
+whether its set will be busy in the next cycle, because P0 grants a pass of
+that set in this cycle or an operation other than a snoop pass holds it in
+P1. Such a snoop starts its lookup a cycle late, and the backlog flag holds
+SNP for that cycle, so no snoop accepted behind it competes for the pass. P0
+keeps other operations off the set meanwhile, so the lookup is not refused a
+second time. A look refused in an install cycle of its set, and an L1 miss
+that leaves the writeback wait with 16 passes counted, are not foreseen. Each
+leaves one snoop waiting for a cycle, and the backlog flag then holds SNP for
+the next cycle, so the loss does not accumulate. A lookup pick that did not
+pass stays picked in the next cycle, so the older snoop goes ahead of the one
+accepted behind it, and the pick moves on only when the L1 refuses the same
+look in two cycles running. The early hold flag leaves out the fill-queue credit and
 the inclusion probe wait, so it is high in every cycle before the lookup hold
 rises, with one exception. An L1 miss whose line leaves the writeback register with 16
 passes counted raises the hold without the early flag, because a miss that

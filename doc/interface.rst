@@ -570,7 +570,8 @@ The block obeys the following rules on the fabric.
 - It accepts SNP and DAT flits without waiting for REQ. ``fab_dat_ready_o``
   is high in every cycle once initialization is done. It accepts one SNP
   flit per cycle, and holds SNP so that each accepted snoop can start its
-  L2 lookup pass in the next cycle. A snoop that changes a line later makes
+  L2 lookup pass in the next cycle, or in the cycle after when its L2 set is
+  then still in the pipeline. A snoop that changes a line later makes
   a second pass, its update pass, and once 8 lookup passes have gone while
   an update pass waited, the next pass is an update pass. After
   initialization, ``fab_snp_ready_o`` is low in exactly the cycles in which
@@ -585,6 +586,12 @@ The block obeys the following rules on the fabric.
     accepted in that cycle unless a snoop of its line was in progress. A
     snoop could not start its lookup while an earlier snoop of its line was
     in progress or while it waited for an L1 fill of its line.
+  - In the previous cycle, an SNP message was accepted while no snoop of its
+    line was in progress, and its L2 set was granted an L2 pipeline pass in
+    that cycle or held by an operation other than a snoop pass that was
+    granted in the cycle before.
+  - In the previous cycle, an L1 fill waited for its tag read because a
+    snoop look took the tag copy.
   - An update pass waits and 7 lookup passes have gone while an update pass
     waited since the last update pass, or the update pass forced by the
     eighth has not yet been issued.
