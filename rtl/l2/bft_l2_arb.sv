@@ -163,11 +163,10 @@ module bft_l2_arb
   // lookup needs that set, unless the lookups are held for it.
   always_comb begin
     for (int op = 0; op < NumOps; op++) begin
-      cand_ok[op] = init_done_i && cand_valid[op] && !op_busy[op] && !cand_same_set[op];
-      if (op != OpSnoop) begin
-        cand_ok[op] &= !cand_snoop_set[op];
-      end
+      cand_ok[op] = init_done_i && cand_valid[op] && !op_busy[op] && !cand_same_set[op]
+                 && !cand_snoop_set[op];
     end
+    cand_ok[OpSnoop]  = init_done_i && cand_valid[OpSnoop] && !cand_same_set[OpSnoop];
     cand_ok[OpFill]   &= !cand_set_locked[OpFill];
     cand_ok[OpVictim] &= !cand_line_locked[OpVictim];
     cand_ok[OpPush]   &= !cand_line_locked[OpPush];
