@@ -98,7 +98,12 @@ module bft_l1_pipe_chk
   input logic                           fill_wr_pending,
   input logic                           fill_wr_valid,
   input logic                           fill_second,
-  input logic                           fill_line_locked_q
+  input logic                           fill_line_locked_q,
+
+  // Line reads held for a conflicting act
+  input logic                           snp_l1_read_hold_i,
+  input logic                           fill_line_rd_gnt,
+  input logic                           push_line_rd_gnt
 );
 
   localparam int unsigned NumIds = 1 << LoadIdWidth;
@@ -496,6 +501,15 @@ module bft_l1_pipe_chk
   push_mark_cleared : assert property (@(posedge clk_i) disable iff (!rst_ni)
     act_on_push && (act_action != ProbeNone) |=> !push_clean);
 
+  // ===========================================================================
+  // Line reads under the snoop read hold
+  // ===========================================================================
+
+  // No victim or push read starts while the act of a conflicting forward may
+  // be decided, so that act finds the line read free in the next cycle
+  no_read_under_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_l1_read_hold_i |-> !fill_line_rd_gnt && !push_line_rd_gnt);
+
   logic unused_inputs;
   assign unused_inputs = ^{tx_state_i, l1_sb_drain_rsp_o.status, l1_snp_look_o.tag, l1_snp_look_o.hit, l1_snp_look_o.way,
                            l1_snp_look_o.read_set, l1_snp_act_o.tag, l2_l1_fill_i.data};
@@ -576,5 +590,8 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .fill_wr_pending         (fill_wr_pending),
   .fill_wr_valid           (fill_bank_wr_valid),
   .fill_second             (u_fill.second_q),
-  .fill_line_locked_q      (fill_line_locked_q)
+  .fill_line_locked_q      (fill_line_locked_q),
+  .snp_l1_read_hold_i      (snp_l1_read_hold_i),
+  .fill_line_rd_gnt        (line_rd_gnt[LineRdFill]),
+  .push_line_rd_gnt        (line_rd_gnt[LineRdPush])
 );

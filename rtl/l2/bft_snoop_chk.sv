@@ -37,7 +37,6 @@ module bft_snoop_chk
   input logic                        l2p_snp_hold_soon_i,
   input logic                        l2p_snp_arrive_late_i,
   input logic                        l1_snp_fill_wait_i,
-  input logic                        snp_l1_read_hold_o,
   input logic [SnpEntries-1:0]       valid_q,
   input snp_req_t [SnpEntries-1:0]   req_q,
   input logic [SnpDataSlots-1:0]     slot_busy_q,
@@ -263,10 +262,6 @@ module bft_snoop_chk
     lookup_start_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
       timed_q[entry] && !first_q[entry] |-> look_wait_q[entry] <= look_lost_q[entry] + LookupSlack);
   end
-
-  // The act decided in a cycle of the read hold finds the L1 line read free
-  act_after_read_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snp_l1_read_hold_o |=> l1_snp_act_ready_i);
 
   // Every busy slot belongs to exactly one forward
   slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)
