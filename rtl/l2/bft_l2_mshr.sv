@@ -60,7 +60,8 @@ module bft_l2_mshr
   output l1_mshr_idx_t    l2m_l1m_answered_o,
 
   // Status
-  output logic            l2m_ac_tx_pending_o
+  output logic            l2m_ac_tx_pending_o,
+  output logic            l2m_ac_fills_pending_o
 );
 
   // ===========================================================================
@@ -75,6 +76,7 @@ module bft_l2_mshr
   logic       req_cru_q        [L2MshrEntries];
   logic       req_handoff_q    [L2MshrEntries];
   logic       req_current_q    [L2MshrEntries];
+  logic       req_ended_q      [L2MshrEntries];
   nacker_t    req_nacker_q     [L2MshrEntries];
   logic       req_block_q      [L2MshrEntries];
   wb_idx_t    req_block_idx_q  [L2MshrEntries];
@@ -95,9 +97,12 @@ module bft_l2_mshr
   req_vec_t req_look;
   req_vec_t req_dat_hit;
   req_vec_t req_tx_current;
+  req_vec_t req_unanswered;
+  req_vec_t req_tx_ended;
   req_vec_t req_live;
   logic     tx_active;
   epoch_t   epoch_last_q;
+  epoch_t   epoch_ended;
   logic     epoch_change;
 
   fab_hdr_t dat_hdr;
@@ -106,8 +111,10 @@ module bft_l2_mshr
   assign tx_active = tx_state_i.active;
 
   // An entry counts for the current epoch only until the epoch first changes,
-  // so an entry still open 256 epochs later cannot match again
+  // and for the ended epoch only until the next change, so an entry still open
+  // 256 epochs later cannot match again
   assign epoch_change = (tx_state_i.epoch != epoch_last_q);
+  assign epoch_ended  = tx_state_i.epoch - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,6 +142,10 @@ module bft_l2_mshr
       req_dat_hit[i] = ((req_phase_q[i] == ReqWait) || (req_phase_q[i] == ReqRecv))
                        && (req_entry_q[i].line == dat_hdr.addr);
       req_tx_current[i] = req_open[i] && req_entry_q[i].tx && req_live[i];
+      req_unanswered[i] = (req_phase_q[i] == ReqSend) || (req_phase_q[i] == ReqWait)
+                          || (req_phase_q[i] == ReqRecv);
+      req_tx_ended[i]   = req_unanswered[i] && (epoch_change ? req_current_q[i] && req_entry_q[i].tx
+                                                         : req_ended_q[i]);
     end
   end
 
@@ -413,6 +424,7 @@ module bft_l2_mshr
         req_cru_q[i]     <= 1'b0;
         req_handoff_q[i] <= 1'b0;
         req_current_q[i] <= 1'b0;
+        req_ended_q[i]   <= 1'b0;
         req_block_q[i]   <= 1'b0;
         req_reserve_q[i] <= 1'b0;
         req_entry_q[i]     <= '0;
@@ -437,6 +449,9 @@ module bft_l2_mshr
         end
         if (alloc_here || epoch_change) begin
           req_current_q[i] <= alloc_here && (l2p_l2m_alloc_i.epoch == tx_state_i.epoch);
+          req_ended_q[i]   <= alloc_here ? l2p_l2m_alloc_i.tx
+                                           && (l2p_l2m_alloc_i.epoch == epoch_ended)
+                                         : req_current_q[i] && req_entry_q[i].tx;
         end
 
         // Request fields
@@ -540,6 +555,10 @@ module bft_l2_mshr
   assign l2m_cru_nack_pending_o = tx_active && (req_handoff != '0);
 
   assign l2m_ac_tx_pending_o = tx_active && (req_tx_current != '0);
+
+  // Transactional requests of the last ended epoch still waiting for their
+  // answer, own requests included
+  assign l2m_ac_fills_pending_o = (req_tx_ended != '0);
 
   // ===========================================================================
   // Unused fields

@@ -37,6 +37,7 @@ module bft_l2_mshr_chk
   input nack_info_t               l2m_cru_nack_o,
   input logic                     l2m_cru_nack_pending_o,
   input logic                     l2m_ac_tx_pending_o,
+  input logic                     l2m_ac_fills_pending_o,
 
   // Internal decode of the unit
   input logic [L2MshrEntries-1:0] alloc_onehot,
@@ -59,6 +60,7 @@ module bft_l2_mshr_chk
   logic fill_take;
   logic ack_take;
   logic dat_response;
+  logic dat_answer_end;
   logic dat_putack;
 
   assign req_take     = l2m_fab_req_valid_o && fab_l2m_req_ready_i;
@@ -72,6 +74,10 @@ module bft_l2_mshr_chk
                                      || (fab_l2m_dat_i.hdr.msg == MsgNack)
                                      || ((fab_l2m_dat_i.hdr.msg == MsgData)
                                          && !fab_l2m_dat_i.hdr.beat));
+  assign dat_answer_end = dat_take && ((fab_l2m_dat_i.hdr.msg == MsgGrant)
+                                       || (fab_l2m_dat_i.hdr.msg == MsgNack)
+                                       || ((fab_l2m_dat_i.hdr.msg == MsgData)
+                                           && fab_l2m_dat_i.hdr.beat));
 
   // ===========================================================================
   // Shadow of entry lines and owed CompAcks
@@ -176,7 +182,7 @@ module bft_l2_mshr_chk
   status_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({l2m_fab_req_valid_o, l2m_fab_dat_ready_o, l2m_l2p_fill_valid_o,
                  l2m_snp_compack_valid_o, l2m_cru_nack_valid_o, l2m_cru_nack_pending_o,
-                 l2m_ac_tx_pending_o}));
+                 l2m_ac_tx_pending_o, l2m_ac_fills_pending_o}));
 
   // ===========================================================================
   // Message framing
@@ -268,6 +274,68 @@ module bft_l2_mshr_chk
     l2m_cru_nack_pending_o ##1 !l2m_cru_nack_pending_o
     |-> $past(l2p_l2m_fill_done_valid_i) || !tx_state_i.active
         || (tx_state_i.epoch != $past(tx_state_i.epoch)));
+
+  // ===========================================================================
+  // Requests of the ended epoch
+  // ===========================================================================
+
+  // Age of each entry's epoch: 0 current, 1 the epoch just ended, 2 older
+  localparam logic [1:0] AgeCurrent = 2'd0;
+  localparam logic [1:0] AgeEnded   = 2'd1;
+  localparam logic [1:0] AgeOlder   = 2'd2;
+
+  logic [1:0]               age_q [L2MshrEntries];
+  logic [1:0]               age_now [L2MshrEntries];
+  logic [L2MshrEntries-1:0] tx_q;
+  logic [L2MshrEntries-1:0] unanswered_q;
+  logic [L2MshrEntries-1:0] ended_waiting;
+  epoch_t                   epoch_seen_q;
+  logic                     epoch_moved;
+
+  assign epoch_moved = (tx_state_i.epoch != epoch_seen_q);
+
+  always_comb begin
+    for (int i = 0; i < L2MshrEntries; i++) begin
+      age_now[i]       = (epoch_moved && (age_q[i] != AgeOlder)) ? age_q[i] + 2'd1 : age_q[i];
+      ended_waiting[i] = unanswered_q[i] && tx_q[i] && (age_now[i] == AgeEnded);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_seen_q <= '0;
+      tx_q         <= '0;
+      unanswered_q <= '0;
+      for (int i = 0; i < L2MshrEntries; i++) begin
+        age_q[i] <= AgeOlder;
+      end
+    end else begin
+      epoch_seen_q <= tx_state_i.epoch;
+      for (int i = 0; i < L2MshrEntries; i++) begin
+        age_q[i] <= age_now[i];
+      end
+      if (dat_answer_end) begin
+        unanswered_q[dat_idx] <= 1'b0;
+      end
+      for (int i = 0; i < L2MshrEntries; i++) begin
+        if (alloc_take && alloc_onehot[i]) begin
+          tx_q[i]         <= l2p_l2m_alloc_i.tx;
+          unanswered_q[i] <= 1'b1;
+          if (l2p_l2m_alloc_i.epoch == tx_state_i.epoch) begin
+            age_q[i] <= AgeCurrent;
+          end else if (l2p_l2m_alloc_i.epoch == epoch_t'(tx_state_i.epoch - 1'b1)) begin
+            age_q[i] <= AgeEnded;
+          end else begin
+            age_q[i] <= AgeOlder;
+          end
+        end
+      end
+    end
+  end
+
+  // The restart waits on exactly these requests, own requests included
+  fills_pending_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_ac_fills_pending_o == (ended_waiting != '0));
 
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;

@@ -77,6 +77,7 @@ module tb_l2_mshr;
   nack_info_t    cru_nack;
   logic          nack_pending;
   logic          tx_pending;
+  logic          fills_pending;
 
   always #5 clk = ~clk;
 
@@ -117,7 +118,8 @@ module tb_l2_mshr;
     .l2m_cru_nack_pending_o    (nack_pending),
     .l2m_l1m_answered_valid_o  (answered_valid),
     .l2m_l1m_answered_o        (answered_idx),
-    .l2m_ac_tx_pending_o       (tx_pending)
+    .l2m_ac_tx_pending_o       (tx_pending),
+    .l2m_ac_fills_pending_o    (fills_pending)
   );
 
   // ===========================================================================
@@ -145,6 +147,7 @@ module tb_l2_mshr;
     int            passed;
     bit            cru_wait;
     bit            handoff;
+    bit            answered;
     longint        report_cycle;
   } req_model_t;
 
@@ -179,6 +182,9 @@ module tb_l2_mshr;
   int unsigned  answered_seen;
 
   function automatic void answer_done(line_addr_t line);
+    if (reqs.exists(line)) begin
+      reqs[line].answered = 1'b1;
+    end
     if (reqs.exists(line) && (reqs[line].alloc.origin == OriginL1)) begin
       answered_due     = 1'b1;
       answered_due_idx = reqs[line].alloc.l1_idx;
@@ -350,6 +356,17 @@ module tb_l2_mshr;
     end
     if (tx_pending != expect_pending) begin
       fail($sformatf("tx_pending %0b, expected %0b", tx_pending, expect_pending));
+    end
+
+    // Unanswered transactional requests of the ended epoch
+    expect_pending = 1'b0;
+    foreach (reqs[l]) begin
+      if (!reqs[l].answered && reqs[l].alloc.tx && (reqs[l].alloc.epoch == tx_state.epoch - 8'd1)) begin
+        expect_pending = 1'b1;
+      end
+    end
+    if (fills_pending != expect_pending) begin
+      fail($sformatf("fills_pending %0b, expected %0b", fills_pending, expect_pending));
     end
 
     // Nack hand-off stall
@@ -1018,6 +1035,7 @@ module tb_l2_mshr;
       entry.passed     = 0;
       entry.cru_wait   = 1'b0;
       entry.handoff    = 1'b0;
+      entry.answered   = 1'b0;
       entry.report_cycle = -1;
       entry.levels[expected_stamp()] = 1'b1;
       reqs[alloc.line] = entry;
@@ -1273,7 +1291,8 @@ module tb_l2_mshr;
       cycle++;
       step();
     end
-    if (req_valid || fill_valid || compack_valid || cru_valid || tx_pending || nack_pending) begin
+    if (req_valid || fill_valid || compack_valid || cru_valid || tx_pending || nack_pending
+        || fills_pending) begin
       fail("unit not idle after drain");
     end
 

@@ -146,6 +146,7 @@ module tb_l2_sys;
   logic            l2m_l1m_answered_valid;
   l1_mshr_idx_t    l2m_l1m_answered;
   logic            l2m_ac_tx_pending;
+  logic            l2m_ac_fills_pending;
 
   logic                                snp_l2p_pass_valid;
   logic                                l2p_snp_pass_ready;
@@ -279,7 +280,8 @@ module tb_l2_sys;
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
     .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
     .l2m_l1m_answered_o        (l2m_l1m_answered),
-    .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
+    .l2m_ac_tx_pending_o       (l2m_ac_tx_pending),
+    .l2m_ac_fills_pending_o    (l2m_ac_fills_pending)
   );
 
   bft_snoop u_snoop (
