@@ -25,6 +25,7 @@ module bft_abort_commit_formal
   input logic                l1m_tx_pending_i,
   input logic                l2m_tx_pending_i,
   input logic                l1m_fills_pending_i,
+  input logic                l2m_fills_pending_i,
   input logic                l1m_stalled_i,
   input logic                snp_decide_valid_i,
   input decide_req_t         snp_decide_i,
@@ -123,6 +124,7 @@ module bft_abort_commit_formal
     .l1m_ac_tx_pending_i       (l1m_tx_pending_i),
     .l2m_ac_tx_pending_i       (l2m_tx_pending_i),
     .l1m_ac_fills_pending_i    (l1m_fills_pending_i),
+    .l2m_ac_fills_pending_i    (l2m_fills_pending_i),
     .ac_cru_commit_valid_o     (commit_valid),
     .cru_ac_commit_ready_i     (commit_ready),
     .ac_cru_abort_valid_o      (abort_valid),
@@ -274,7 +276,8 @@ module bft_abort_commit_formal
   restart_after_clean_abort : assert property (@(posedge clk_i)
     !(rst_ni && restart_valid) || !speculative_visible);
 
-  // The restart is first offered only once no fill of the ended epoch is due
+  // The restart is first offered only once no request of the ended epoch waits
+  // for its answer in either cache
   logic restart_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,7 +289,7 @@ module bft_abort_commit_formal
   end
 
   restart_after_fills : assert property (@(posedge clk_i)
-    !(rst_ni && restart_valid && !restart_valid_q) || !l1m_fills_pending_i);
+    !(rst_ni && restart_valid && !restart_valid_q) || (!l1m_fills_pending_i && !l2m_fills_pending_i));
 
   gang_with_every_end : assert property (@(posedge clk_i)
     !rst_ni || (end_valid == (gang.abort_clear || gang.commit_clear)));

@@ -127,6 +127,7 @@ module bft_top
   logic         l1m_ac_tx_pending;
   logic         l2m_ac_tx_pending;
   logic         l1m_ac_fills_pending;
+  logic         l2m_ac_fills_pending;
   logic         ac_apb_commit;
   logic         ac_apb_abort;
   abort_cause_e ac_apb_abort_cause;
@@ -321,6 +322,7 @@ module bft_top
     .l1m_ac_tx_pending_i       (l1m_ac_tx_pending),
     .l2m_ac_tx_pending_i       (l2m_ac_tx_pending),
     .l1m_ac_fills_pending_i    (l1m_ac_fills_pending),
+    .l2m_ac_fills_pending_i    (l2m_ac_fills_pending),
     .ac_cru_commit_valid_o     (ac_cru_commit_valid),
     .cru_ac_commit_ready_i     (cru_ac_commit_ready),
     .ac_cru_abort_valid_o      (ac_cru_abort_valid),
@@ -621,7 +623,8 @@ module bft_top
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
     .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
     .l2m_l1m_answered_o        (l2m_l1m_answered),
-    .l2m_ac_tx_pending_o       (l2m_ac_tx_pending)
+    .l2m_ac_tx_pending_o       (l2m_ac_tx_pending),
+    .l2m_ac_fills_pending_o    (l2m_ac_fills_pending)
   );
 
   bft_snoop u_snoop (

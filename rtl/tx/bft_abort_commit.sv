@@ -32,6 +32,7 @@ module bft_abort_commit
   input  logic         l1m_ac_tx_pending_i,
   input  logic         l2m_ac_tx_pending_i,
   input  logic         l1m_ac_fills_pending_i,
+  input  logic         l2m_ac_fills_pending_i,
 
   // Conflict resolution unit
   output logic         ac_cru_commit_valid_o,
@@ -257,6 +258,9 @@ module bft_abort_commit
   restart_state_e             restart_state_q;
   restart_state_e             restart_state_d;
   logic [SettleWidth-1:0]     settle_count_q;
+  logic                       fills_pending;
+
+  assign fills_pending = l1m_ac_fills_pending_i || l2m_ac_fills_pending_i;
 
   always_comb begin
     restart_state_d = restart_state_q;
@@ -268,7 +272,7 @@ module bft_abort_commit
         end
       end
       RestartDrain: begin
-        if (!l1m_ac_fills_pending_i) begin
+        if (!fills_pending) begin
           restart_state_d = cp_ac_restart_done_i ? RestartIdle : RestartOffer;
         end
       end
@@ -305,7 +309,7 @@ module bft_abort_commit
   // Offered in the cycle the fill status falls, not one later, to keep the
   // restart inside its budget after a queue of installs
   assign ac_cp_restart_valid_o = (restart_state_q == RestartOffer)
-                              || ((restart_state_q == RestartDrain) && !l1m_ac_fills_pending_i);
+                              || ((restart_state_q == RestartDrain) && !fills_pending);
 
   // ===========================================================================
   // Counter pulses

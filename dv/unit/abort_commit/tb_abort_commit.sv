@@ -45,7 +45,8 @@ module tb_abort_commit;
   logic         sb_tx_empty;
   logic         l1m_tx_pending;
   logic         l2m_tx_pending;
-  logic         fills_pending;
+  logic         l1m_fills_pending;
+  logic         l2m_fills_pending;
 
   logic         cru_commit_valid;
   logic         cru_commit_ready;
@@ -109,7 +110,8 @@ module tb_abort_commit;
     .sb_ac_tx_empty_i          (sb_tx_empty),
     .l1m_ac_tx_pending_i       (l1m_tx_pending),
     .l2m_ac_tx_pending_i       (l2m_tx_pending),
-    .l1m_ac_fills_pending_i    (fills_pending),
+    .l1m_ac_fills_pending_i    (l1m_fills_pending),
+    .l2m_ac_fills_pending_i    (l2m_fills_pending),
     .ac_cru_commit_valid_o     (cru_commit_valid),
     .cru_ac_commit_ready_i     (cru_commit_ready),
     .ac_cru_abort_valid_o      (cru_abort_valid),
@@ -198,22 +200,23 @@ module tb_abort_commit;
   // ===========================================================================
 
   task automatic idle_inputs();
-    begin_valid     = 1'b0;
-    decide_valid    = 1'b0;
-    decide_req      = '0;
-    nack_valid      = 1'b0;
-    nack_info       = '0;
-    l1m_stalled     = 1'b0;
-    commit_valid    = 1'b0;
-    abort_req_valid = 1'b0;
-    abort_req       = '0;
-    l1_capacity     = 1'b0;
-    l2_capacity     = 1'b0;
-    sb_tx_empty     = 1'b1;
-    l1m_tx_pending  = 1'b0;
-    l2m_tx_pending  = 1'b0;
-    fills_pending   = 1'b0;
-    restart_hold    = 1'b1;
+    begin_valid       = 1'b0;
+    decide_valid      = 1'b0;
+    decide_req        = '0;
+    nack_valid        = 1'b0;
+    nack_info         = '0;
+    l1m_stalled       = 1'b0;
+    commit_valid      = 1'b0;
+    abort_req_valid   = 1'b0;
+    abort_req         = '0;
+    l1_capacity       = 1'b0;
+    l2_capacity       = 1'b0;
+    sb_tx_empty       = 1'b1;
+    l1m_tx_pending    = 1'b0;
+    l2m_tx_pending    = 1'b0;
+    l1m_fills_pending = 1'b0;
+    l2m_fills_pending = 1'b0;
+    restart_hold      = 1'b1;
   endtask
 
   task automatic step(input int unsigned count = 1);
@@ -348,12 +351,15 @@ module tb_abort_commit;
     end
   endtask
 
-  task automatic test_abort_fills(input int unsigned fill_cycles, input int unsigned code);
+  // Fills of the aborted epoch in the L1 MSHRs, or requests in the L2 MSHRs
+  task automatic test_abort_fills(input int unsigned fill_cycles, input int unsigned code,
+                                  input bit level2);
     int unsigned before_notices;
     int unsigned last_fill;
     start_tx();
-    before_notices  = notices;
-    fills_pending   = fill_cycles != 0;
+    before_notices    = notices;
+    l1m_fills_pending = (fill_cycles != 0) && !level2;
+    l2m_fills_pending = (fill_cycles != 0) && level2;
     abort_req_valid = 1'b1;
     abort_req       = '{cause: CauseExplicit, code: sw_code_t'(code)};
     #1;
@@ -370,8 +376,9 @@ module tb_abort_commit;
         check(!restart_valid, "restart while a fill of the aborted epoch is pending");
         step();
       end
-      fills_pending = 1'b0;
-      last_fill     = cycle;
+      l1m_fills_pending = 1'b0;
+      l2m_fills_pending = 1'b0;
+      last_fill         = cycle;
     end
     finish_restart(last_fill, "abort with fills");
   endtask
@@ -478,7 +485,7 @@ module tb_abort_commit;
         in_window       <= 1'b0;
         window_restarts <= window_restarts + 1;
       end
-      if (in_window && fills_pending && !restart_valid) begin
+      if (in_window && (l1m_fills_pending || l2m_fills_pending) && !restart_valid) begin
         window_start <= cycle;
       end
       if (in_window && !restart_valid && (cycle - window_start > RestartBudget)) begin
@@ -527,13 +534,14 @@ module tb_abort_commit;
         abort_req_valid = tx_state.active && ($urandom % 40 == 0);
         abort_req       = '{cause: CauseExplicit, code: sw_code_t'($urandom)};
       end
-      l1_capacity    = ($urandom % 30) == 0 ? !l1_capacity : l1_capacity;
-      l2_capacity    = ($urandom % 30) == 0 ? !l2_capacity : l2_capacity;
-      sb_tx_empty    = ($urandom % 4) != 0;
-      l1m_tx_pending = ($urandom % 5) == 0;
-      l2m_tx_pending = ($urandom % 5) == 0;
-      fills_pending  = ($urandom % 3) == 0;
-      restart_hold   = ($urandom % 2) == 0;
+      l1_capacity       = ($urandom % 30) == 0 ? !l1_capacity : l1_capacity;
+      l2_capacity       = ($urandom % 30) == 0 ? !l2_capacity : l2_capacity;
+      sb_tx_empty       = ($urandom % 4) != 0;
+      l1m_tx_pending    = ($urandom % 5) == 0;
+      l2m_tx_pending    = ($urandom % 5) == 0;
+      l1m_fills_pending = ($urandom % 3) == 0;
+      l2m_fills_pending = ($urandom % 4) == 0;
+      restart_hold      = ($urandom % 2) == 0;
       cfg.chain_policy = ($urandom % 4) != 0;
     end
     step();
@@ -566,9 +574,11 @@ module tb_abort_commit;
     for (int which = 0; which < 3; which++) test_commit_held(which);
     test_commit_vs_snoop(1'b1);
     test_commit_vs_snoop(1'b0);
-    test_abort_fills(0, 8'h5A);
-    test_abort_fills(1, 8'h01);
-    test_abort_fills(37, 8'hC3);
+    test_abort_fills(0, 8'h5A, 1'b0);
+    test_abort_fills(1, 8'h01, 1'b0);
+    test_abort_fills(37, 8'hC3, 1'b0);
+    test_abort_fills(1, 8'h02, 1'b1);
+    test_abort_fills(300, 8'h3C, 1'b1);
     test_nesting();
     test_capacity(1'b0);
     test_capacity(1'b1);
