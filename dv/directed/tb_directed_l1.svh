@@ -55,6 +55,7 @@
     cmd_rsp_t    rsp;
     int          latency;
     int          held;
+    bit          answered;
 
     held = 0;
     for (int gap = 0; gap < 3; gap++) begin
@@ -68,20 +69,29 @@
           command_expect(CmdAbort, CmdAborted, 0, "abort", 8'(gap));
         end
       join
-      expect_restart(CauseExplicit, "abort");
       expect_req(line, m);
       note($sformatf("gap %0d: %s at %0d", gap, msg_text(m), m.cycle));
+
+      // The restart waits for the answer once the request has an L2 MSHR
+      tick(30);
+      answered = (restart_q.size() == 0);
+      if (answered) begin
+        send_nack(line, NackerId, lvl(40));
+        restart_within(m.cycle, "abort");
+      end
+      expect_restart(CauseExplicit, "abort");
+      note($sformatf("gap %0d: restart %s the Nack", gap, answered ? "after" : "before"));
 
       command_expect(CmdBegin, CmdOk, 1, "second begin");
       command_timed(CmdCommit, 40, rsp, latency);
       if (latency < 0) begin
         held++;
         fail($sformatf("gap %0d: COMMIT held by the ownership request of the aborted transaction", gap));
-        send_nack(line, NackerId, lvl(40));
+        if (!answered) send_nack(line, NackerId, lvl(40));
         wait_command(rsp);
       end else begin
         if (latency > int'(CommitLimit)) fail($sformatf("gap %0d: COMMIT answered after %0d cycles", gap, latency));
-        send_nack(line, NackerId, lvl(40));
+        if (!answered) send_nack(line, NackerId, lvl(40));
       end
       if (rsp.status != CmdOk || rsp.depth != 0) fail($sformatf("gap %0d: COMMIT answered %s", gap, rsp.status.name()));
       wait_dat_idle();

@@ -188,17 +188,18 @@
   // Request of an ended transaction still open 256 epochs later
   // ===========================================================================
 
-  // The ownership request of a transactional store stays open while the
-  // transaction aborts and 255 more begin and abort. The epoch then has its
-  // old value again, and the commit of the new transaction must not wait for
-  // that request. An older non-transactional store whose miss is held keeps
-  // the transactional store from draining, so no L1 miss of it holds the
-  // restart.
+  // The home holds the ownership request of a transactional store while the
+  // transaction aborts, and the restart must wait for its Data. 255 more
+  // transactions then begin and abort, so the epoch has its old value again,
+  // and the commit of the next transaction must not wait. An older
+  // non-transactional store whose miss is held keeps the transactional store
+  // from draining, so no L1 miss of it holds the restart.
   task automatic l2_stale_request_epoch_wrap();
     line_addr_t held = line_at(501, 2);
     line_addr_t line = line_at(500, 1);
     message_t   request;
     message_t   held_request;
+    int         abort_cycle;
 
     scripted[held] = 1'b1;
     scripted[line] = 1'b1;
@@ -211,8 +212,17 @@
       fail($sformatf("transactional store sent %s", msg_text(request)));
     end
 
-    for (int k = 0; k < (1 << EpochWidth); k++) begin
-      if (k > 0) command_expect(CmdBegin, CmdOk, 1, $sformatf("begin %0d", k));
+    command_expect(CmdAbort, CmdAborted, 0, "abort 0", 8'h5A);
+    abort_cycle = cycle;
+    expect_no_restart("abort 0 with the ownership request held", 400);
+    send_data(line, MesiM, memory_of(line));
+    dir_owner[line] = 1'b1;
+    restart_within(abort_cycle, "abort 0");
+    expect_restart(CauseExplicit, "abort 0");
+    wait_compack(line);
+
+    for (int k = 1; k < (1 << EpochWidth); k++) begin
+      command_expect(CmdBegin, CmdOk, 1, $sformatf("begin %0d", k));
       command_expect(CmdAbort, CmdAborted, 0, $sformatf("abort %0d", k), 8'h5A);
       expect_restart(CauseExplicit, $sformatf("abort %0d", k));
     end
@@ -220,11 +230,8 @@
     command_expect(CmdBegin, CmdOk, 1, "begin after the wrap");
     command_expect(CmdCommit, CmdOk, 0, "commit after the wrap");
 
-    send_data(line, MesiM, memory_of(line));
-    dir_owner[line] = 1'b1;
     send_data(held, MesiM, memory_of(held));
     dir_owner[held] = 1'b1;
-    wait_compack(line);
     wait_compack(held);
     scripted[held] = 1'b0;
     scripted[line] = 1'b0;
