@@ -572,7 +572,10 @@ A snoop look-up matches a request entry from its allocation until the
 pipeline reports the fill done. The pipeline's line match holds longer, until
 the entry frees after its CompAck or after its Nack report. The pending flag
 of the transaction counts transactional requests of the current epoch until
-their fill is done.
+their fill is done. The fill status (``l2m_ac_fills_pending``) counts
+transactional requests of the epoch that ended last, ownership requests
+included, from their allocation until the cycle after the last DAT flit of
+their Data, or after their Grant or Nack.
 
 An Inv that meets a line with an Upgrade outstanding is answered Ack, and the
 data is kept in a transient state that serves no load. Grant makes it M, Data
@@ -603,7 +606,12 @@ Each request entry has a current flag, set at allocation when the entry's
 epoch is the current one and cleared at the first epoch change. The pending
 flag of the transaction, the Nack report to the CRU and
 ``l2m_cru_nack_pending`` use this flag instead of comparing epochs, so an
-entry still open 256 epochs later cannot match again.
+entry still open 256 epochs later cannot match again. An ended flag serves
+the fill status in the same way. It is set at an epoch change for a
+transactional entry that was current, or at allocation for a transactional
+request stamped with the epoch before the current one, and cleared at the
+next change. In the cycle of a change the status reads the current flag in
+its place.
 
 The unit is built from the modules below. ``bft_l2_mshr`` connects the others,
 and their entry formats and index encoders are defined in ``bft_l2_mshr_pkg``.
@@ -829,13 +837,21 @@ at the next clock edge:
   store-buffer entry and cancels every L1 MSHR entry waiting to retry.
 
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
-entries of the ended epoch, and then for their fill status to fall. The
-restart permission is given at least 3 cycles after the abort point and in
-the cycle the fill status falls. The status falls a cycle after the last DAT
-flit of the aborted transaction's fabric requests. L1 requests that the L2
-answers from its own copy or hands back are left out, however many fills
-wait in the L2 fill queue, so with no fabric request outstanding the restart
-permission is given 3 cycles after the abort point.
+entries of the ended epoch, and then for the fill status of both MSHR blocks
+to fall. The restart permission is given at least 3 cycles after the abort
+point and in the cycle the later status falls. Each status falls a cycle
+after the last DAT flit of the aborted transaction's fabric requests that it
+counts. The L1 MSHRs count the L1 misses, and the L2 MSHRs count every
+transactional request of the ended epoch, which takes in the ownership
+requests of the store buffer. L1 requests that the L2 answers from its own
+copy or hands back are left out, however many fills wait in the L2 fill
+queue, so with no fabric request outstanding the restart permission is given
+3 cycles after the abort point. An ownership request that the L2 takes after
+the permission is given does not hold it.
+
+The commit and the restart wait for the same requests, those with the
+transactional flag and the epoch of the transaction. The commit waits until
+their fill is done, and the restart only until their last DAT flit.
 
 7.4 Backoff and progress monitor
 --------------------------------

@@ -318,11 +318,15 @@ Field     Bits   Type    Meaning
 ``code``  [7:0]  8 bits  software code of an explicit abort, otherwise 0
 ========= ====== ======= =================================================
 
-``core_restart_valid_o`` is raised once no fill of the aborted transaction is
-outstanding, no later than 24 cycles after the later of the abort point and
-the acceptance of the last DAT flit answering a request of the aborted
-transaction. Exactly one restart is raised per abort, and no restart is
-raised for a commit.
+``core_restart_valid_o`` is raised once every fabric request of the aborted
+transaction has been answered, no later than 24 cycles after the later of the
+abort point and the acceptance of the last DAT flit answering a request of the
+aborted transaction. The requests waited for are its L1 misses and its
+ownership requests, whether the answer is Data, Grant or Nack, and also when
+the home serves an Upgrade as a GetX. An ownership request of the aborted
+transaction that reaches the L2 after the restart is not waited for, and it
+can leave REQ later (Section 5.5). Exactly one restart is raised per abort,
+and no restart is raised for a commit.
 
 The abort point is not visible at the ports, so the test measures from the
 port event that caused the abort. These are the acceptance of the ABORT or
@@ -1028,7 +1032,8 @@ L1 victim and probe                An L1 victim stays visible to probes until th
                                    carries the latest data whichever passes the L2 first.
 Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
-                                   last DAT flit of such fills (Section 4.5). A fill answered from the L2
+                                   last DAT flit answering every fabric request of the aborted transaction,
+                                   ownership requests included (Section 4.5). A fill answered from the L2
                                    can be installed after the restart.
 Received Nack and snoop decision   A Nack relayed on DAT is applied by the requester rules in a cycle from
                                    the one after its acceptance to 8 cycles after it. A snoop decision
@@ -1310,9 +1315,9 @@ Load throughput, 1.9 per cycle  4,096 loads on both ports to random words of lin
                                 first acceptance to the last response
 Commit, 3 cycles                COMMIT acceptance to response, no store or miss pending, write     ``+test=commit_latency``
                                 sets from 0 lines to the whole L1 (32 lines at this size)
-Abort to restart, 24 cycles     later of the abort point and the last DAT flit of the aborted      ``+test=abort_latency``
-                                transaction's fills, to ``core_restart_valid_o``, measured as
-                                given in Section 4.5
+Abort to restart, 24 cycles     later of the abort point and the last DAT flit answering the       ``+test=abort_latency``
+                                aborted transaction's requests, to ``core_restart_valid_o``,
+                                measured as given in Section 4.5
 Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of its answer valid by ``+test=snoop_latency``
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data

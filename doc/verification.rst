@@ -380,9 +380,9 @@ Testbench           Tests                            Checks
                                                      a conflicting forward behind a look the L1
                                                      refuses, an L1 look answered 256 epochs late
 ``tb_l2_mshr``      ``l2m_mixed``, ``l2m_sparse``,   request and writeback entries, REQ fields, Nacks,
-                    ``l2m_contended``,               stale Puts, DAT stalls, random initial state
-                    ``l2m_nack_heavy``,
-                    ``l2m_random_init``
+                    ``l2m_contended``,               stale Puts, DAT stalls, random initial state,
+                    ``l2m_nack_heavy``,              the pending flag and the fill status of the
+                    ``l2m_random_init``              ended epoch in every cycle
 ``tb_l2_sys``       ``l2s_random``,                  the whole L2 side against the home node model:
                     ``l2s_random_tx``,               data of every fill, answer and writeback, one
                     ``l2s_reset``,                   request per line, CompAck after the update
@@ -859,7 +859,8 @@ Test                                         Case or stimulus
 ``l2_stale_request_epoch_wrap``              WR-2
 ``l1_own_after_abort``                       WR-4, an ownership request that reaches the L2 after
                                              its transaction aborted, at three gaps between the
-                                             store and the ABORT
+                                             store and the ABORT, answered before the restart
+                                             when the restart waits for it
 ``l2_grant_after_abort``                     WR-8
 ``l1_drain_after_grant``                     WR-14, a reader's FwdGetS 0 to 6 cycles after the
                                              CompAck of each request of a missed drain
@@ -996,8 +997,10 @@ entries, and the misses that find no writeback entry to reserve wait before
 REQ. Every owned line not yet put must then be answered within 300 cycles,
 and a FwdGetS, an Inv and a FwdGetX of lines whose Put waits must be answered
 from the writeback entries, with the Put's data and state. The WR-2 test
-holds the ownership request of a transactional store, runs 256 aborted
-transactions and then requires the commit of a new transaction.
+holds the ownership request of a transactional store while its transaction
+aborts, requires no restart until the request is answered and the restart
+within the limit of that answer, then runs 255 more aborted transactions and
+requires the commit of a new transaction.
 
 The two ``live_`` tests check forward progress under home traffic that the
 Interface Specification allows. In ``live_push_nack_stream`` the transaction
