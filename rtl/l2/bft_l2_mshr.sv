@@ -557,7 +557,7 @@ module bft_l2_mshr
   assign l2m_ac_tx_pending_o = tx_active && (req_tx_current != '0);
 
   // Transactional requests of the last ended epoch still waiting for their
-  // answer, own requests included
+  // answer, ownership requests included
   assign l2m_ac_fills_pending_o = (req_tx_ended != '0);
 
   // ===========================================================================

@@ -333,7 +333,7 @@ module bft_l2_mshr_chk
     end
   end
 
-  // The restart waits on exactly these requests, own requests included
+  // The restart waits on exactly these requests, ownership requests included
   fills_pending_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
     l2m_ac_fills_pending_o == (ended_waiting != '0));
 
