@@ -69,7 +69,6 @@ module bft_l2_mshr
 
   req_phase_e req_phase_q      [L2MshrEntries];
   req_entry_t req_entry_q      [L2MshrEntries];
-  level_t     req_sent_level_q [L2MshrEntries];
   l2_fill_kind_e req_kind_q    [L2MshrEntries];
   mesi_e      req_state_q      [L2MshrEntries];
   logic       req_cru_q        [L2MshrEntries];
@@ -164,7 +163,6 @@ module bft_l2_mshr
   logic         load_wb;
   logic         put_second;
   req_vec_t     send_onehot;
-  level_t       send_level;
   logic         load_ack;
   req_vec_t     ack_onehot;
   logic         ack_out_take;
@@ -282,7 +280,6 @@ module bft_l2_mshr
     .req_cru_i               (req_cru),
     .req_entry_i             (req_entry_q),
     .req_nacker_i            (req_nacker_q),
-    .req_sent_level_i        (req_sent_level_q),
     .wb_line_i               (wb_line_q),
     .look_read_i             (look_read),
     .put_stage_valid_i       (put_stage_valid_q),
@@ -294,7 +291,6 @@ module bft_l2_mshr
     .load_wb_o               (load_wb),
     .put_second_o            (put_second),
     .send_onehot_o           (send_onehot),
-    .send_level_o            (send_level),
     .load_ack_o              (load_ack),
     .ack_onehot_o            (ack_onehot),
     .ack_out_take_o          (ack_out_take),
@@ -465,11 +461,8 @@ module bft_l2_mshr
       end
     end
 
-    // Levels and Nacker of the request
+    // Nacker of the request
     always_ff @(posedge clk_i) begin
-      if (send_here) begin
-        req_sent_level_q[i] <= send_level;
-      end
       if (dat_here) begin
         req_nacker_q[i].core_id <= dat_hdr.core_id;
         req_nacker_q[i].level   <= dat_hdr.level;

@@ -216,6 +216,34 @@ module bft_l2_mshr_chk
         && (fab_l2m_dat_i.hdr.addr == data_line_q));
 
   // ===========================================================================
+  // Request level
+  // ===========================================================================
+
+  logic   req_held_q;
+  level_t live_level;
+  logic   req_is_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q <= 1'b0;
+    end else begin
+      req_held_q <= l2m_fab_req_valid_o && !fab_l2m_req_ready_i;
+    end
+  end
+
+  assign live_level     = (tx_state_i.active && tx_state_i.chain_policy && tx_state_i.level.valid)
+                          ? tx_state_i.level : '0;
+  assign req_is_request = l2m_fab_req_o.hdr.msg inside {MsgGetS, MsgGetX, MsgUpgrade};
+
+  // Later cycles of the same offer are covered by req_stable
+  req_level_first_offer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_fab_req_valid_o && !req_held_q && req_is_request
+    |-> (l2m_fab_req_o.hdr.level == live_level));
+
+  put_level_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_fab_req_valid_o && !req_is_request |-> (l2m_fab_req_o.hdr.level == '0));
+
+  // ===========================================================================
   // Entry invariants
   // ===========================================================================
 
@@ -271,8 +299,7 @@ module bft_l2_mshr_chk
 
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;
-  assign unused_inputs = ^{tx_state_i.level, tx_state_i.stalled, tx_state_i.chain_policy,
-                           tx_state_i.init_level, tx_state_i.sig_enable};
+  assign unused_inputs = ^{tx_state_i.stalled, tx_state_i.init_level, tx_state_i.sig_enable};
 
 endmodule
 

@@ -35,7 +35,6 @@ module bft_l2_mshr_msg
   input  req_entry_t   req_entry_i      [L2MshrEntries],
   /* verilator lint_on UNUSEDSIGNAL */
   input  nacker_t      req_nacker_i     [L2MshrEntries],
-  input  level_t       req_sent_level_i [L2MshrEntries],
 
   // Put stage of the writeback buffer
   input  line_addr_t   wb_line_i [WbEntries],
@@ -51,7 +50,6 @@ module bft_l2_mshr_msg
   output logic         load_wb_o,
   output logic         put_second_o,
   output req_vec_t     send_onehot_o,
-  output level_t       send_level_o,
   output logic         load_ack_o,
   output req_vec_t     ack_onehot_o,
   output logic         ack_out_take_o,
@@ -68,6 +66,9 @@ module bft_l2_mshr_msg
 
   logic         req_out_valid_q;
   fab_flit_t    req_out_q;
+  logic         req_out_first_q;
+  l2_mshr_idx_t req_out_idx_q;
+  level_t       sent_level_q [L2MshrEntries];
   logic         put_open_q;
   logic         prefer_wb_q;
 
@@ -78,7 +79,7 @@ module bft_l2_mshr_msg
   logic         put_ready;
   req_vec_t     send_onehot;
   l2_mshr_idx_t send_idx;
-  level_t       send_level;
+  level_t       offer_level;
   line_addr_t   send_line;
   req_kind_e    send_req;
   logic         send_tx;
@@ -119,10 +120,6 @@ module bft_l2_mshr_msg
   assign send_req     = req_entry_i[send_idx].req;
   assign send_tx      = req_entry_i[send_idx].tx;
 
-  // Level is stamped when the flit is loaded, so it stays stable under backpressure
-  assign send_level = (tx_state_i.active && tx_state_i.chain_policy && tx_state_i.level.valid)
-                      ? tx_state_i.level : '0;
-
   fab_flit_t req_out_d;
 
   always_comb begin
@@ -146,7 +143,6 @@ module bft_l2_mshr_msg
         default:    req_out_d.hdr.msg = MsgGetS;
       endcase
       req_out_d.hdr.addr  = send_line;
-      req_out_d.hdr.level = send_level;
       req_out_d.hdr.tx    = send_tx;
       req_out_d.hdr.state = MesiI;
     end
@@ -168,6 +164,8 @@ module bft_l2_mshr_msg
       end
       if (req_out_load) begin
         req_out_q <= req_out_d;
+      end else if (req_out_first_q) begin
+        req_out_q.hdr.level <= offer_level;
       end
       if ((load_wb && put_stage_dirty_i) || put_second) begin
         put_open_q <= load_wb;
@@ -178,8 +176,49 @@ module bft_l2_mshr_msg
     end
   end
 
+  // ===========================================================================
+  // Request level
+  // ===========================================================================
+
+  // The level of a request is the one held in its first cycle on REQ, so it
+  // is taken from the live transaction state in that cycle and kept in the
+  // register for the rest of the offer. Taking it at the load would miss a
+  // level change applied in the load cycle, such as the clear at a commit or
+  // abort point.
+  assign offer_level = (tx_state_i.active && tx_state_i.chain_policy && tx_state_i.level.valid)
+                       ? tx_state_i.level : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_out_first_q <= 1'b0;
+    end else begin
+      req_out_first_q <= load_req;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_out_idx_q <= '0;
+    end else if (load_req) begin
+      req_out_idx_q <= send_idx;
+    end
+  end
+
+  // Level carried by each request, for its Nack report
+  always_ff @(posedge clk_i) begin
+    if (req_out_first_q) begin
+      sent_level_q[req_out_idx_q] <= offer_level;
+    end
+  end
+
+  always_comb begin
+    l2m_fab_req_o = req_out_q;
+    if (req_out_first_q) begin
+      l2m_fab_req_o.hdr.level = offer_level;
+    end
+  end
+
   assign l2m_fab_req_valid_o = req_out_valid_q;
-  assign l2m_fab_req_o       = req_out_q;
 
   // ===========================================================================
   // CompAck output register
@@ -269,7 +308,7 @@ module bft_l2_mshr_msg
         cru_out_idx_q          <= cru_idx;
         cru_out_q.nacker_id    <= req_nacker_i[cru_idx].core_id;
         cru_out_q.nacker_level <= req_nacker_i[cru_idx].level;
-        cru_out_q.sent_level   <= req_sent_level_i[cru_idx];
+        cru_out_q.sent_level   <= sent_level_q[cru_idx];
         cru_out_q.tx           <= 1'b1;
         cru_out_q.epoch        <= req_entry_i[cru_idx].epoch;
       end
@@ -287,7 +326,6 @@ module bft_l2_mshr_msg
   assign load_wb_o       = load_wb;
   assign put_second_o    = put_second;
   assign send_onehot_o   = send_onehot;
-  assign send_level_o    = send_level;
   assign load_ack_o      = load_ack;
   assign ack_onehot_o    = ack_onehot;
   assign ack_out_take_o  = ack_out_take;
