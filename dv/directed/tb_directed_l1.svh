@@ -44,11 +44,12 @@
   endtask
 
   // A transactional store sends an ownership request for its line, and an
-  // ABORT follows it at a gap of 0 to 2 cycles, so the request reaches the L2
-  // around the abort point and leaves REQ while no transaction is active. The
-  // home holds it. The next transaction has no store or request of its own, so
-  // its COMMIT is answered within the commit limit. With a longer gap the drain
-  // of the store misses too, and the restart waits for the home.
+  // ABORT is accepted 1 to 3 cycles after it, so the store is outside the abort
+  // window and the request reaches the L2 around the abort point and leaves REQ
+  // while no transaction is active. The home holds it. The next transaction has
+  // no store or request of its own, so its COMMIT is answered within the commit
+  // limit. With a longer gap the drain of the store misses too, and the restart
+  // waits for the home.
   task automatic l1_own_after_abort();
     line_addr_t  line;
     message_t    m;
@@ -57,7 +58,8 @@
     int          held;
 
     held = 0;
-    for (int gap = 0; gap < 3; gap++) begin
+    // A gap of 0 or 1 ticks puts both in one cycle
+    for (int gap = 2; gap <= 4; gap++) begin
       line = line_at(240 + gap, 7);
       scripted[line] = 1'b1;
       command_expect(CmdBegin, CmdOk, 1, "first begin");

@@ -42,6 +42,9 @@ module bft_core_port
   input  logic        ac_cp_restart_valid_i,
   output logic        cp_ac_restart_done_o,
 
+  // Restart window to the store buffer
+  output logic        cp_sb_window_o,
+
   // Status for the register block
   output depth_t      cp_apb_depth_o,
   output abort_req_t  cp_apb_last_abort_o
@@ -248,6 +251,9 @@ module bft_core_port
   assign cp_core_restart_o       = '{cause: last_abort_q.cause, code: last_abort_q.code};
   assign restart_fire            = cp_core_restart_valid_o && core_cp_restart_ready_i;
   assign cp_ac_restart_done_o    = restart_fire;
+
+  // Open already in the cycle a command abort is accepted
+  assign cp_sb_window_o = in_window || (cmd_accept && need_abort);
 
   always_comb begin
     restart_state_d = restart_state_q;

@@ -13,6 +13,7 @@ module bft_store_buffer
   input  tx_state_t                     tx_state_i,
   input  gang_t                         ac_gang_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                          cp_sb_window_i,
 
   // Core store port
   input  logic                          core_sb_st_valid_i,
@@ -147,10 +148,11 @@ module bft_store_buffer
   assign sb_core_st_ready_o = init_done_i && (count != sb_ptr_t'(SbEntries));
   assign st_fire            = core_sb_st_valid_i && sb_core_st_ready_o;
 
-  // A transactional store that arrives with the abort pulse belongs to the aborted
-  // transaction, so it is dropped like the entries already held.
+  // A transactional store inside the restart window belongs to the aborted
+  // transaction, even while it is still active between the acceptance of an
+  // abort command and the abort pulse, so it is dropped at once.
   assign st_drop  = st_fire && core_sb_st_i.tx &&
-                    (!tx_state_i.active || ac_gang_i.abort_clear);
+                    (!tx_state_i.active || ac_gang_i.abort_clear || cp_sb_window_i);
   assign st_write = st_fire && !st_drop;
 
   always_ff @(posedge clk_i) begin
@@ -173,12 +175,12 @@ module bft_store_buffer
     end
   end
 
-  // Only a counted drop outside a transaction raises the counter pulse
+  // Dropped store count pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropped_q <= 1'b0;
     end else begin
-      dropped_q <= st_fire && core_sb_st_i.tx && !tx_state_i.active;
+      dropped_q <= st_drop;
     end
   end
 

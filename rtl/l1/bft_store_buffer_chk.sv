@@ -9,8 +9,12 @@ module bft_store_buffer_chk
   input  logic                        rst_ni,
   input  logic                        init_done_i,
   input  logic                        abort_clear_i,
+  input  logic                        tx_active_i,
+  input  logic                        cp_sb_window_i,
   input  logic                        core_sb_st_valid_i,
   input  logic                        sb_core_st_ready_o,
+  input  logic                        core_sb_st_tx_i,
+  input  logic                        sb_apb_dropped_o,
   input  logic                        sb_l1_drain_valid_o,
   input  logic                        l1_sb_drain_ready_i,
   input  drain_req_t                  sb_l1_drain_o,
@@ -55,6 +59,26 @@ module bft_store_buffer_chk
   own_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sb_l2_own_valid_o && !l2_sb_own_ready_i |=>
       sb_l2_own_valid_o && $stable(sb_l2_own_o));
+
+  // ===========================================================================
+  // Dropped stores
+  // ===========================================================================
+
+  logic st_fire;
+  logic st_drop;
+
+  assign st_fire = core_sb_st_valid_i && sb_core_st_ready_o;
+  assign st_drop = st_fire && core_sb_st_tx_i && (!tx_active_i || abort_clear_i || cp_sb_window_i);
+
+  // A dropped store takes no entry and is counted exactly once
+  dropped_not_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    st_drop |=> (sb_l1_tail_o == $past(sb_l1_tail_o)));
+
+  dropped_counted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    st_drop |=> sb_apb_dropped_o);
+
+  dropped_only_after_drop : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ##1 sb_apb_dropped_o |-> $past(st_drop));
 
   // ===========================================================================
   // Ownership requests
@@ -158,8 +182,12 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .rst_ni                  (rst_ni),
   .init_done_i             (init_done_i),
   .abort_clear_i           (ac_gang_i.abort_clear),
+  .tx_active_i             (tx_state_i.active),
+  .cp_sb_window_i          (cp_sb_window_i),
   .core_sb_st_valid_i      (core_sb_st_valid_i),
   .sb_core_st_ready_o      (sb_core_st_ready_o),
+  .core_sb_st_tx_i         (core_sb_st_i.tx),
+  .sb_apb_dropped_o        (sb_apb_dropped_o),
   .sb_l1_drain_valid_o     (sb_l1_drain_valid_o),
   .l1_sb_drain_ready_i     (l1_sb_drain_ready_i),
   .sb_l1_drain_o           (sb_l1_drain_o),

@@ -97,6 +97,7 @@ module bft_top
   abort_req_t   ac_cp_abort;
   logic         ac_cp_restart_valid;
   logic         cp_ac_restart_done;
+  logic         cp_sb_window;
   depth_t       cp_apb_depth;
   abort_req_t   cp_apb_last_abort;
 
@@ -264,6 +265,7 @@ module bft_top
     .ac_cp_abort_i             (ac_cp_abort),
     .ac_cp_restart_valid_i     (ac_cp_restart_valid),
     .cp_ac_restart_done_o      (cp_ac_restart_done),
+    .cp_sb_window_o            (cp_sb_window),
     .cp_apb_depth_o            (cp_apb_depth),
     .cp_apb_last_abort_o       (cp_apb_last_abort)
   );
@@ -359,6 +361,7 @@ module bft_top
     .init_done_i             (init_done),
     .tx_state_i              (tx_state),
     .ac_gang_i               (ac_gang),
+    .cp_sb_window_i          (cp_sb_window),
     .core_sb_st_valid_i      (core_st_valid_i),
     .sb_core_st_ready_o      (core_st_ready_o),
     .core_sb_st_i            (core_st_req_i),

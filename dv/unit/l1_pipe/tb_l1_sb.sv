@@ -186,6 +186,8 @@ module tb_l1_sb;
     .init_done_i             (init_done),
     .tx_state_i              (tx_state),
     .ac_gang_i               (gang),
+    // Aborts here come as gang pulses only, with no command window
+    .cp_sb_window_i          (1'b0),
     .core_sb_st_valid_i      (st_valid),
     .sb_core_st_ready_o      (st_ready),
     .core_sb_st_i            (st_req),
@@ -623,7 +625,8 @@ module tb_l1_sb;
         entry.in_flight = 0;
         st_accept_cycle = longint'(cycle);
         stores_accepted++;
-        if (st_req.tx && !tx_active) begin
+        // A store with the abort pulse is inside the restart window
+        if (st_req.tx && (!tx_active || gang_abort_pulse)) begin
           stores_dropped++;
         end else begin
           entry.state = EntryLive;

@@ -31,6 +31,7 @@ module tb_store_buffer;
   logic                          init_done;
   tx_state_t                     tx_state;
   gang_t                         gang;
+  logic                          window;
   logic                          st_valid;
   logic                          st_ready;
   st_req_t                       st_req;
@@ -61,6 +62,7 @@ module tb_store_buffer;
     .init_done_i             (init_done),
     .tx_state_i              (tx_state),
     .ac_gang_i               (gang),
+    .cp_sb_window_i          (window),
     .core_sb_st_valid_i      (st_valid),
     .sb_core_st_ready_o      (st_ready),
     .core_sb_st_i            (st_req),
@@ -180,8 +182,11 @@ module tb_store_buffer;
   // Transaction state driver
   // ===========================================================================
 
-  bit commit_now;
+  bit          commit_now;
+  int unsigned abort_wait;
 
+  // Half of the aborts come from a command, whose window opens up to three
+  // cycles before the abort pulse and stays open until the restart
   task automatic tx_step();
     gang_t previous;
     previous = gang;
@@ -190,13 +195,28 @@ module tb_store_buffer;
       tx_state.active = 1'b0;
       tx_state.epoch  = tx_state.epoch + 1'b1;
     end else if (!tx_state.active) begin
-      if (chance(10)) tx_state.active = 1'b1;
+      if (window) window = !chance(30);
+      else if (chance(10)) tx_state.active = 1'b1;
+    end else if (window) begin
+      if (abort_wait == 0) gang.abort_clear = 1'b1;
+      else abort_wait--;
     end else if (chance(abort_pct)) begin
-      gang.abort_clear = 1'b1;
+      if (chance(50)) begin
+        window     = 1'b1;
+        abort_wait = $urandom_range(3);
+        if (abort_wait == 0) gang.abort_clear = 1'b1;
+        else abort_wait--;
+      end else begin
+        gang.abort_clear = 1'b1;
+      end
     end else if (commit_now) begin
       gang.commit_clear = 1'b1;
     end
   endtask
+
+  function automatic bit store_dropped();
+    return st_req.tx && (!tx_state.active || gang.abort_clear || window);
+  endfunction
 
   // ===========================================================================
   // Core store driver
@@ -432,7 +452,7 @@ module tb_store_buffer;
       end
     end
 
-    written = st_valid && st_ready && !(st_req.tx && (!tx_state.active || gang.abort_clear));
+    written = st_valid && st_ready && !store_dropped();
     addr    = st_req.addr;
     needed  = written;
     for (int unsigned seq = first_seq; seq < seq_tail; seq++) begin
@@ -565,9 +585,9 @@ module tb_store_buffer;
 
       // New store
       if (st_valid && st_ready) begin
-        if (st_req.tx && !tx_state.active) begin
+        if (store_dropped()) begin
           dropped_model++;
-        end else if (!(st_req.tx && gang.abort_clear)) begin
+        end else begin
           model_store_t entry;
           entry.addr     = st_req.addr;
           entry.mask     = st_req.mask;
@@ -630,6 +650,8 @@ module tb_store_buffer;
     reset_models();
     tx_state  <= '0;
     gang      <= '0;
+    window    <= 1'b0;
+    abort_wait = 0;
     rst_n     <= 1'b1;
   endtask
 
@@ -672,6 +694,8 @@ module tb_store_buffer;
     drain_rsp   = '0;
     tx_state    = '0;
     gang        = '0;
+    window      = 1'b0;
+    abort_wait  = 0;
     rst_n       = 1'b0;
     init_done   = 1'b0;
     reset_models();
@@ -717,7 +741,7 @@ module tb_store_buffer;
     retry_pct = 0;
     repeat (300) begin
       @(negedge clk);
-      if (gang != '0) tx_step();
+      if ((gang != '0) || (window && tx_state.active)) tx_step();
       core_step();
       drain_step();
       load_step();
