@@ -98,7 +98,6 @@ module bft_store_buffer
   logic       own_valid_q;
   own_req_t   own_q;
   fwd_rsp_t   fwd_q [NumLoadPorts];
-  logic       dropped_q;
 
   // ===========================================================================
   // Occupancy and age
@@ -175,16 +174,8 @@ module bft_store_buffer
     end
   end
 
-  // Dropped store count pulse
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropped_q <= 1'b0;
-    end else begin
-      dropped_q <= st_drop;
-    end
-  end
-
-  assign sb_apb_dropped_o = dropped_q;
+  // The register block takes the event in its own register
+  assign sb_apb_dropped_o = st_drop;
 
   // ===========================================================================
   // Ownership requests

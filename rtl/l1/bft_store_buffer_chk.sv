@@ -75,10 +75,7 @@ module bft_store_buffer_chk
     st_drop |=> (sb_l1_tail_o == $past(sb_l1_tail_o)));
 
   dropped_counted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    st_drop |=> sb_apb_dropped_o);
-
-  dropped_only_after_drop : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ##1 sb_apb_dropped_o |-> $past(st_drop));
+    sb_apb_dropped_o == st_drop);
 
   // ===========================================================================
   // Ownership requests
