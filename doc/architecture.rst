@@ -376,8 +376,13 @@ drain in flight has been answered and every miss has had its wake. A wake
 that arrives before the miss answer is kept. The empty flag for transactional
 stores reflects a store from the cycle after its acceptance.
 
-A transactional store accepted outside a transaction is dropped and counted.
-At an abort every transactional entry is dropped at once.
+A transactional store is dropped at acceptance and counted when it is
+accepted outside a transaction, with the abort pulse, or while the core port
+signals the restart window. The window signal is high from the acceptance of
+a command that asks for an abort, in the same cycle, to the restart
+handshake, so a store of a transaction that is still active but bound to
+abort is never written. The count pulse goes to the register block in the
+acceptance cycle. At an abort every transactional entry is dropped at once.
 
 The store buffer compares no stored epoch for work that waits. A live
 transactional entry always belongs to the running transaction, because an
@@ -542,10 +547,13 @@ fill would never arrive.
 
 The 32 request entries hold fabric requests, at most one per line, from L1
 MSHRs or from ownership requests. Each request is stamped with the core ID,
-its transactional flag and the level. The level is taken when the flit is
-loaded into the REQ output register and is held there under backpressure. It
-is zero unless a transaction is active under the chain-level policy with a
-valid level. Requests and Puts take turns on REQ when both wait, and a
+its transactional flag and the level. The flit is loaded into the REQ output
+register a cycle before it is first offered, without its level. In the first
+cycle of the offer the level is driven from the CRU's state of that cycle and
+captured, and it is held from the register for the rest of the offer. It is
+zero unless a transaction is active under the chain-level policy with a
+valid level. The level that each request carried is kept per entry in the
+message registers for its Nack report. Requests and Puts take turns on REQ when both wait, and a
 request waits behind an unsent Put of its own line, also one allocated in the
 same cycle. The wait ends in the cycle after the Put has left, so the send
 pick reads a registered flag rather than the writeback phase.
@@ -802,7 +810,9 @@ see the notice and are answered ABORTED.
 
 The restart window opens at an abort notice, or at the acceptance of a
 command that asks for an abort. The second case is needed because an abort
-of another cause can overtake the request, and the engine then drops it.
+of another cause can overtake the request, and the engine then drops it. The
+core port passes the window to the store buffer, including the acceptance
+cycle of such a command, for the drop of transactional stores.
 
 7.3 Abort and commit engine
 ---------------------------

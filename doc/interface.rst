@@ -236,11 +236,11 @@ The mask must not be zero. The store buffer holds 16 stores, and
 A non-transactional store becomes visible to other cores after it is written
 into the L1. A transactional store becomes visible at the commit point of its
 transaction, and is discarded if the transaction aborts. A transactional store
-accepted while no transaction is active is dropped and counted in
-``DROPPED_STORES``. A non-transactional store that is written into a line
-whose W bit is set while the transaction is active is treated as a
-transactional store. It keeps the line in the write set and is discarded if
-the transaction aborts.
+accepted while no transaction is active, or inside the restart window of an
+abort (Section 5.3), is dropped and counted in ``DROPPED_STORES``. A
+non-transactional store that is written into a line whose W bit is set while
+the transaction is active is treated as a transactional store. It keeps the
+line in the write set and is discarded if the transaction aborts.
 
 4.3 Load and store ordering
 ---------------------------
@@ -1170,7 +1170,7 @@ Offset          Name                    Access Reset      Fields
 ``0x138``       ``RETRIES``             RW0C   ``0x0``    misses sent again after a Nack
 ``0x13C``       ``STALL_CYCLES``        RW0C   ``0x0``    cycles with a transaction active and stalled
 ``0x140``       ``FUTILE_STALL_CYCLES`` RW0C   ``0x0``    stall cycles of transactions that aborted
-``0x144``       ``DROPPED_STORES``      RW0C   ``0x0``    transactional stores dropped outside a transaction
+``0x144``       ``DROPPED_STORES``      RW0C   ``0x0``    transactional stores dropped at acceptance, Section 10.3
 ``0x148``       ``SIG_INSERTS``         RW0C   ``0x0``    lines inserted into the read-set signature
 ``0x14C``       ``SIG_CONFLICTS``       RW0C   ``0x0``    snoop conflicts that only the signature reported
 =============== ======================= ====== ========== ===================================================================
@@ -1216,6 +1216,13 @@ Bits    Field           Meaning
 [11:6]  ``level``       level value, zero when not valid
 [12]    ``stalled``     the transaction is stalled
 ======= =============== ==========================================
+
+``DROPPED_STORES`` counts every transactional store that is dropped when it
+is accepted, exactly once. These are the stores accepted while no transaction
+is active and those accepted inside the restart window (Section 5.3). For an
+abort requested by a command the window includes the cycle in which the
+command is accepted and the abort point. The event of the counter is the
+acceptance of the store.
 
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
