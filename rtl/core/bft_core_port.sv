@@ -36,13 +36,11 @@ module bft_core_port
   input  logic        ac_cp_abort_ready_i,
   output abort_req_t  cp_ac_abort_o,
 
-  // Abort notice, restart permission and handshake completion
+  // Abort notice, restart permission, handshake completion and window
   input  logic        ac_cp_abort_valid_i,
   input  abort_req_t  ac_cp_abort_i,
   input  logic        ac_cp_restart_valid_i,
   output logic        cp_ac_restart_done_o,
-
-  // Restart window to the store buffer
   output logic        cp_sb_window_o,
 
   // Status for the register block
@@ -62,10 +60,9 @@ module bft_core_port
     CmdHoldAbort  = 3'd4
   } cmd_state_e;
 
-  // Abort window: from an abort notice, or from accepting a command that
-  // requests an abort, to the restart handshake. The window opens at acceptance
-  // rather than at the request transfer, because a notice of another cause can
-  // overtake the request and the engine then drops it.
+  // Abort window: from an abort notice, or from accepting a command that asks
+  // for an abort, to the restart handshake. It opens at acceptance because a
+  // notice of another cause can overtake the request and the engine drops it.
   typedef enum logic [1:0] {
     RestartNone   = 2'd0,
     RestartNotice = 2'd1,
@@ -252,7 +249,8 @@ module bft_core_port
   assign restart_fire            = cp_core_restart_valid_o && core_cp_restart_ready_i;
   assign cp_ac_restart_done_o    = restart_fire;
 
-  // Open already in the cycle a command abort is accepted
+  // Restart window to the store buffer, open already in the cycle a command
+  // abort is accepted
   assign cp_sb_window_o = in_window || (cmd_accept && need_abort);
 
   always_comb begin
