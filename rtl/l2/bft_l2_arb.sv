@@ -151,10 +151,20 @@ module bft_l2_arb
   // Fixed-priority grant
   // ===========================================================================
 
+  // A starved candidate goes ahead of the other candidates but snoop passes,
+  // because one that it waits behind may retry until a held lookup has gone
+  localparam logic [NumOps-1:0] SnoopMask = NumOps'(1) << OpSnoop;
+
+  logic [NumOps-1:0] cand_starved;
+  logic [NumOps-1:0] cand_pick;
+
+  assign cand_pick = ((cand_ok & cand_starved) != '0) ? (cand_ok & (cand_starved | SnoopMask))
+                                                      : cand_ok;
+
   bft_fp_arb #(
     .Num (NumOps)
   ) u_p0_arb (
-    .req_i (cand_ok),
+    .req_i (cand_pick),
     .gnt_o (grant_o)
   );
 
@@ -173,74 +183,89 @@ module bft_l2_arb
   assign pass_ready_o = init_done_i && !cand_same_set[OpSnoop];
 
   // ===========================================================================
-  // Starved fills and L1 requests
+  // Starved fills, L1 victims, pushes and L1 requests
   // ===========================================================================
 
   // Snoop passes go first at P0, and a steady stream of lookups to one set
-  // keeps that set in P1 and under a lock, so a fill or L1 request of the set
-  // can wait for as long as the stream lasts. Once StarvePasses snoop passes
-  // have been granted past a waiting candidate, the snoop handler holds its
-  // lookups until the candidate is granted. Updates still pass, because they
-  // release the locks that a fill waits on.
+  // keeps that set in P1 and under a lock, so any other candidate can wait for
+  // as long as the stream lasts. Once StarvePasses snoop passes have been
+  // granted past a waiting candidate, the snoop handler holds its lookups
+  // until the candidate is granted. Updates still pass, because they release
+  // the locks that a candidate waits on.
   localparam int unsigned StarveWidth = $clog2(StarvePasses + 1);
 
-  logic [StarveWidth-1:0] fill_starve_q;
-  logic [StarveWidth-1:0] req_starve_q;
-  logic [StarveWidth-1:0] fill_starve_d;
-  logic [StarveWidth-1:0] req_starve_d;
-  logic                   fill_waiting;
-  logic                   req_waiting;
+  logic [StarveWidth-1:0] starve_q [NumOps];
+  logic [StarveWidth-1:0] starve_d [NumOps];
+  logic [NumOps-1:0]      starve_clear;
+  logic [NumOps-1:0]      cand_in_wb;
+  logic [NumOps-1:0]      cand_waiting;
+  logic                   hold_d;
+  logic                   hold_soon_d;
   logic                   hold_q;
   logic                   hold_soon_q;
 
-  assign fill_waiting = cand_valid[OpFill] && !grant_o[OpFill];
-  assign req_waiting  = cand_valid[OpReq] && !req_in_wb && !grant_o[OpReq];
+  // A victim, push or ownership request stays valid until it leaves P2, so
+  // its count restarts while it is in P1 or P2
+  assign starve_clear[OpSnoop]  = 1'b1;
+  assign starve_clear[OpFill]   = grant_o[OpFill] || !fill_valid_i;
+  assign starve_clear[OpVictim] = grant_o[OpVictim] || !victim_valid_i || op_busy[OpVictim];
+  assign starve_clear[OpPush]   = grant_o[OpPush] || !push_valid_i || op_busy[OpPush];
+  assign starve_clear[OpReq]    = grant_o[OpReq] || !req_valid_i;
+  assign starve_clear[OpOwn]    = grant_o[OpOwn] || !own_valid_i || op_busy[OpOwn];
+
+  assign cand_in_wb[OpSnoop]  = 1'b0;
+  assign cand_in_wb[OpFill]   = 1'b0;
+  assign cand_in_wb[OpVictim] = 1'b0;
+  assign cand_in_wb[OpPush]   = 1'b0;
+  assign cand_in_wb[OpReq]    = req_in_wb;
+  assign cand_in_wb[OpOwn]    = own_in_wb;
+
+  assign cand_waiting = cand_valid & ~cand_in_wb & ~grant_o & ~starve_clear;
 
   always_comb begin
-    fill_starve_d = fill_starve_q;
-    if (grant_o[OpFill] || !fill_valid_i) begin
-      fill_starve_d = '0;
-    end else if (fill_waiting && grant_o[OpSnoop]
-                 && (fill_starve_q != StarveWidth'(StarvePasses))) begin
-      fill_starve_d = fill_starve_q + 1'b1;
-    end
-
-    req_starve_d = req_starve_q;
-    if (grant_o[OpReq] || !req_valid_i) begin
-      req_starve_d = '0;
-    end else if (req_waiting && grant_o[OpSnoop]
-                 && (req_starve_q != StarveWidth'(StarvePasses))) begin
-      req_starve_d = req_starve_q + 1'b1;
+    for (int op = 0; op < NumOps; op++) begin
+      cand_starved[op] = starve_q[op] == StarveWidth'(StarvePasses);
     end
   end
 
   // The hold drops while the candidate is not valid or its line waits in the
-  // writeback register, because that wait may need a snoop answered first
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_starve_q <= '0;
-      req_starve_q  <= '0;
-      hold_q        <= 1'b0;
-    end else begin
-      fill_starve_q <= fill_starve_d;
-      req_starve_q  <= req_starve_d;
-      hold_q        <= (fill_waiting && (fill_starve_d == StarveWidth'(StarvePasses)))
-                    || (req_waiting && (req_starve_d == StarveWidth'(StarvePasses)));
+  // writeback register, because that wait may need a snoop answered first.
+  // The snoop handler stops taking SNP one pass before the hold can rise, so
+  // no snoop it has just taken finds its lookup held. The early flag leaves
+  // out fill_wait_i and fq_credit_i, and so is high in every cycle before the
+  // hold rises, except the one in which an L1 miss or ownership request
+  // leaves the writeback wait. A request in that wait must not hold SNP,
+  // because its Put may need REQ, which the home can hold until its SNP is
+  // taken.
+  always_comb begin
+    hold_d      = 1'b0;
+    hold_soon_d = 1'b0;
+    for (int op = 0; op < NumOps; op++) begin
+      starve_d[op] = starve_q[op];
+      if (starve_clear[op]) begin
+        starve_d[op] = '0;
+      end else if (cand_waiting[op] && grant_o[OpSnoop]
+                   && (starve_q[op] != StarveWidth'(StarvePasses))) begin
+        starve_d[op] = starve_q[op] + 1'b1;
+      end
+      hold_d      |= cand_waiting[op] && (starve_d[op] == StarveWidth'(StarvePasses));
+      hold_soon_d |= (starve_d[op] >= StarveWidth'(StarvePasses - 1)) && !cand_in_wb[op];
     end
   end
 
-  // The snoop handler stops taking SNP one pass before the hold can rise, so
-  // no snoop it has just taken finds its lookup held. The early flag leaves out
-  // fill_wait_i and fq_credit_i, and so is high in every cycle before the hold
-  // rises, except the one in which an L1 miss leaves the writeback wait. A miss
-  // in that wait must not hold SNP, because its Put may need REQ, which the
-  // home can hold until its SNP is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      for (int op = 0; op < NumOps; op++) begin
+        starve_q[op] <= '0;
+      end
+      hold_q      <= 1'b0;
       hold_soon_q <= 1'b0;
     end else begin
-      hold_soon_q <= (fill_starve_d >= StarveWidth'(StarvePasses - 1))
-                  || ((req_starve_d >= StarveWidth'(StarvePasses - 1)) && !req_in_wb);
+      for (int op = 0; op < NumOps; op++) begin
+        starve_q[op] <= starve_d[op];
+      end
+      hold_q      <= hold_d;
+      hold_soon_q <= hold_soon_d;
     end
   end
 
