@@ -19,6 +19,9 @@ module bft_l2_pipe_chk
   input logic        l2_l1_victim_ready_o,
   input logic        l1_l2_victim_valid_i,
   input victim_t     l1_l2_victim_i,
+  input logic        l1_l2_push_valid_i,
+  input logic        sb_l2_own_valid_i,
+  input own_req_t    sb_l2_own_i,
   input logic        l2_l1_push_ready_o,
   input logic        l2_l1_push_rsp_valid_o,
   input logic        l2p_l2m_fill_ready_o,
@@ -38,6 +41,7 @@ module bft_l2_pipe_chk
 
   input logic        p1_valid_q,
   input logic        p2_valid_q,
+  input l2_op_e      p1_op_q,
   input line_addr_t  p1_line_q,
   input line_addr_t  p2_line_q,
   input logic        mark_tracked,
@@ -171,7 +175,7 @@ module bft_l2_pipe_chk
     p0_fire && (p0_op == OpSnoop) && (snp_l2p_pass_i.op == SnpPassLookup) |-> !fill_of_line);
 
   // ===========================================================================
-  // Fills and L1 requests behind snoop passes
+  // Fills, L1 victims, pushes and L1 requests behind snoop passes
   // ===========================================================================
 
   // Lookups are held once StarvePasses snoop passes have gone past a waiting
@@ -179,30 +183,67 @@ module bft_l2_pipe_chk
   // lookup can go in the first cycle of a wait that resumes after a gap.
   localparam int unsigned StarveBound = StarvePasses + SnpEntries + 1;
 
+  logic [5:0] op_in_pipe;
   logic       fill_waiting;
+  logic       victim_waiting;
+  logic       push_waiting;
   logic       req_waiting;
+  logic       own_waiting;
   logic [7:0] fill_passes_q;
+  logic [7:0] victim_passes_q;
+  logic [7:0] push_passes_q;
   logic [7:0] req_passes_q;
+  logic [7:0] own_passes_q;
 
-  assign fill_waiting = l2m_l2p_fill_valid_i && !fill_wait_q && fq_credit && !grant[OpFill];
-  assign req_waiting  = req_cand_valid && fq_credit && !grant[OpReq]
-                     && !(wb_busy_q && (wb_line_q == req_cand_line));
+  // A victim, push or ownership request stays valid until it leaves P2
+  always_comb begin
+    op_in_pipe = '0;
+    if (p1_valid_q) begin
+      op_in_pipe[p1_op_q] = 1'b1;
+    end
+    if (p2_valid_q) begin
+      op_in_pipe[p2_op_q] = 1'b1;
+    end
+  end
+
+  assign fill_waiting   = l2m_l2p_fill_valid_i && !fill_wait_q && fq_credit && !grant[OpFill];
+  assign victim_waiting = l1_l2_victim_valid_i && !grant[OpVictim] && !op_in_pipe[OpVictim];
+  assign push_waiting   = l1_l2_push_valid_i && !grant[OpPush] && !op_in_pipe[OpPush];
+  assign req_waiting    = req_cand_valid && fq_credit && !grant[OpReq]
+                       && !(wb_busy_q && (wb_line_q == req_cand_line));
+  assign own_waiting    = sb_l2_own_valid_i && !grant[OpOwn] && !op_in_pipe[OpOwn]
+                       && !(wb_busy_q && (wb_line_q == sb_l2_own_i.line));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_passes_q <= '0;
-      req_passes_q  <= '0;
+      fill_passes_q   <= '0;
+      victim_passes_q <= '0;
+      push_passes_q   <= '0;
+      req_passes_q    <= '0;
+      own_passes_q    <= '0;
     end else begin
-      fill_passes_q <= !fill_waiting ? '0 : fill_passes_q + 8'(grant[OpSnoop]);
-      req_passes_q  <= !req_waiting ? '0 : req_passes_q + 8'(grant[OpSnoop]);
+      fill_passes_q   <= !fill_waiting ? '0 : fill_passes_q + 8'(grant[OpSnoop]);
+      victim_passes_q <= !victim_waiting ? '0 : victim_passes_q + 8'(grant[OpSnoop]);
+      push_passes_q   <= !push_waiting ? '0 : push_passes_q + 8'(grant[OpSnoop]);
+      req_passes_q    <= !req_waiting ? '0 : req_passes_q + 8'(grant[OpSnoop]);
+      own_passes_q    <= !own_waiting ? '0 : own_passes_q + 8'(grant[OpSnoop]);
     end
   end
 
   fill_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_passes_q <= 8'(StarveBound));
 
+  victim_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    victim_passes_q <= 8'(StarveBound));
+
+  push_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_passes_q <= 8'(StarveBound));
+
   req_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_passes_q <= 8'(StarveBound));
+
+  own_starve_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    own_passes_q <= 8'(StarveBound));
 
   // ===========================================================================
   // Ways and writeback entries of new lines
