@@ -418,19 +418,26 @@ writeback and lock checks in P0 do not yet see. Fills to the L1 leave
 through a four-entry fill queue outside the pipeline, so a stalled L1 fill
 never stalls the pipeline.
 
-Under a stream of snoop lookups to one set, the fixed order alone would keep
-L1 misses and fills of that set out of P0 for as long as the stream lasts,
-because each lookup puts the set in P1 and takes a lock on one of its lines.
-The arbiter therefore counts the snoop passes granted while a fill or L1 miss
-is valid and refused. One pass earlier, at 15 passes, it raises a registered
-early flag, which the snoop handler uses to hold SNP. At 16 passes it raises a
-registered hold, and the snoop
-handler then offers update passes only, which release the locks a fill waits
-on. The hold is dropped when the waiting operation is granted, and also while
-it is not valid or its line is in the writeback register, because those
-waits can depend on a snoop answer. A waiting fill or L1 miss is therefore
-passed by at most 25 snoop passes (16 lookups, one more in the first cycle of
-a resumed wait, and one update of each of the 8 snoop entries).
+Under a stream of snoop lookups, the fixed order alone would keep every
+other operation out of P0 for as long as the stream lasts, because each
+lookup takes P0 and puts its set in P1 and a lock on one of its lines. The
+arbiter therefore keeps one count for each of the other five channels (fabric
+fill, L1 victim, push, L1 miss and ownership request) of the snoop passes
+granted while its operation is valid and refused. A victim, push or
+ownership request stays valid until it leaves P2, so its count restarts while
+it is in P1 or P2. At 15 passes the arbiter raises a registered early flag,
+which the snoop handler uses to hold SNP. At 16 passes it raises a
+registered hold, and the snoop handler then offers update passes only, which
+release the locks the waiting operation needs. An operation at 16 passes
+also goes ahead of the other non-snoop candidates. Otherwise it could wait
+behind an L1 miss of its set that is refused in P2 until a fill completes,
+while that fill waits for an inclusion probe whose lookup the hold stops.
+The hold is dropped when the waiting operation is granted, and also while it
+is not valid or while an L1 miss or ownership request has its line in the
+writeback register, because those waits can depend on a snoop answer. A
+waiting operation is therefore passed by at most 25 snoop passes (16
+lookups, one more in the first cycle of a resumed wait, and one update of
+each of the 8 snoop entries).
 
 The unit is made of the modules listed below, under ``bft_l2_pipe``, which
 holds the stage registers, the P2 answers and the inclusion probes.
@@ -735,9 +742,9 @@ lookup backlog      two or more lookups were left waiting at the end of the last
                     it back (registered in ``bft_snoop_entry``)
 update due          an update waits and the lookup count since the last update pass is 7,
                     or the forced update pass is pending (``bft_snoop_look``)
-lookup hold soon    a fill, or an L1 miss outside the writeback register, has been passed by
-                    15 or more snoop passes (registered in ``bft_l2_arb``, one pass ahead of
-                    the lookup hold)
+lookup hold soon    a fill, L1 victim or push, or an L1 miss or ownership request outside
+                    the writeback register, has been passed by 15 or more snoop passes
+                    (registered in ``bft_l2_arb``, one pass ahead of the lookup hold)
 =================== =====================================================================
 
 A pass that was not predicted, such as an L1 look refused for the tag read of
@@ -748,10 +755,10 @@ picked in the next cycle, so the older snoop goes ahead of the one accepted
 behind it, and the pick moves on only when the L1 refuses the same look in
 two cycles running. The early hold flag leaves out the fill-queue credit and
 the inclusion probe wait, so it is high in every cycle before the lookup hold
-rises, with one exception. An L1 miss whose line leaves the writeback register with 16
-passes counted raises the hold without the early flag, because a miss that
-waits on that register must not hold SNP. Its Put may need REQ, and the home
-may hold REQ until its SNP is taken.
+rises, with one exception. An L1 miss or ownership request whose line leaves
+the writeback register with 16 passes counted raises the hold without the
+early flag, because a request that waits on that register must not hold SNP.
+Its Put may need REQ, and the home may hold REQ until its SNP is taken.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other

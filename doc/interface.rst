@@ -588,15 +588,18 @@ The block obeys the following rules on the fabric.
   - An update pass waits and 7 lookup passes have gone while an update pass
     waited since the last update pass, or the update pass forced by the
     eighth has not yet been issued.
-  - At the end of the previous cycle, an L1 miss or fabric fill waiting to
-    enter the L2 pipeline had been passed by 15 or more snoop passes, other
-    than an L1 miss whose line was then in the writeback register.
-- Snoops do not hold back the block's own misses and fills for longer than
-  a fixed number of L2 pipeline passes. An L1 miss or fabric fill that waits
-  to enter the L2 pipeline is passed by at most 25 snoop passes, after which
-  it enters. Once 16 passes have gone by, no snoop of the block starts its
-  lookup until the waiting operation has entered, and SNP is held from the
-  15th pass, as listed in the previous rule.
+  - At the end of the previous cycle, an L1 miss, L1 victim, clean-copy
+    push, ownership request or fabric fill waiting to enter the L2 pipeline
+    had been passed by 15 or more snoop passes, other than an L1 miss or
+    ownership request whose line was then in the writeback register.
+- Snoops do not hold back the block's own misses and fills, L1 victims,
+  clean-copy pushes and ownership requests for longer than a fixed number of
+  L2 pipeline passes. Each of these that waits to enter the L2 pipeline is
+  passed by at most 25 snoop passes, after which it enters. Once 16 passes
+  have gone by, no snoop of the block starts its lookup until the waiting
+  operation has entered, the operation goes ahead of the block's other
+  waiting operations, and SNP is held from the 15th pass, as listed in the
+  previous rule.
 - Answers without data (Ack and Nack) pass queued data answers of forwards
   without a conflict at message boundaries on RSP, so answers for different
   lines may leave in another order than their SNP messages arrived. CompAck
@@ -1042,7 +1045,7 @@ Nack to Upgrade of a lost line     The Inv was answered Ack and the data was kep
 Snoop and fill of a line not held  A snoop of a line that the L1 does not hold waits until a fill of that
                                    line on its way has installed in the L1, outside the L2 pipeline, so the
                                    L1 eviction that the fill needs goes ahead. Snoops of other lines are
-                                   not held.
+                                   not held by that fill.
 Snoop and granted Upgrade          A forward or Inv that finds a line held in the L1 whose Upgrade has
                                    been answered by Grant, before the L1 install, is decided at once with
                                    the set bits of the fill (Section 8.1). A Nack leaves the fill. Any other

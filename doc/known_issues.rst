@@ -32,4 +32,4 @@ The points below were found by reading the design or from the models, and no tes
 - split proofs: the proofs that the unit splits kept the logic were made on a revision outside the history of this repository, and neither ``make eq-unit`` nor ``make eq-split`` can repeat them from a revision here.
 - atomics: the core port has no atomic operation, so the core models take the fallback lock inside a small transaction and then run the body as plain accesses.
 - holds in formal: the snoop-lookup hold of the L2 arbiter and the forced update pass are checked in simulation (``fwd_hold_latency_chain``, ``fwd_hold_latency_wins``, ``snoop_update_behind_stream``) but in no formal job, whose harness ties the hold low. A formal job with the hold free would show a fault outside the simulated streams.
-- unpredicted lost pass: an L1 look refused for the tag read of an L1 fill, or a lookup refused because its set is in P1 or P2, is not foreseen by the SNP hold and costs one waiting snoop a cycle, and an L1 miss that leaves the writeback wait with 16 passes already counted meets a snoop accepted in that cycle with the lookup hold. The worst forward seen was 7 cycles, and a stream built to meet these cases would show whether the 8-cycle limit can be missed.
+- unpredicted lost pass: an L1 look refused for the tag read of an L1 fill, or a lookup refused because its set is in P1 or P2, is not foreseen by the SNP hold and costs one waiting snoop a cycle, and an L1 miss or ownership request that leaves the writeback wait with 16 passes already counted meets a snoop accepted in that cycle with the lookup hold. The worst forward seen was 7 cycles, and a stream built to meet these cases would show whether the 8-cycle limit can be missed.
