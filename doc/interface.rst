@@ -597,8 +597,7 @@ The block obeys the following rules on the fabric.
   L2 pipeline passes. Each of these that waits to enter the L2 pipeline is
   passed by at most 25 snoop passes, after which it enters. Once 16 passes
   have gone by, no snoop of the block starts its lookup until the waiting
-  operation has entered, the operation goes ahead of the block's other
-  waiting operations, and SNP is held from the 15th pass, as listed in the
+  operation has entered, and SNP is held from the 15th pass, as listed in the
   previous rule.
 - Answers without data (Ack and Nack) pass queued data answers of forwards
   without a conflict at message boundaries on RSP, so answers for different
