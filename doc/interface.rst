@@ -163,6 +163,28 @@ delivered in the one cycle its valid is high, and the core must take it.
 ``core_id_i`` must be unique among the cores on one fabric and must not
 change while ``rst_ni`` is high.
 
+3.3 Port timing
+---------------
+
+The ports are timed for a 2.5 ns clock. The delays outside the block, the
+drive of every input and the load of every output are listed below. The
+delays are measured from the edge of ``clk_i`` as it reaches the registers of
+the block, not at the ``clk_i`` pin, and the registers of the neighbours are
+taken to see the same edge at the same time. An integrator who balances
+``clk_i`` at the block pin instead misses these budgets by the insertion
+delay of the block's clock tree, which the layout sets.
+
+===================== ============================ =======================
+Item                  Ports                        Value
+===================== ============================ =======================
+Input delay, maximum  every input except ``clk_i`` 500 ps
+Input delay, minimum  every input except ``clk_i`` 100 ps
+Output delay, maximum every output                 500 ps
+Output delay, minimum every output                 50 ps
+Input drive           every input except ``clk_i`` ``BUFx2_ASAP7_75t_R``
+Output load           every output                 4 fF
+===================== ============================ =======================
+
 4. Core Interface
 =================
 
@@ -193,14 +215,15 @@ Field      Bits    Type    Meaning
 Every accepted load is answered exactly once, on the response channel of the
 port that accepted it. Responses of one port may come in any order. The core
 must not reuse a load ID on a port until that ID has been answered on that
-port. The two ports use their IDs independently.
+port. An ID may be reused from the cycle after its answer. The two ports use
+their IDs independently.
 
 A load that hits in the L1 is answered in the second cycle after its
 acceptance (accepted in cycle ``t``, ``core_ld_rsp_valid_o`` high in cycle
 ``t+2``) when the port's load queue was empty, no load of the other port
 needed another row of the same bank, and no miss answer was waiting for the
-port. The load queue of each port holds four loads, and ``core_ld_ready_o``
-of a port is low while its queue is full.
+port. The load queue of each port holds four loads. After initialization,
+``core_ld_ready_o`` of a port is low exactly while its queue is full.
 
 A response with ``LdOk`` carries the value of the word as seen by this core
 (Section 4.3). A response with ``LdAborted`` carries zero data. A load is
@@ -230,8 +253,9 @@ Field     Bits     Type    Meaning
 ``tx``    [0]      1 bit   transactional store
 ========= ======== ======= ==============================================
 
-The mask must not be zero. The store buffer holds 16 stores, and
-``core_st_ready_o`` is low while it is full. Stores are not answered.
+The mask must not be zero. The store buffer holds 16 stores. After
+initialization, ``core_st_ready_o`` is low exactly while the buffer is full.
+Stores are not answered.
 
 A non-transactional store becomes visible to other cores after it is written
 into the L1. A transactional store becomes visible at the commit point of its
@@ -281,8 +305,8 @@ Field      Bits  Type   Meaning
 ========== ===== ====== ======================================================
 
 Every accepted command is answered exactly once, and responses come in the
-order of acceptance. The block may hold ``core_cmd_ready_o`` low while an
-earlier command is still unanswered. The action of each command depends on
+order of acceptance. After initialization, ``core_cmd_ready_o`` is low only
+while an earlier command is unanswered. The action of each command depends on
 the nesting depth ``d`` at its acceptance, as listed in the following table.
 The restart window of the last row is defined in Section 5.3, and the other
 rows apply outside it.
@@ -318,11 +342,15 @@ Field     Bits   Type    Meaning
 ``code``  [7:0]  8 bits  software code of an explicit abort, otherwise 0
 ========= ====== ======= =================================================
 
-``core_restart_valid_o`` is raised once no fill of the aborted transaction is
-outstanding, no later than 24 cycles after the later of the abort point and
-the acceptance of the last DAT flit answering a request of the aborted
-transaction. Exactly one restart is raised per abort, and no restart is
-raised for a commit.
+``core_restart_valid_o`` is raised once every fabric request of the aborted
+transaction has been answered, no later than 24 cycles after the later of the
+abort point and the acceptance of the last DAT flit answering a request of the
+aborted transaction. The requests waited for are its L1 misses and its
+ownership requests, whether the answer is Data, Grant or Nack, and also when
+the home serves an Upgrade as a GetX. An ownership request of the aborted
+transaction that reaches the L2 after the restart is not waited for, and it
+can leave REQ later (Section 5.5). Exactly one restart is raised per abort,
+and no restart is raised for a commit.
 
 The abort point is not visible at the ports, so the test measures from the
 port event that caused the abort. These are the acceptance of the ABORT or
@@ -340,12 +368,17 @@ that event and the last DAT flit.
 
 A BEGIN at depth 0 starts a transaction. The policy (``CTRL.policy``), the
 signature enable (``CTRL.sig_enable``) and the initial level (``INIT_LEVEL``)
-are latched at that moment and hold for the whole transaction, so a register
-write takes effect at the next transaction. The transaction starts with no
-level. Nesting is flattened. Inner BEGIN and COMMIT commands only change the
-depth, and an abort always aborts the outermost transaction. Transactional
-loads and stores must be issued after the response to the outermost BEGIN. One
-accepted earlier is outside the transaction.
+are latched from the register values of the cycle in which the BEGIN is
+applied, which is the cycle of its acceptance unless a snoop decision or a
+received Nack is applied in it (Section 8.6), so a register write completed
+in an earlier cycle applies. They hold for the whole transaction, and a
+write made during it takes effect at the next transaction. The transaction
+starts with no level. Nesting is flattened. Inner BEGIN and COMMIT commands
+only change the depth, and an abort always aborts the outermost transaction.
+Transactional loads and stores must be issued after the response to the
+outermost BEGIN. One accepted earlier is outside the transaction. A
+transactional load or store accepted in the cycle of the response is inside
+the transaction.
 
 5.2 Commit
 ----------
@@ -526,8 +559,9 @@ and outside a transaction. The level of a Nack sent on RSP is the Nacker's
 level after its decision and always has the valid bit set. The ``tx`` bit of
 PutM and PutE is the keep-sharer flag of Section 6.7, and both beats of a
 PutM carry the same value. The state of
-AckData is M when the line was dirty in the block and E when it was clean.
-The home takes the data in both cases.
+AckData is M when the block holds the line in M, also when it was received
+with Data M or Grant and not written, and E when it holds it in E. The home
+takes the data in both cases.
 
 6.4 Data beats
 --------------
@@ -570,7 +604,8 @@ The block obeys the following rules on the fabric.
 - It accepts SNP and DAT flits without waiting for REQ. ``fab_dat_ready_o``
   is high in every cycle once initialization is done. It accepts one SNP
   flit per cycle, and holds SNP so that each accepted snoop can start its
-  L2 lookup pass in the next cycle. A snoop that changes a line later makes
+  L2 lookup pass in the next cycle, or in the cycle after when its L2 set is
+  then still in the pipeline. A snoop that changes a line later makes
   a second pass, its update pass, and once 8 lookup passes have gone while
   an update pass waited, the next pass is an update pass. After
   initialization, ``fab_snp_ready_o`` is low in exactly the cycles in which
@@ -585,6 +620,12 @@ The block obeys the following rules on the fabric.
     accepted in that cycle unless a snoop of its line was in progress. A
     snoop could not start its lookup while an earlier snoop of its line was
     in progress or while it waited for an L1 fill of its line.
+  - In the previous cycle, an SNP message was accepted while no snoop of its
+    line was in progress, and its L2 set was granted an L2 pipeline pass in
+    that cycle or held by an operation other than a snoop pass that was
+    granted in the cycle before.
+  - In the previous cycle, an L1 fill waited for its tag read because a
+    snoop look took the tag copy.
   - An update pass waits and 7 lookup passes have gone while an update pass
     waited since the last update pass, or the update pass forced by the
     eighth has not yet been issued.
@@ -828,8 +869,11 @@ core, in these cases:
 A transactional load of the line that is inside the L1 pipeline counts as R
 set, and loads of the line still in a load queue wait for the decision. For a
 transactional load that is accepted but not yet answered when the SNP message
-arrives, whether it counts is free. The decision uses the level, the
-transaction state and the set bits of the cycle in which it is applied.
+arrives, whether it counts is free. This holds also for a transactional load
+of an ended transaction still in a load queue, which may count as R of the
+next transaction before it is answered ``LdAborted``. The decision uses the
+level, the transaction state and the set bits of the cycle in which it is
+applied.
 
 For a line that the L1 holds while a permission fill of it is granted but
 not yet installed (Section 6.6), the set bits that the fill would install
@@ -854,6 +898,8 @@ the lower core ID ranks higher.
 
 A transaction is stalled from the Nack of one of its load or drain misses
 until that miss is granted. The level of a stalled transaction never rises.
+Whether a transactional load that joins a miss Nacked before its transaction
+began stalls the transaction is free.
 
 8.3 Receiver decisions under the chain-level policy
 ---------------------------------------------------
@@ -1019,10 +1065,13 @@ Commit and snoop decision          The order of Section 8.6 applies. Before the 
                                    may abort and the COMMIT is answered ABORTED. After it there is no
                                    conflict and the answer carries the committed data.
 Ownership request and drain miss   A store entering the store buffer may send a write-permission prefetch
-                                   (ownership request) for its line. At most one fabric request per line is
-                                   outstanding. An ownership request that finds one may be dropped, and a
-                                   drain miss that finds one waits for it to end and then looks up the L2
-                                   again. Correctness never depends on the prefetch.
+                                   (ownership request) for its line. At most one is sent per store. It may
+                                   leave REQ after its store has been written or its transaction has
+                                   ended, and it then still carries the store's transactional flag (Section
+                                   5.5). At most one fabric request per line is outstanding. An ownership
+                                   request that finds one may be dropped, and a drain miss that finds one
+                                   waits for it to end and then looks up the L2 again. Correctness never
+                                   depends on the prefetch.
 Own request and forward            A forward or Inv that meets an outstanding request of this core for the
                                    same line is answered from the state the line has in this core (Section
                                    6.6). The request is served later by the home.
@@ -1030,7 +1079,8 @@ L1 victim and probe                An L1 victim stays visible to probes until th
                                    carries the latest data whichever passes the L2 first.
 Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
-                                   last DAT flit of such fills (Section 4.5). A fill answered from the L2
+                                   last DAT flit answering every fabric request of the aborted transaction,
+                                   ownership requests included (Section 4.5). A fill answered from the L2
                                    can be installed after the restart.
 Received Nack and snoop decision   A Nack relayed on DAT is applied by the requester rules in a cycle from
                                    the one after its acceptance to 8 cycles after it. A snoop decision
@@ -1187,9 +1237,12 @@ read returns the value written. ``CTRL`` and ``INIT_LEVEL`` are latched at
 BEGIN. A write to a backoff bound applies to every delay sampled from the
 cycle after the write.
 
-Each retry delay is sampled when the Nack arrives and is drawn uniformly from
-a pseudo-random sequence over a range that grows with the Nacks of the same
-miss. The Nacks of a miss are counted from the allocation of its L1 miss entry
+Each retry delay is sampled when the Nack reaches its L1 miss entry, 4
+cycles after its acceptance on DAT when the L2 pipeline takes it at once, and
+later while snoop passes hold it (Section 6.5). It is drawn uniformly from a
+pseudo-random sequence over a range that grows with the Nacks of the same
+miss. Every core draws from the same sequence, which starts at reset. The
+Nacks of a miss are counted from the allocation of its L1 miss entry
 until the entry frees, also across an abort for an entry that keeps
 non-transactional work. With S the span ``BACKOFF_MAX`` minus ``BACKOFF_MIN``
 (zero when ``BACKOFF_MAX`` is not above ``BACKOFF_MIN``), the ranges are
@@ -1219,6 +1272,12 @@ Bits    Field           Meaning
 [12]    ``stalled``     the transaction is stalled
 ======= =============== ==========================================
 
+``depth`` follows the command responses. After a commit point it keeps the
+old depth until the COMMIT response and reads 0 from the cycle of the
+response, while ``active`` reads 0 from the cycle after the commit point. At
+an abort point both fall together, and for an abort requested by a command
+``depth`` reads 0 from the cycle after the command is accepted.
+
 ``LAST_ABORT`` holds the cause and software code of the latest abort, the code
 being zero for every cause other than ``CauseExplicit``. ``COMMITS`` counts
 commit points only, so inner COMMITs are not counted. The event of an
@@ -1239,7 +1298,9 @@ The stall of a Nacked miss is not visible at the ports, so its extent is
 bounded from them. It begins in a cycle from the one after the Nack is
 accepted on DAT to 8 cycles after it, and it lasts until a cycle from the
 acceptance of the last DAT flit of the miss's Data or Grant to 32 cycles
-after it, or until the end of the transaction if that comes first.
+after it, or until the end of the transaction if that comes first. When the
+retried miss is answered by the L2 without a fabric request, the stall lasts
+at most until its loads are answered.
 
 10.4 Signature control and counters
 -----------------------------------
@@ -1312,9 +1373,9 @@ Load throughput, 1.9 per cycle  4,096 loads on both ports to random words of lin
                                 first acceptance to the last response
 Commit, 3 cycles                COMMIT acceptance to response, no store or miss pending, write     ``+test=commit_latency``
                                 sets from 0 lines to the whole L1 (32 lines at this size)
-Abort to restart, 24 cycles     later of the abort point and the last DAT flit of the aborted      ``+test=abort_latency``
-                                transaction's fills, to ``core_restart_valid_o``, measured as
-                                given in Section 4.5
+Abort to restart, 24 cycles     later of the abort point and the last DAT flit answering the       ``+test=abort_latency``
+                                aborted transaction's requests, to ``core_restart_valid_o``,
+                                measured as given in Section 4.5
 Conflicting forward, 8 cycles   SNP accepted in cycle ``t``, first RSP flit of its answer valid by ``+test=snoop_latency``
                                 cycle ``t+8``, for a forward that conflicts and hits in the L1,
                                 with one SNP offered per cycle, other forwards needing data

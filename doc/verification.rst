@@ -380,9 +380,9 @@ Testbench           Tests                            Checks
                                                      a conflicting forward behind a look the L1
                                                      refuses, an L1 look answered 256 epochs late
 ``tb_l2_mshr``      ``l2m_mixed``, ``l2m_sparse``,   request and writeback entries, REQ fields, Nacks,
-                    ``l2m_contended``,               stale Puts, DAT stalls, random initial state
-                    ``l2m_nack_heavy``,
-                    ``l2m_random_init``
+                    ``l2m_contended``,               stale Puts, DAT stalls, random initial state,
+                    ``l2m_nack_heavy``,              the pending flag and the fill status of the
+                    ``l2m_random_init``              ended epoch in every cycle
 ``tb_l2_sys``       ``l2s_random``,                  the whole L2 side against the home node model:
                     ``l2s_random_tx``,               data of every fill, answer and writeback, one
                     ``l2s_reset``,                   request per line, CompAck after the update
@@ -805,7 +805,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each Design Review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 99 tests of
+offset between the two racing events over several cycles. The 111 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ============================================ ======================================================
@@ -859,7 +859,8 @@ Test                                         Case or stimulus
 ``l2_stale_request_epoch_wrap``              WR-2
 ``l1_own_after_abort``                       WR-4, an ownership request that reaches the L2 after
                                              its transaction aborted, at three gaps between the
-                                             store and the ABORT
+                                             store and the ABORT, answered before the restart
+                                             when the restart waits for it
 ``l2_grant_after_abort``                     WR-8
 ``l1_drain_after_grant``                     WR-14, a reader's FwdGetS 0 to 6 cycles after the
                                              CompAck of each request of a missed drain
@@ -963,6 +964,31 @@ Test                                         Case or stimulus
                                              (Section 10.3 of the Interface Specification)
 ``progress_port1_behind_port0``              load misses of port 1 while port 0 keeps missing, each
                                              sent on REQ behind at most 16 misses of port 0
+``txr_restart_upgrade_data``                 restart after an abort by a plain Inv while the
+                                             Upgrade of a transactional store waits 300 cycles at
+                                             the home and is then answered with Data, raised after
+                                             its last DAT flit and within 24 cycles of it
+``txr_restart_upgrade_nack``                 the same with the Upgrade answered by a Nack
+``txr_restart_getx_data``                    the same with the GetX of a transactional store to a
+                                             line not held, answered after 400 cycles with Data,
+                                             and the Inv of another read-set line
+``txr_restart_getx_nack``                    the same with the GetX answered by a Nack
+``txr_restart_load_data``                    the same with a transactional load miss in place of
+                                             the store
+``txr_restart_load_nack``                    the same with the load miss answered by a Nack
+``txr_level_after_commit``                   level 32 from a case 1 Nack, then a plain GetS first
+                                             offered 3 cycles before to 5 cycles after the commit
+                                             point, whose level must be zero after that point
+``txr_level_after_abort``                    the same around an ABORT, with the abort point
+                                             bounded by reads of ``ABORTS_8`` on both cycle phases
+``txr_level_after_nesting``                  the same around a BEGIN at depth 15
+``txr_level_on_change``                      plain GetS first offered around a case 1 decision and
+                                             around a relayed Nack, which must carry the new level
+                                             once the change is bound to have been applied
+``txr_dropped_abort``                        a transactional store accepted 0 to 5 cycles after an
+                                             ABORT, each counted once in ``DROPPED_STORES``, and a
+                                             store of the next transaction not counted
+``txr_dropped_nesting``                      the same with a BEGIN at depth 15
 ============================================ ======================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
@@ -971,8 +997,10 @@ entries, and the misses that find no writeback entry to reserve wait before
 REQ. Every owned line not yet put must then be answered within 300 cycles,
 and a FwdGetS, an Inv and a FwdGetX of lines whose Put waits must be answered
 from the writeback entries, with the Put's data and state. The WR-2 test
-holds the ownership request of a transactional store, runs 256 aborted
-transactions and then requires the commit of a new transaction.
+holds the ownership request of a transactional store while its transaction
+aborts, requires no restart until the request is answered and the restart
+within the limit of that answer, then runs 255 more aborted transactions and
+requires the commit of a new transaction.
 
 The two ``live_`` tests check forward progress under home traffic that the
 Interface Specification allows. In ``live_push_nack_stream`` the transaction

@@ -35,6 +35,8 @@ module bft_snoop_chk
   input logic                        l2p_snp_pass_ready_i,
   input logic                        l2p_snp_hold_i,
   input logic                        l2p_snp_hold_soon_i,
+  input logic                        l2p_snp_arrive_late_i,
+  input logic                        l1_snp_fill_wait_i,
   input logic [SnpEntries-1:0]       valid_q,
   input snp_req_t [SnpEntries-1:0]   req_q,
   input logic [SnpDataSlots-1:0]     slot_busy_q,
@@ -162,7 +164,8 @@ module bft_snoop_chk
   end
 
   // Two or more lookups waiting at the end of a cycle, counting a new entry
-  // that no live entry of its line holds back
+  // that no live entry of its line holds back, or such a new SNP entry whose
+  // set the pipeline holds in the next cycle
   logic [SnpEntries-1:0] line_live;
   logic                  backlog_q;
   logic                  snp_hold_due;
@@ -177,17 +180,19 @@ module bft_snoop_chk
     if (!rst_ni) begin
       backlog_q <= 1'b0;
     end else begin
-      backlog_q <= $countones(lookup_ready & ~lookup_fire)
-                 + ((new_entry != '0) && (line_live == '0) ? 1 : 0) >= 2;
+      backlog_q <= ($countones(lookup_ready & ~lookup_fire)
+                    + ((new_entry != '0) && (line_live == '0) ? 1 : 0) >= 2)
+                || (snp_take && (line_live == '0) && l2p_snp_arrive_late_i);
     end
   end
 
   // After initialization SNP is held exactly for a full entry table, four
   // forwards in the answer slots, an L2 eviction entering, a lookup backlog,
-  // a forced update pass due, or a snoop-lookup hold of the pipeline due
+  // a forced update pass due, a snoop-lookup hold of the pipeline due, or an
+  // L1 fill that waited for the tag copy
   assign snp_hold_due = (valid_q == '1) || ($countones(forward_held) >= SnpDataSlots)
                      || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o)
-                     || backlog_q || update_soon || l2p_snp_hold_soon_i;
+                     || backlog_q || update_soon || l2p_snp_hold_soon_i || l1_snp_fill_wait_i;
 
   snp_hold_allowed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_done_i |-> snp_fab_ready_o == !snp_hold_due);
