@@ -439,10 +439,12 @@ ownership request stays valid until it leaves P2, so its count restarts while
 it is in P1 or P2. At 15 passes the arbiter raises a registered early flag,
 which the snoop handler uses to hold SNP. At 16 passes it raises a
 registered hold, and the snoop handler then offers update passes only, which
-release the locks the waiting operation needs. An operation at 16 passes
-also goes ahead of the other non-snoop candidates. Otherwise it could wait
-behind an L1 miss of its set that is refused in P2 until a fill completes,
-while that fill waits for an inclusion probe whose lookup the hold stops.
+release the locks the waiting operation needs. An operation at 15 or more
+passes also goes ahead of the other non-snoop candidates. Otherwise an L1
+miss of its set that is refused in P2 and retried could keep it out, either
+with SNP held and no snoop pass left to bring its count to 16, or while the
+fill that the miss waits for needs an inclusion probe whose lookup the hold
+stops.
 The hold is dropped when the waiting operation is granted, and also while it
 is not valid or while an L1 miss or ownership request has its line in the
 writeback register, because those waits can depend on a snoop answer. A

@@ -178,8 +178,10 @@ module bft_l2_arb
   // Fixed-priority grant
   // ===========================================================================
 
-  // A starved candidate goes ahead of the other candidates but snoop passes,
-  // because one that it waits behind may retry until a held lookup has gone
+  // A candidate that holds SNP or the lookups goes ahead of the other
+  // candidates but snoop passes. Otherwise an L1 miss that retries until a
+  // held snoop or lookup has gone could keep it out, with its count left
+  // short of the lookup hold for lack of snoop passes.
   localparam logic [NumOps-1:0] SnoopMask = NumOps'(1) << OpSnoop;
 
   logic [NumOps-1:0] cand_starved;
@@ -257,7 +259,7 @@ module bft_l2_arb
 
   always_comb begin
     for (int op = 0; op < NumOps; op++) begin
-      cand_starved[op] = starve_q[op] == StarveWidth'(StarvePasses);
+      cand_starved[op] = starve_q[op] >= StarveWidth'(StarvePasses - 1);
     end
   end
 
