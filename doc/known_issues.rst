@@ -32,4 +32,4 @@ The points below were found by reading the design or from the models, and no tes
 - split proofs: the proofs that the unit splits kept the logic were made on a revision outside the history of this repository, and neither ``make eq-unit`` nor ``make eq-split`` can repeat them from a revision here.
 - atomics: the core port has no atomic operation, so the core models take the fallback lock inside a small transaction and then run the body as plain accesses.
 - holds in formal: the snoop-lookup hold of the L2 arbiter and the forced update pass are checked in simulation (``fwd_hold_latency_chain``, ``fwd_hold_latency_wins``, ``snoop_update_behind_stream``) but in no formal job, whose harness ties the hold low. A formal job with the hold free would show a fault outside the simulated streams.
-- unpredicted lost pass: an L1 look refused in an install cycle of its L1 set is not foreseen by the SNP hold and costs one waiting snoop a cycle, and an L1 miss that leaves the writeback wait with 16 passes already counted meets a snoop accepted in that cycle with the lookup hold. Either wait added to a lookup that its busy L2 set already delayed would answer a conflicting forward of an M line in 9 cycles. No test has shown it, and a stream that installs fills into the L1 set of such a forward would show it.
+- unpredicted lost pass: an L1 look refused in an install cycle of its L1 set is not foreseen by the SNP hold and costs one waiting snoop a cycle, and an L1 miss or ownership request that leaves the writeback wait with 16 passes already counted meets a snoop accepted in that cycle with the lookup hold. Either wait added to a lookup that its busy L2 set already delayed would answer a conflicting forward of an M line in 9 cycles. No test has shown it, and a stream that installs fills into the L1 set of such a forward would show it.
