@@ -1157,6 +1157,7 @@ module tb_directed;
   `include "tb_directed_fwdhold.svh"
   `include "tb_directed_snoopstream.svh"
   `include "tb_directed_txrules.svh"
+  `include "tb_directed_ownlate.svh"
 
   // ===========================================================================
   // Main

@@ -1403,6 +1403,7 @@
       "txr_level_on_change":       txr_level_on_change();
       "txr_dropped_abort":         txr_dropped_window(CauseExplicit);
       "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
+      "own_late_restart":          ownlate_sweep();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
