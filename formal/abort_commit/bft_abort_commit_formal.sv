@@ -26,6 +26,7 @@ module bft_abort_commit_formal
   input logic                l2m_tx_pending_i,
   input logic                l1m_fills_pending_i,
   input logic                l2m_fills_pending_i,
+  input logic                sb_own_pending_i,
   input logic                l1m_stalled_i,
   input logic                snp_decide_valid_i,
   input decide_req_t         snp_decide_i,
@@ -125,6 +126,7 @@ module bft_abort_commit_formal
     .l2m_ac_tx_pending_i       (l2m_tx_pending_i),
     .l1m_ac_fills_pending_i    (l1m_fills_pending_i),
     .l2m_ac_fills_pending_i    (l2m_fills_pending_i),
+    .sb_ac_own_pending_i       (sb_own_pending_i),
     .ac_cru_commit_valid_o     (commit_valid),
     .cru_ac_commit_ready_i     (commit_ready),
     .ac_cru_abort_valid_o      (abort_valid),
@@ -289,7 +291,8 @@ module bft_abort_commit_formal
   end
 
   restart_after_fills : assert property (@(posedge clk_i)
-    !(rst_ni && restart_valid && !restart_valid_q) || (!l1m_fills_pending_i && !l2m_fills_pending_i));
+    !(rst_ni && restart_valid && !restart_valid_q)
+    || (!l1m_fills_pending_i && !l2m_fills_pending_i && !sb_own_pending_i));
 
   gang_with_every_end : assert property (@(posedge clk_i)
     !rst_ni || (end_valid == (gang.abort_clear || gang.commit_clear)));

@@ -49,6 +49,7 @@ module bft_store_buffer
 
   // Status
   output logic                          sb_ac_tx_empty_o,
+  output logic                          sb_ac_own_pending_o,
   output logic                          sb_apb_dropped_o
 );
 
@@ -256,6 +257,12 @@ module bft_store_buffer
 
   assign sb_l2_own_valid_o = own_valid_q;
   assign sb_l2_own_o       = own_q;
+
+  // Ownership request of the last ended transaction, held until its L2 pass
+  // allocates or drops it. Only the epoch just ended can match, because the
+  // epoch cannot advance again before the restart that waits on this.
+  assign sb_ac_own_pending_o = own_valid_q && own_q.tx &&
+                               (own_q.epoch == epoch_t'(tx_state_i.epoch - 1'b1));
 
   // ===========================================================================
   // Drain

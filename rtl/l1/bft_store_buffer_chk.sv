@@ -10,6 +10,7 @@ module bft_store_buffer_chk
   input  logic                        init_done_i,
   input  logic                        abort_clear_i,
   input  logic                        tx_active_i,
+  input  epoch_t                      tx_epoch_i,
   input  logic                        cp_sb_window_i,
   input  logic                        core_sb_st_valid_i,
   input  logic                        sb_core_st_ready_o,
@@ -23,6 +24,7 @@ module bft_store_buffer_chk
   input  logic                        sb_l2_own_valid_o,
   input  logic                        l2_sb_own_ready_i,
   input  own_req_t                    sb_l2_own_o,
+  input  logic                        sb_ac_own_pending_o,
   input  sb_ptr_t                     sb_l1_head_o,
   input  sb_ptr_t                     sb_l1_tail_o,
   input  sb_ptr_t                     send_q,
@@ -91,6 +93,32 @@ module bft_store_buffer_chk
   own_not_skipped : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (own_pending != '0) && (!sb_l2_own_valid_o || l2_sb_own_ready_i) &&
       !abort_clear_i |=> sb_l2_own_valid_o);
+
+  // Output register loads
+  logic own_loaded;
+  logic own_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_held_q <= 1'b0;
+    end else begin
+      own_held_q <= sb_l2_own_valid_o && !l2_sb_own_ready_i;
+    end
+  end
+
+  assign own_loaded = sb_l2_own_valid_o && !own_held_q;
+
+  // A transactional request is loaded only inside its own transaction, so an
+  // output register of the ended epoch is always of the transaction just ended
+  own_tx_loaded_current : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    own_loaded && sb_l2_own_o.tx |-> $past(tx_active_i) && !$past(abort_clear_i)
+                                     && (sb_l2_own_o.epoch == $past(tx_epoch_i)));
+
+  // The restart waits while the output register holds a transactional request
+  // of the ended epoch, until the L2 takes it
+  own_pending_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_ac_own_pending_o == (sb_l2_own_valid_o && sb_l2_own_o.tx
+                            && (epoch_t'(sb_l2_own_o.epoch + 1'b1) == tx_epoch_i)));
 
   // ===========================================================================
   // Pointers
@@ -180,6 +208,7 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .init_done_i             (init_done_i),
   .abort_clear_i           (ac_gang_i.abort_clear),
   .tx_active_i             (tx_state_i.active),
+  .tx_epoch_i              (tx_state_i.epoch),
   .cp_sb_window_i          (cp_sb_window_i),
   .core_sb_st_valid_i      (core_sb_st_valid_i),
   .sb_core_st_ready_o      (sb_core_st_ready_o),
@@ -193,6 +222,7 @@ bind bft_store_buffer bft_store_buffer_chk u_store_buffer_chk (
   .sb_l2_own_valid_o       (sb_l2_own_valid_o),
   .l2_sb_own_ready_i       (l2_sb_own_ready_i),
   .sb_l2_own_o             (sb_l2_own_o),
+  .sb_ac_own_pending_o     (sb_ac_own_pending_o),
   .sb_l1_head_o            (sb_l1_head_o),
   .sb_l1_tail_o            (sb_l1_tail_o),
   .send_q                  (send_q),

@@ -129,6 +129,7 @@ module bft_top
   logic         l2m_ac_tx_pending;
   logic         l1m_ac_fills_pending;
   logic         l2m_ac_fills_pending;
+  logic         sb_ac_own_pending;
   logic         ac_apb_commit;
   logic         ac_apb_abort;
   abort_cause_e ac_apb_abort_cause;
@@ -327,6 +328,7 @@ module bft_top
     .l2m_ac_tx_pending_i       (l2m_ac_tx_pending),
     .l1m_ac_fills_pending_i    (l1m_ac_fills_pending),
     .l2m_ac_fills_pending_i    (l2m_ac_fills_pending),
+    .sb_ac_own_pending_i       (sb_ac_own_pending),
     .ac_cru_commit_valid_o     (ac_cru_commit_valid),
     .cru_ac_commit_ready_i     (cru_ac_commit_ready),
     .ac_cru_abort_valid_o      (ac_cru_abort_valid),
@@ -388,6 +390,7 @@ module bft_top
     .l2_sb_own_done_valid_i  (l2_sb_own_done_valid),
     .l2_sb_own_done_i        (l2_sb_own_done),
     .sb_ac_tx_empty_o        (sb_ac_tx_empty),
+    .sb_ac_own_pending_o     (sb_ac_own_pending),
     .sb_apb_dropped_o        (sb_apb_dropped)
   );
 

@@ -33,6 +33,7 @@ module bft_abort_commit
   input  logic         l2m_ac_tx_pending_i,
   input  logic         l1m_ac_fills_pending_i,
   input  logic         l2m_ac_fills_pending_i,
+  input  logic         sb_ac_own_pending_i,
 
   // Conflict resolution unit
   output logic         ac_cru_commit_valid_o,
@@ -260,7 +261,7 @@ module bft_abort_commit
   logic [SettleWidth-1:0]     settle_count_q;
   logic                       fills_pending;
 
-  assign fills_pending = l1m_ac_fills_pending_i || l2m_ac_fills_pending_i;
+  assign fills_pending = l1m_ac_fills_pending_i || l2m_ac_fills_pending_i || sb_ac_own_pending_i;
 
   always_comb begin
     restart_state_d = restart_state_q;

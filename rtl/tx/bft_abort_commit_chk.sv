@@ -20,6 +20,7 @@ module bft_abort_commit_chk
   input logic         l2m_ac_tx_pending_i,
   input logic         l1m_ac_fills_pending_i,
   input logic         l2m_ac_fills_pending_i,
+  input logic         sb_ac_own_pending_i,
   input logic         ac_cru_commit_valid_o,
   input logic         cru_ac_commit_ready_i,
   input logic         ac_cru_abort_valid_o,
@@ -118,9 +119,11 @@ module bft_abort_commit_chk
   restart_only_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ac_cp_restart_valid_o |-> !tx_state_i.active);
 
-  // Every request of the aborted transaction is answered first, in either cache
+  // Every request of the aborted transaction is answered or dropped first, in
+  // either cache or still in the store buffer output
   restart_after_fills : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(ac_cp_restart_valid_o) |-> !l1m_ac_fills_pending_i && !l2m_ac_fills_pending_i);
+    $rose(ac_cp_restart_valid_o) |-> !l1m_ac_fills_pending_i && !l2m_ac_fills_pending_i
+                                     && !sb_ac_own_pending_i);
 
   // Unused inputs kept so the bind can connect by name
   logic unused_inputs;

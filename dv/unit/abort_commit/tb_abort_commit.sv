@@ -47,6 +47,7 @@ module tb_abort_commit;
   logic         l2m_tx_pending;
   logic         l1m_fills_pending;
   logic         l2m_fills_pending;
+  logic         sb_own_pending;
 
   logic         cru_commit_valid;
   logic         cru_commit_ready;
@@ -112,6 +113,7 @@ module tb_abort_commit;
     .l2m_ac_tx_pending_i       (l2m_tx_pending),
     .l1m_ac_fills_pending_i    (l1m_fills_pending),
     .l2m_ac_fills_pending_i    (l2m_fills_pending),
+    .sb_ac_own_pending_i       (sb_own_pending),
     .ac_cru_commit_valid_o     (cru_commit_valid),
     .cru_ac_commit_ready_i     (cru_commit_ready),
     .ac_cru_abort_valid_o      (cru_abort_valid),
@@ -216,6 +218,7 @@ module tb_abort_commit;
     l2m_tx_pending    = 1'b0;
     l1m_fills_pending = 1'b0;
     l2m_fills_pending = 1'b0;
+    sb_own_pending    = 1'b0;
     restart_hold      = 1'b1;
   endtask
 
@@ -351,15 +354,17 @@ module tb_abort_commit;
     end
   endtask
 
-  // Fills of the aborted epoch in the L1 MSHRs, or requests in the L2 MSHRs
+  // Fills of the aborted epoch in the L1 MSHRs, requests in the L2 MSHRs, or
+  // an ownership request in the store buffer output (source 0, 1 and 2)
   task automatic test_abort_fills(input int unsigned fill_cycles, input int unsigned code,
-                                  input bit level2);
+                                  input int unsigned source);
     int unsigned before_notices;
     int unsigned last_fill;
     start_tx();
     before_notices    = notices;
-    l1m_fills_pending = (fill_cycles != 0) && !level2;
-    l2m_fills_pending = (fill_cycles != 0) && level2;
+    l1m_fills_pending = (fill_cycles != 0) && (source == 0);
+    l2m_fills_pending = (fill_cycles != 0) && (source == 1);
+    sb_own_pending    = (fill_cycles != 0) && (source == 2);
     abort_req_valid = 1'b1;
     abort_req       = '{cause: CauseExplicit, code: sw_code_t'(code)};
     #1;
@@ -378,6 +383,7 @@ module tb_abort_commit;
       end
       l1m_fills_pending = 1'b0;
       l2m_fills_pending = 1'b0;
+      sb_own_pending    = 1'b0;
       last_fill         = cycle;
     end
     finish_restart(last_fill, "abort with fills");
@@ -485,7 +491,7 @@ module tb_abort_commit;
         in_window       <= 1'b0;
         window_restarts <= window_restarts + 1;
       end
-      if (in_window && (l1m_fills_pending || l2m_fills_pending) && !restart_valid) begin
+      if (in_window && (l1m_fills_pending || l2m_fills_pending || sb_own_pending) && !restart_valid) begin
         window_start <= cycle;
       end
       if (in_window && !restart_valid && (cycle - window_start > RestartBudget)) begin
@@ -541,6 +547,7 @@ module tb_abort_commit;
       l2m_tx_pending    = ($urandom % 5) == 0;
       l1m_fills_pending = ($urandom % 3) == 0;
       l2m_fills_pending = ($urandom % 4) == 0;
+      sb_own_pending    = ($urandom % 6) == 0;
       restart_hold      = ($urandom % 2) == 0;
       cfg.chain_policy = ($urandom % 4) != 0;
     end
@@ -574,11 +581,13 @@ module tb_abort_commit;
     for (int which = 0; which < 3; which++) test_commit_held(which);
     test_commit_vs_snoop(1'b1);
     test_commit_vs_snoop(1'b0);
-    test_abort_fills(0, 8'h5A, 1'b0);
-    test_abort_fills(1, 8'h01, 1'b0);
-    test_abort_fills(37, 8'hC3, 1'b0);
-    test_abort_fills(1, 8'h02, 1'b1);
-    test_abort_fills(300, 8'h3C, 1'b1);
+    test_abort_fills(0, 8'h5A, 0);
+    test_abort_fills(1, 8'h01, 0);
+    test_abort_fills(37, 8'hC3, 0);
+    test_abort_fills(1, 8'h02, 1);
+    test_abort_fills(300, 8'h3C, 1);
+    test_abort_fills(1, 8'h03, 2);
+    test_abort_fills(120, 8'h4B, 2);
     test_nesting();
     test_capacity(1'b0);
     test_capacity(1'b1);

@@ -79,6 +79,7 @@ module tb_l1_sb;
   logic                                own_done_valid;
   line_addr_t                          own_done;
   logic                                sb_tx_empty;
+  logic                                sb_own_pending;
   logic                                sb_dropped;
 
   logic            [2:0]               miss_valid;
@@ -212,6 +213,7 @@ module tb_l1_sb;
     .l2_sb_own_done_valid_i  (own_done_valid),
     .l2_sb_own_done_i        (own_done),
     .sb_ac_tx_empty_o        (sb_tx_empty),
+    .sb_ac_own_pending_o     (sb_own_pending),
     .sb_apb_dropped_o        (sb_dropped)
   );
 

@@ -54,6 +54,7 @@ module tb_store_buffer;
   logic                          own_done_valid;
   line_addr_t                    own_done;
   logic                          tx_empty;
+  logic                          own_pending;
   logic                          dropped;
 
   bft_store_buffer u_dut (
@@ -85,6 +86,7 @@ module tb_store_buffer;
     .l2_sb_own_done_valid_i  (own_done_valid),
     .l2_sb_own_done_i        (own_done),
     .sb_ac_tx_empty_o        (tx_empty),
+    .sb_ac_own_pending_o     (own_pending),
     .sb_apb_dropped_o        (dropped)
   );
 
