@@ -391,12 +391,14 @@ handshake, so a store of a transaction that is still active but bound to
 abort is never written. The count pulse goes to the register block in the
 acceptance cycle. At an abort every transactional entry is dropped at once.
 
-The store buffer compares no stored epoch for work that waits. A live
-transactional entry always belongs to the running transaction, because an
-abort marks every transactional entry dead and a commit waits until none is
-live. A dead entry that is sent again after a failed drain carries a dead
-flag, and D1 drops it by that flag however many epochs it has waited. The
-stored epoch is read only for drains and ownership requests of live entries.
+The store buffer compares no stored epoch for work that waits in its
+entries. A live transactional entry always belongs to the running
+transaction, because an abort marks every transactional entry dead and a
+commit waits until none is live. A dead entry that is sent again after a
+failed drain carries a dead flag, and D1 drops it by that flag however many
+epochs it has waited. The stored epoch is read only for drains and ownership
+requests of live entries, and for the ownership status of the output
+register that the restart waits on (Section 7.3).
 
 5. L2 Cache
 ===========
@@ -594,7 +596,11 @@ of the transaction counts transactional requests of the current epoch until
 their fill is done. The fill status (``l2m_ac_fills_pending``) counts
 transactional requests of the epoch that ended last, ownership requests
 included, from their allocation until the cycle after the last DAT flit of
-their Data, or after their Grant or Nack.
+their Data, or after their Grant or Nack. An entry is marked at allocation
+when its request carries the ended epoch, and at an epoch change when it
+carried the epoch that ends. Up to its allocation an ownership request is
+counted by the store buffer, whose output register holds it through its L2
+pass (Section 7.3).
 
 An Inv that meets a line with an Upgrade outstanding is answered Ack, and the
 data is kept in a transient state that serves no load. Grant makes it M, Data
@@ -872,16 +878,26 @@ at the next clock edge:
 
 After an abort the engine waits two cycles for the L1 MSHRs to mark the
 entries of the ended epoch, and then for the fill status of both MSHR blocks
-to fall. The restart permission is given at least 3 cycles after the abort
-point and in the cycle the later status falls. Each status falls a cycle
-after the last DAT flit of the aborted transaction's fabric requests that it
-counts. The L1 MSHRs count the L1 misses, and the L2 MSHRs count every
-transactional request of the ended epoch, which takes in the ownership
-requests of the store buffer. L1 requests that the L2 answers from its own
-copy or hands back are left out, however many fills wait in the L2 fill
-queue, so with no fabric request outstanding the restart permission is given
-3 cycles after the abort point. An ownership request that the L2 takes after
-the permission is given does not hold it.
+and the ownership status of the store buffer to fall. The restart permission
+is given at least 3 cycles after the abort point and in the cycle the last
+status falls. The L1 MSHRs count the L1 misses, and the L2 MSHRs count every
+transactional request of the ended epoch, ownership requests included. Each
+of these falls a cycle after the last DAT flit of the requests it counts.
+The store buffer reports a transactional ownership request of the ended epoch
+while it waits in its output register. The register is held until the L2
+pass of the request allocates an L2 MSHR entry or drops it at P2, and the
+entry counts from the next cycle, so the request holds the restart from the
+abort to its last DAT flit, or to its drop. L1 requests that the L2 answers
+from its own copy or hands back are left out, however many fills wait in the
+L2 fill queue, so with no fabric request outstanding the restart permission
+is given 3 cycles after the abort point.
+
+Both the store buffer and the L2 MSHRs find the aborted transaction's
+requests by comparing their epoch with the current epoch less one. No
+transaction begins while the restart waits, so the epoch does not advance
+until every such request has been answered or dropped. A transactional
+ownership request is loaded into the output register only with the epoch of
+the running transaction.
 
 The commit and the restart wait for the same requests, those with the
 transactional flag and the epoch of the transaction. The commit waits until

@@ -347,10 +347,11 @@ transaction has been answered, no later than 24 cycles after the later of the
 abort point and the acceptance of the last DAT flit answering a request of the
 aborted transaction. The requests waited for are its L1 misses and its
 ownership requests, whether the answer is Data, Grant or Nack, and also when
-the home serves an Upgrade as a GetX. An ownership request of the aborted
-transaction that reaches the L2 after the restart is not waited for, and it
-can leave REQ later (Section 5.5). Exactly one restart is raised per abort,
-and no restart is raised for a commit.
+the home serves an Upgrade as a GetX. An ownership request that has not left
+REQ by the abort point is waited for as well, until its answer or until the
+L2 drops it without a fabric request (Section 6.5), so no request of the
+aborted transaction leaves REQ after the restart. Exactly one restart is
+raised per abort, and no restart is raised for a commit.
 
 The abort point is not visible at the ports, so the test measures from the
 port event that caused the abort. These are the acceptance of the ABORT or
@@ -469,9 +470,10 @@ carries the epoch under which it was accepted, and an ownership request
 carries the epoch of its store. The epoch advances by one at every commit
 point and every abort point. A request of an ended transaction is therefore
 never taken for one of the next transaction, although it may leave REQ while
-no transaction is active and its transactional flag stays set. Only work whose
-epoch is the current one, while a transaction is active, may set an R, W or
-tracked bit. The 8-bit epoch returns to a value after 256 advances, and work
+no transaction is active and its transactional flag stays set. An ownership
+request of an aborted transaction that leaves REQ after the abort point does
+so inside the restart window (Section 4.5). Only work whose epoch is the
+current one, while a transaction is active, may set an R, W or tracked bit. The 8-bit epoch returns to a value after 256 advances, and work
 still waiting from an earlier use of that value never counts as current. A
 transactional load outside a transaction is answered ``LdAborted`` with zero
 data and a transactional store outside a transaction is dropped and counted.
@@ -1078,8 +1080,9 @@ L1 victim and probe                An L1 victim stays visible to probes until th
 Abort and arriving fill            The fill is installed without set bits. Its transactional loads are
                                    answered ``LdAborted``, its other loads ``LdOk``. Restart follows the
                                    last DAT flit answering every fabric request of the aborted transaction,
-                                   ownership requests included (Section 4.5). A fill answered from the L2
-                                   can be installed after the restart.
+                                   ownership requests included, also one that leaves REQ after the abort
+                                   point (Section 4.5). A fill answered from the L2 can be installed after
+                                   the restart.
 Received Nack and snoop decision   A Nack relayed on DAT is applied by the requester rules in a cycle from
                                    the one after its acceptance to 8 cycles after it. A snoop decision
                                    applied in between acts first, and the Nack then meets the level and

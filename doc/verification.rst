@@ -989,6 +989,13 @@ Test                                         Case or stimulus
                                              ABORT, each counted once in ``DROPPED_STORES``, and a
                                              store of the next transaction not counted
 ``txr_dropped_nesting``                      the same with a BEGIN at depth 15
+``own_late_restart``                         a transactional store to a line not held while a
+                                             stream of Invs keeps the L2 busy, and an abort by a
+                                             plain Inv of a read-set line 0 to 23 cycles later,
+                                             so the ownership request is still in the block at
+                                             the abort. The home answers the GetX 300 cycles
+                                             later, and the restart must follow its last DAT
+                                             flit within 24 cycles
 ============================================ ======================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
