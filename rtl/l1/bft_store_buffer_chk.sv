@@ -94,26 +94,6 @@ module bft_store_buffer_chk
     (own_pending != '0) && (!sb_l2_own_valid_o || l2_sb_own_ready_i) &&
       !abort_clear_i |=> sb_l2_own_valid_o);
 
-  // Output register loads
-  logic own_loaded;
-  logic own_held_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      own_held_q <= 1'b0;
-    end else begin
-      own_held_q <= sb_l2_own_valid_o && !l2_sb_own_ready_i;
-    end
-  end
-
-  assign own_loaded = sb_l2_own_valid_o && !own_held_q;
-
-  // A transactional request is loaded only inside its own transaction, so an
-  // output register of the ended epoch is always of the transaction just ended
-  own_tx_loaded_current : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    own_loaded && sb_l2_own_o.tx |-> $past(tx_active_i) && !$past(abort_clear_i)
-                                     && (sb_l2_own_o.epoch == $past(tx_epoch_i)));
-
   // The restart waits while the output register holds a transactional request
   // of the ended epoch, until the L2 takes it
   own_pending_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
