@@ -178,8 +178,10 @@ Issues.
        request, which then counts as pending work of the new transaction and holds its COMMIT.
      - high
      - Each L2 MSHR request entry has a current flag that is cleared at the first epoch change, and
-       the pending flag and the Nack marks use it in place of an epoch compare.
-     - ``l2_stale_request_epoch_wrap``
+       the pending flag and the Nack marks use it in place of an epoch compare. The restart also
+       waits for every request of the aborted transaction, so no request stays open across the
+       aborts.
+     - ``l2_stale_request_epoch_wrap``, ``own_late_restart``
    * - WR-3
      - An L1 miss entry is Nacked again and again on a contended line, and every retry delay is
        drawn from the whole range between the bounds, so repeated Nacks do not spread the retries.

@@ -33,3 +33,9 @@ The points below were found by reading the design or from the models, and no tes
 - atomics: the core port has no atomic operation, so the core models take the fallback lock inside a small transaction and then run the body as plain accesses.
 - holds in formal: the snoop-lookup hold of the L2 arbiter and the forced update pass are checked in simulation (``fwd_hold_latency_chain``, ``fwd_hold_latency_wins``, ``snoop_update_behind_stream``) but in no formal job, whose harness ties the hold low. A formal job with the hold free would show a fault outside the simulated streams.
 - unpredicted lost pass: an L1 look refused in an install cycle of its L1 set is not foreseen by the SNP hold and costs one waiting snoop a cycle, and an L1 miss or ownership request that leaves the writeback wait with 16 passes already counted meets a snoop accepted in that cycle with the lookup hold. Either wait added to a lookup that its busy L2 set already delayed would answer a conflicting forward of an M line in 9 cycles. No test has shown it, and a stream that installs fills into the L1 set of such a forward would show it.
+- restart epoch match: the restart waits for ownership requests and L2 request entries whose epoch is the one before the current epoch, which is exact only because no transaction begins while the restart waits and a transactional request enters the block only in a running transaction. No assertion checks that no older request is left when the 8-bit epoch could wrap.
+- stale request test: the restart now waits for every request of the aborted transaction, so ``l2_stale_request_epoch_wrap`` can no longer hold a request open across the 256 aborts of the WR-2 case. It checks the wait and the aborts after it, and only the L2 checker's current-flag assertions still cover the stale entry.
+- late miss at abort: a transactional L1 miss that has not yet reached the L2 at the abort point is held back by the L1 MSHR fill status, but no directed test aligns such a miss with an abort under a snoop stream.
+- dropped stores in the top-level model: the core model of the top-level testbench predicts a dropped store only at depth 0, so a top-level test would miss a wrong count of stores accepted with an ABORT. The directed tests ``txr_dropped_abort`` and ``txr_dropped_nesting`` check that window.
+- stall end under snoops: the 32-cycle bound of Section 10.3 of the Interface Specification from the last DAT flit to the end of a stall is measured by ``progress_fill_behind_drains`` without a snoop stream. Under a stream a fill can wait 25 snoop passes, and no test checks the bound there.
+- stream gap tests: the four ``snoop_stream_*_gap`` lines meet their limits by a wide margin, so they would show only a loss of the snoop pass bound far beyond 25 passes at nine Invs in ten cycles.

@@ -805,7 +805,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each Design Review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 111 tests of
+offset between the two racing events over several cycles. The 129 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ============================================ ======================================================
@@ -996,6 +996,26 @@ Test                                         Case or stimulus
                                              the abort. The home answers the GetX 300 cycles
                                              later, and the restart must follow its last DAT
                                              flit within 24 cycles
+``snoop_stream_victim_dirty``                a plain load of a ninth line of an L1 set whose eight
+                                             lines were loaded and written, while the home offers
+                                             an Inv of a line not held in every cycle. The GetS
+                                             must leave within 65 cycles, and the CompAck and the
+                                             load answer within 115, with the stream still going
+``snoop_stream_victim_stored``               the same with the eight lines written by store misses
+``snoop_stream_victim_clean``                the same with the eight lines loaded and left clean
+``snoop_stream_push``                        a transactional store to a line held M with W clear,
+                                             then COMMIT, under the same stream. The COMMIT must be
+                                             answered within 65 cycles
+``snoop_stream_ownership``                   a transactional store to a line not held, then COMMIT,
+                                             under the same stream. The GetX must leave within 65
+                                             cycles and the COMMIT be answered within 115
+``snoop_stream_*_gap``                       the four cases above with an Inv in nine cycles of ten
+``snoop_stream_conflict_latency_seed1`` to   eight rounds of 20 plain forwards of M lines with one
+``snoop_stream_conflict_latency_seed8``      plain FwdGetX of a read-set line among them, back to
+                                             back, while loads of new lines keep 6 to 15 L1 fills
+                                             in flight and one fill of the L2 set of the forward
+                                             ahead arrives with it. The first AckData flit of the
+                                             aborting answer must leave within 8 cycles
 ============================================ ======================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
