@@ -172,7 +172,8 @@ delays are measured from the edge of ``clk_i`` as it reaches the registers of
 the block, not at the ``clk_i`` pin, and the registers of the neighbours are
 taken to see the same edge at the same time. An integrator who balances
 ``clk_i`` at the block pin instead misses these budgets by the insertion
-delay of the block's clock tree, which the layout sets.
+delay of the block's clock tree, which the layout sets. The README gives it
+for the layout size at the WC and BC corners (its Measured Results section).
 
 ===================== ============================ =======================
 Item                  Ports                        Value
