@@ -20,7 +20,7 @@ The points below were found by reading the design or from the models, and no tes
 
 - conflict model: the top-level conflict model sees only the ports, so it cannot tell when a store drains or tell an ownership request from a drain miss, and it checks the Nack-received, retry and stall counters against a range. A miscount inside that range is caught only by the exact counter checks of ``level_saturate``, ``level_underflow`` and the tests from ``case_levels`` to ``counter_clear``.
 - forward timing: the conflict model times a conflicting forward only when the ports show its line in the L1, so the first forward of a line after its fill is not timed, and in ``random_seed1`` to ``random_seed3`` only lines whose W bit an earlier Nack has shown are timed. Each top-level test prints how many forward Nacks it timed, which shows how much of its stream was checked.
-- forward margin: the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with no cycle to spare when its lookup starts a cycle late because its L2 set is still in the pipeline, as in ``sr5_conflict_l1_data_latency``, which measures exactly 8 cycles. Its act no longer waits for a line read, so any further wait is a fault.
+- forward margin: the 8-cycle limit for a conflicting forward of a line held M in the L1 holds with no cycle to spare when its lookup starts a cycle late because its L2 set is still in the pipeline, as in ``sr5_conflict_l1_data_latency``, which measures exactly 8 cycles, and ``fwd_hold_latency_chain`` measures 8 cycles for a Nack. Its act no longer waits for a line read, so any further wait is a fault.
 - synthesis timing: ``make synth`` times the design before placement, with an ideal clock and wires estimated by fan-out, and meets 2.5 ns only with synthesis aimed at nine tenths of the period. Its worst paths also move by tens of picoseconds after RTL changes elsewhere, so the full size, which is not laid out, has only this estimate of its margin. A layout of the full size would show it.
 - coverage waivers: a waiver in ``dv/cover/waivers.txt`` names its RTL lines by their text, so an edit of a waived line stops ``make coverage``, and a new point added inside a waived range is waived with it. No run shows the second case, which needs a reading of the waived ranges after each RTL change.
 - drain cancel: a drain miss that the L2 answers from its own copy is cancelled by a snoop that takes the line before the L1 install, and the store drains again to the home. ``fill_drain_rounds_plain`` and ``fill_drain_rounds_tx`` show at most two requests per store, but their home never Nacks the second request, the Interface Specification does not bound the retries of a Nacked one, and the tests read the cancel through the hierarchy, so they cannot run on a netlist.
