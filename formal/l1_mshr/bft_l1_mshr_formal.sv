@@ -24,6 +24,7 @@ module bft_l1_mshr_formal
   input  l1_mshr_idx_t                cancel_idx,
   input  logic                        answered_valid,
   input  l1_mshr_idx_t                answered_idx,
+  input  logic                        answered_grant,
   input  backoff_t                    delay,
   input  logic     [NumLoadPorts-1:0] ans_ready
 );
@@ -107,6 +108,7 @@ module bft_l1_mshr_formal
     .l2_l1m_cancel_i          (cancel_idx),
     .l2m_l1m_answered_valid_i (answered_valid),
     .l2m_l1m_answered_i       (answered_idx),
+    .l2m_l1m_answered_grant_i (answered_grant),
     .l1m_bo_step_o            (step),
     .bo_l1m_delay_i           (delay),
     .l1m_l1_ans_valid_o       (ans_valid),
@@ -126,21 +128,31 @@ module bft_l1_mshr_formal
   logic [Entries-1:0] env_out_q;
   logic [1:0]         env_beats_q [Entries];
   logic [Entries-1:0] env_done_q;
+  logic [Entries-1:0] env_answered_q;
+  logic [Entries-1:0] env_granted_q;
   logic [Slots-1:0]   env_pending_q;
   logic               env_drain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      env_out_q     <= '0;
-      env_done_q    <= '0;
+      env_out_q      <= '0;
+      env_done_q     <= '0;
+      env_answered_q <= '0;
+      env_granted_q  <= '0;
       env_pending_q <= '0;
       env_drain_q   <= 1'b0;
       for (int entry = 0; entry < Entries; entry++) env_beats_q[entry] <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (req_valid && (req.idx == l1_mshr_idx_t'(entry))) begin
-          env_out_q[entry]   <= 1'b1;
-          env_beats_q[entry] <= '0;
+          env_out_q[entry]      <= 1'b1;
+          env_beats_q[entry]    <= '0;
+          env_answered_q[entry] <= 1'b0;
+          env_granted_q[entry]  <= 1'b0;
+        end
+        if (answered_valid && (answered_idx == l1_mshr_idx_t'(entry))) begin
+          env_answered_q[entry] <= 1'b1;
+          env_granted_q[entry]  <= answered_grant;
         end
         if (nack_valid && (nack_idx == l1_mshr_idx_t'(entry))) env_out_q[entry] <= 1'b0;
         if (cancel_valid && (cancel_idx == l1_mshr_idx_t'(entry))) env_out_q[entry] <= 1'b0;
@@ -185,23 +197,34 @@ module bft_l1_mshr_formal
      (miss[2].line[LineAddrWidth-1:2] == '0) && (miss[2].epoch == tx_state.epoch) &&
      !env_drain_q));
 
-  // The L2 answers only requests it holds, two beats in order or one Nack
+  // The L2 answers only requests it holds, two beats in order or one Nack. A
+  // fabric answer may be reported first, as Data or Grant before the beats and
+  // as a Nack before the Nack, while an answer from the L2 copy has no report.
   beat_shape : assume property (@(posedge clk)
     !fill_fire ||
     ((fill.idx < l1_mshr_idx_t'(Entries)) && env_out_q[fill.idx[0]] &&
-     (env_beats_q[fill.idx[0]] < 2'd2) && (fill.beat == env_beats_q[fill.idx[0]][0])));
+     (env_beats_q[fill.idx[0]] < 2'd2) && (fill.beat == env_beats_q[fill.idx[0]][0]) &&
+     !(env_answered_q[fill.idx[0]] && !env_granted_q[fill.idx[0]])));
 
   nack_shape : assume property (@(posedge clk)
     !nack_valid ||
     ((nack_idx < l1_mshr_idx_t'(Entries)) && env_out_q[nack_idx[0]] &&
-     (env_beats_q[nack_idx[0]] == 2'd0) && !(fill_fire && (fill.idx == nack_idx))));
+     (env_beats_q[nack_idx[0]] == 2'd0) && !(fill_fire && (fill.idx == nack_idx)) &&
+     !env_granted_q[nack_idx[0]]));
+
+  answer_shape : assume property (@(posedge clk)
+    !answered_valid ||
+    ((answered_idx < l1_mshr_idx_t'(Entries)) && env_out_q[answered_idx[0]] &&
+     !env_answered_q[answered_idx[0]] && (env_beats_q[answered_idx[0]] == 2'd0) &&
+     !(fill_fire && (fill.idx == answered_idx)) && !(nack_valid && (nack_idx == answered_idx)) &&
+     !(cancel_valid && (cancel_idx == answered_idx))));
 
   // A request is handed back instead of any answer
   cancel_shape : assume property (@(posedge clk)
     !cancel_valid ||
     ((cancel_idx < l1_mshr_idx_t'(Entries)) && env_out_q[cancel_idx[0]] &&
      (env_beats_q[cancel_idx[0]] == 2'd0) && !(fill_fire && (fill.idx == cancel_idx)) &&
-     !(nack_valid && (nack_idx == cancel_idx))));
+     !(nack_valid && (nack_idx == cancel_idx)) && !env_answered_q[cancel_idx[0]]));
 
   done_shape : assume property (@(posedge clk)
     !fill_done_valid ||
@@ -226,10 +249,12 @@ module bft_l1_mshr_formal
     logic fire;
     logic nack;
     logic beat;
+    logic granted;
 
     assign fire = req_valid && (req.idx == l1_mshr_idx_t'(entry));
     assign nack = nack_valid && (nack_idx == l1_mshr_idx_t'(entry));
     assign beat = fill_fire && (fill.idx == l1_mshr_idx_t'(entry));
+    assign granted = answered_valid && answered_grant && (answered_idx == l1_mshr_idx_t'(entry));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -252,7 +277,7 @@ module bft_l1_mshr_formal
         end
         if (nack) begin
           between_q[entry] <= u_dut.live_tx[entry];
-        end else if (beat || gang.abort_clear || !u_dut.busy[entry]) begin
+        end else if (granted || beat || gang.abort_clear || !u_dut.busy[entry]) begin
           between_q[entry] <= 1'b0;
         end
       end
@@ -272,6 +297,7 @@ module bft_l1_mshr_formal
     retried      : cover property (@(posedge clk) rst_n && waiting_q[entry] && fire);
     freed_ended  : cover property (@(posedge clk) rst_n && waiting_q[entry] && !u_dut.busy[entry]);
     slow_retry   : cover property (@(posedge clk) rst_n && waiting_q[entry] && (waited_q[entry] == 4'd5));
+    stall_ended  : cover property (@(posedge clk) rst_n && between_q[entry] && granted);
 
     for (genvar other = entry + 1; other < Entries; other++) begin : gen_pair
       one_entry_per_line : assert property (@(posedge clk)

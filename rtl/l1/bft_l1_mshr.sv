@@ -50,6 +50,7 @@ module bft_l1_mshr
   input  l1_mshr_idx_t                  l2_l1m_cancel_i,
   input  logic                          l2m_l1m_answered_valid_i,
   input  l1_mshr_idx_t                  l2m_l1m_answered_i,
+  input  logic                          l2m_l1m_answered_grant_i,
 
   // Retry delay for the growth step of the Nacked entry
   output backoff_step_t                 l1m_bo_step_o,
@@ -134,6 +135,7 @@ module bft_l1_mshr
   entry_vec_t cancel_now;
   entry_vec_t fabric_now;
   entry_vec_t answered_now;
+  entry_vec_t granted_now;
   entry_vec_t load_ok;
   entry_vec_t drain_ok;
   logic       drain_held;
@@ -166,6 +168,7 @@ module bft_l1_mshr
       fabric_now[entry] = l2_l1m_sent_valid_i && (l2_l1m_sent_i == l1_mshr_idx_t'(entry));
       answered_now[entry] = l2m_l1m_answered_valid_i &&
                             (l2m_l1m_answered_i == l1_mshr_idx_t'(entry));
+      granted_now[entry]  = answered_now[entry] && l2m_l1m_answered_grant_i;
 
       // A load merges only before the first beat, so every word it needs is still to come,
       // and only into a GetS entry, because a snoop may cancel the fill of a drain's entry
@@ -400,14 +403,17 @@ module bft_l1_mshr
       end
     end
 
-    // Stalled from a Nack of live transactional work until the first beat
+    // Stalled from a Nack of live transactional work until the grant. A fill can
+    // wait long behind other L1 fills and snoop passes, so a fabric answer ends
+    // the stall at its DAT report, and only a fill from the L2 copy at its first beat.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         nacked_q[entry] <= 1'b0;
       end else if (nack_now[entry]) begin
         nacked_q[entry] <= live_tx[entry];
       end else begin
-        nacked_q[entry] <= nacked_q[entry] && live_tx[entry] && !beat_now[entry];
+        nacked_q[entry] <= nacked_q[entry] && live_tx[entry] && !granted_now[entry] &&
+                           !beat_now[entry];
       end
     end
 

@@ -29,6 +29,9 @@ module bft_l1_mshr_chk
   input  l1_mshr_idx_t                l2_l1m_sent_i,
   input  logic                        l2_l1m_cancel_valid_i,
   input  l1_mshr_idx_t                l2_l1m_cancel_i,
+  input  logic                        l2m_l1m_answered_valid_i,
+  input  l1_mshr_idx_t                l2m_l1m_answered_i,
+  input  logic                        l2m_l1m_answered_grant_i,
   input  backoff_t                    bo_l1m_delay_i,
   input  logic [NumLoadPorts-1:0]     l1m_l1_ans_valid_o,
   input  logic [NumLoadPorts-1:0]     l1_l1m_ans_ready_i,
@@ -162,6 +165,8 @@ module bft_l1_mshr_chk
     logic sent;
     logic cancel;
     logic taken_back;
+    logic answered;
+    logic granted;
 
     assign fire = req_fire && (l1m_l2_req_o.idx == l1_mshr_idx_t'(entry));
     assign nack = l2m_l1m_nack_valid_i && (l2m_l1m_nack_i == l1_mshr_idx_t'(entry));
@@ -170,6 +175,8 @@ module bft_l1_mshr_chk
     assign sent = l2_l1m_sent_valid_i && (l2_l1m_sent_i == l1_mshr_idx_t'(entry));
     assign cancel = l2_l1m_cancel_valid_i && (l2_l1m_cancel_i == l1_mshr_idx_t'(entry));
     assign taken_back = req_withdraw && (l1m_l2_req_o.idx == l1_mshr_idx_t'(entry));
+    assign answered = l2m_l1m_answered_valid_i && (l2m_l1m_answered_i == l1_mshr_idx_t'(entry));
+    assign granted  = answered && l2m_l1m_answered_grant_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -193,7 +200,7 @@ module bft_l1_mshr_chk
         end
         if (nack) begin
           between_q[entry] <= live_tx[entry];
-        end else if (beat || ac_gang_i.abort_clear || !busy[entry]) begin
+        end else if (granted || beat || ac_gang_i.abort_clear || !busy[entry]) begin
           between_q[entry] <= 1'b0;
         end
       end
@@ -214,6 +221,9 @@ module bft_l1_mshr_chk
 
     cancel_for_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
       cancel |-> out_q[entry]);
+
+    answer_for_request : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answered |-> out_q[entry]);
 
     // A Nacked entry asks again within its delay and a fixed slack
     retry_in_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -373,6 +383,9 @@ bind bft_l1_mshr bft_l1_mshr_chk #(
   .l2_l1m_sent_i            (l2_l1m_sent_i),
   .l2_l1m_cancel_valid_i    (l2_l1m_cancel_valid_i),
   .l2_l1m_cancel_i          (l2_l1m_cancel_i),
+  .l2m_l1m_answered_valid_i (l2m_l1m_answered_valid_i),
+  .l2m_l1m_answered_i       (l2m_l1m_answered_i),
+  .l2m_l1m_answered_grant_i (l2m_l1m_answered_grant_i),
   .bo_l1m_delay_i           (bo_l1m_delay_i),
   .l1m_l1_ans_valid_o       (l1m_l1_ans_valid_o),
   .l1_l1m_ans_ready_i       (l1_l1m_ans_ready_i),

@@ -55,9 +55,10 @@ module bft_l2_mshr
   output nack_info_t      l2m_cru_nack_o,
   output logic            l2m_cru_nack_pending_o,
 
-  // L1 request answered by the fabric
+  // L1 request answered by the fabric, with Data or Grant rather than a Nack
   output logic            l2m_l1m_answered_valid_o,
   output l1_mshr_idx_t    l2m_l1m_answered_o,
+  output logic            l2m_l1m_answered_grant_o,
 
   // Status
   output logic            l2m_ac_tx_pending_o,
@@ -328,6 +329,7 @@ module bft_l2_mshr
     .l2m_l2p_fill_o           (l2m_l2p_fill_o),
     .l2m_l1m_answered_valid_o (l2m_l1m_answered_valid_o),
     .l2m_l1m_answered_o       (l2m_l1m_answered_o),
+    .l2m_l1m_answered_grant_o (l2m_l1m_answered_grant_o),
     .req_dat_hit_i            (req_dat_hit),
     .req_full_i               (req_full),
     .req_entry_i              (req_entry_q),

@@ -36,6 +36,8 @@ module bft_l2_mshr_chk
   input logic                     cru_l2m_nack_ready_i,
   input nack_info_t               l2m_cru_nack_o,
   input logic                     l2m_cru_nack_pending_o,
+  input logic                     l2m_l1m_answered_valid_o,
+  input logic                     l2m_l1m_answered_grant_o,
   input logic                     l2m_ac_tx_pending_o,
   input logic                     l2m_ac_fills_pending_o,
 
@@ -295,6 +297,15 @@ module bft_l2_mshr_chk
   nack_pending_rises_at_nack : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !l2m_cru_nack_pending_o ##1 l2m_cru_nack_pending_o
     |-> $past(dat_take && (fab_l2m_dat_i.hdr.msg == MsgNack)));
+
+  // The answer report of an L1 request, which ends its stall when it is Data or
+  // Grant, follows the last DAT flit by one cycle
+  answer_report_at_last_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_l1m_answered_valid_o |-> $past(dat_answer_end));
+
+  answer_grant_not_nack : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2m_l1m_answered_valid_o |->
+      (l2m_l1m_answered_grant_o == $past(fab_l2m_dat_i.hdr.msg != MsgNack)));
 
   // The stall may end only when the pipeline passes the Nack on, or when the
   // transaction ends

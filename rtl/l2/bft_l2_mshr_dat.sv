@@ -20,9 +20,10 @@ module bft_l2_mshr_dat
   input  logic          l2p_l2m_fill_ready_i,
   output l2_fill_t      l2m_l2p_fill_o,
 
-  // L1 request answered by the fabric
+  // L1 request answered by the fabric, with Data or Grant rather than a Nack
   output logic          l2m_l1m_answered_valid_o,
   output l1_mshr_idx_t  l2m_l1m_answered_o,
+  output logic          l2m_l1m_answered_grant_o,
 
   // Request entries
   input  req_vec_t      req_dat_hit_i,
@@ -78,11 +79,12 @@ module bft_l2_mshr_dat
   assign dat_last      = dat_take && (dat_is_grant || dat_is_nack || (dat_is_data && dat_hdr.beat));
   assign dat_idx       = req_encode(req_dat_hit_i);
 
-  // Last flit of the answer to an L1 request, for the fill count of ended epochs.
-  // The index is an AND-OR of the one-hot DAT match, which keeps the encode off
-  // this path.
+  // Last flit of the answer to an L1 request, for the fill count of ended epochs
+  // and the end of a stall. The index is an AND-OR of the one-hot DAT match,
+  // which keeps the encode off this path.
   logic         answered_valid_q;
   l1_mshr_idx_t answered_idx_q;
+  logic         answered_grant_q;
   logic         answered_l1;
   l1_mshr_idx_t answered_idx;
 
@@ -99,16 +101,19 @@ module bft_l2_mshr_dat
     if (!rst_ni) begin
       answered_valid_q <= 1'b0;
       answered_idx_q   <= '0;
+      answered_grant_q <= 1'b0;
     end else begin
       answered_valid_q <= dat_last && answered_l1;
       if (dat_last && answered_l1) begin
-        answered_idx_q <= answered_idx;
+        answered_idx_q   <= answered_idx;
+        answered_grant_q <= !dat_is_nack;
       end
     end
   end
 
   assign l2m_l1m_answered_valid_o = answered_valid_q;
   assign l2m_l1m_answered_o       = answered_idx_q;
+  assign l2m_l1m_answered_grant_o = answered_grant_q;
 
   // ===========================================================================
   // Fill line buffer

@@ -198,6 +198,7 @@ module bft_top
   l1_mshr_idx_t l2_l1m_cancel;
   logic         l2m_l1m_answered_valid;
   l1_mshr_idx_t l2m_l1m_answered;
+  logic         l2m_l1m_answered_grant;
 
   // L1 probe port
   logic            snp_l1_look_valid;
@@ -480,6 +481,7 @@ module bft_top
     .l2_l1m_cancel_i          (l2_l1m_cancel),
     .l2m_l1m_answered_valid_i (l2m_l1m_answered_valid),
     .l2m_l1m_answered_i       (l2m_l1m_answered),
+    .l2m_l1m_answered_grant_i (l2m_l1m_answered_grant),
     .l1m_bo_step_o            (l1m_bo_step),
     .bo_l1m_delay_i           (bo_l1m_delay),
     .l1m_l1_ans_valid_o       (l1m_l1_ans_valid),
@@ -641,6 +643,7 @@ module bft_top
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
     .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
     .l2m_l1m_answered_o        (l2m_l1m_answered),
+    .l2m_l1m_answered_grant_o  (l2m_l1m_answered_grant),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending),
     .l2m_ac_fills_pending_o    (l2m_ac_fills_pending)
   );

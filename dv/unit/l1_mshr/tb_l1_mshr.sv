@@ -53,6 +53,7 @@ module tb_l1_mshr;
   l1_mshr_idx_t                  nack_idx;
   logic                          answered_valid;
   l1_mshr_idx_t                  answered_idx;
+  logic                          answered_grant;
   logic                          sent_valid;
   l1_mshr_idx_t                  sent_idx;
   logic                          cancel_valid;
@@ -93,6 +94,7 @@ module tb_l1_mshr;
     .l2_l1m_cancel_i          (cancel_idx),
     .l2m_l1m_answered_valid_i (answered_valid),
     .l2m_l1m_answered_i       (answered_idx),
+    .l2m_l1m_answered_grant_i (answered_grant),
     .l1m_bo_step_o            (bo_step),
     .bo_l1m_delay_i           (delay),
     .l1m_l1_ans_valid_o       (ans_valid),
@@ -284,6 +286,7 @@ module tb_l1_mshr;
     int unsigned sent_cycle;
     bit          noticed;
     bit          answered;
+    bit          nack_answer;
   } outstanding_t;
 
   outstanding_t outstanding [$];
@@ -324,6 +327,7 @@ module tb_l1_mshr;
     fill_fire       = 1'b0;
     nack_valid      = 1'b0;
     answered_valid    = 1'b0;
+    answered_grant    = 1'b0;
     sent_valid      = 1'b0;
     cancel_valid    = 1'b0;
     fill_done_valid = 1'b0;
@@ -357,22 +361,37 @@ module tb_l1_mshr;
     end
 
     // One beat or one Nack each per cycle, oldest due first. The answer of a
-    // request is reported at least one cycle before its first beat or its Nack.
+    // request is reported at least one cycle before its first beat or its Nack,
+    // and the report tells the two apart. A transactional request is Nacked
+    // with the odds of a Nack drawn against a beat in each cycle.
     for (int index = 0; index < outstanding.size(); index++) begin
       if ((outstanding[index].due > cycle) || !outstanding[index].noticed) continue;
       if (sent_valid && (sent_idx == outstanding[index].req.idx)) continue;
       if (!outstanding[index].answered) begin
         if (!answered_valid && chance(70)) begin
+          bit nack_answer;
+          nack_answer = 0;
+          if (outstanding[index].req.tx) begin
+            forever begin
+              if (chance(nack_pct)) begin
+                nack_answer = 1;
+                break;
+              end
+              if (chance(70)) break;
+            end
+          end
           answered_valid = 1'b1;
           answered_idx   = outstanding[index].req.idx;
-          outstanding[index].answered = 1;
+          answered_grant = !nack_answer;
+          outstanding[index].answered    = 1;
+          outstanding[index].nack_answer = nack_answer;
           outstanding[index].due    = cycle + 1 + ($urandom % 3);
           break;
         end
         continue;
       end
-      if ((outstanding[index].beats == 0) && outstanding[index].req.tx && !nack_valid &&
-          chance(nack_pct)) begin
+      if (outstanding[index].nack_answer) begin
+        if (nack_valid) continue;
         nack_valid = 1'b1;
         nack_idx   = outstanding[index].req.idx;
         outstanding.delete(index);
@@ -587,7 +606,8 @@ module tb_l1_mshr;
         sent_tx[req.idx]      = req.tx;
         sent_epoch[req.idx]   = req.epoch;
         outstanding.push_back('{req: req, due: cycle + 1 + ($urandom % fill_delay),
-                                beats: 0, sent_cycle: cycle, noticed: 0, answered: 0});
+                                beats: 0, sent_cycle: cycle, noticed: 0, answered: 0,
+                                nack_answer: 0});
         entry_answered[req.idx] = 0;
         entry_noticed[req.idx]  = 0;
       end else if (retry) begin
@@ -623,6 +643,11 @@ module tb_l1_mshr;
       // Beats
       if (fill_fire) begin
         expect_stalled[fill.idx] = 0;
+      end
+
+      // Data or Grant taken from DAT ends the stall before the fill reaches the entry
+      if (answered_valid && answered_grant) begin
+        expect_stalled[answered_idx] = 0;
       end
 
       // Install: the merged loads wait for their answers, transactional ones set R
@@ -786,6 +811,7 @@ module tb_l1_mshr;
     nack_idx        = '0;
     answered_valid    = 1'b0;
     answered_idx      = '0;
+    answered_grant    = 1'b0;
     sent_valid      = 1'b0;
     sent_idx        = '0;
     cancel_valid    = 1'b0;

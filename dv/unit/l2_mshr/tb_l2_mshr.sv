@@ -118,6 +118,7 @@ module tb_l2_mshr;
     .l2m_cru_nack_pending_o    (nack_pending),
     .l2m_l1m_answered_valid_o  (answered_valid),
     .l2m_l1m_answered_o        (answered_idx),
+    .l2m_l1m_answered_grant_o  (answered_grant),
     .l2m_ac_tx_pending_o       (tx_pending),
     .l2m_ac_fills_pending_o    (fills_pending)
   );
@@ -177,17 +178,20 @@ module tb_l2_mshr;
   // Answer of an L1 request, reported a cycle after its last DAT flit
   logic         answered_valid;
   l1_mshr_idx_t answered_idx;
+  logic         answered_grant;
   bit           answered_due;
   l1_mshr_idx_t answered_due_idx;
+  bit           answered_due_grant;
   int unsigned  answered_seen;
 
-  function automatic void answer_done(line_addr_t line);
+  function automatic void answer_done(line_addr_t line, bit grant);
     if (reqs.exists(line)) begin
       reqs[line].answered = 1'b1;
     end
     if (reqs.exists(line) && (reqs[line].alloc.origin == OriginL1)) begin
-      answered_due     = 1'b1;
-      answered_due_idx = reqs[line].alloc.l1_idx;
+      answered_due       = 1'b1;
+      answered_due_idx   = reqs[line].alloc.l1_idx;
+      answered_due_grant = grant;
     end
   endfunction
   wb_model_t  wbs [line_addr_t];
@@ -535,7 +539,7 @@ module tb_l2_mshr;
     if (dat_flit.hdr.msg == MsgData && dat_flit.hdr.beat) begin
       dat_busy   = 1'b0;
       dat_second = 1'b0;
-      answer_done(line);
+      answer_done(line, 1'b1);
       return;
     end
 
@@ -557,7 +561,7 @@ module tb_l2_mshr;
       dat_second = 1'b1;
     end else begin
       dat_busy = 1'b0;
-      answer_done(line);
+      answer_done(line, dat_flit.hdr.msg != MsgNack);
     end
     if (dat_flit.hdr.msg == MsgNack) begin
       if ((reqs[line].alloc.origin == OriginL1) && reqs[line].alloc.tx && tx_state.active
@@ -967,9 +971,11 @@ module tb_l2_mshr;
 
     // Answer reports of the DAT flits of the cycle before
     if (init_done && ((answered_valid !== answered_due) ||
-                      (answered_due && (answered_idx !== answered_due_idx)))) begin
-      fail($sformatf("answer report %0b entry %0d, expected %0b entry %0d", answered_valid,
-                     answered_idx, answered_due, answered_due_idx));
+                      (answered_due && ((answered_idx !== answered_due_idx) ||
+                                        (answered_grant !== answered_due_grant))))) begin
+      fail($sformatf("answer report %0b entry %0d grant %0b, expected %0b entry %0d grant %0b",
+                     answered_valid, answered_idx, answered_grant, answered_due, answered_due_idx,
+                     answered_due_grant));
     end
     if (answered_valid) answered_seen++;
     answered_due = 1'b0;

@@ -145,6 +145,7 @@ module tb_l2_sys;
   logic            l2m_cru_nack_pending;
   logic            l2m_l1m_answered_valid;
   l1_mshr_idx_t    l2m_l1m_answered;
+  logic            l2m_l1m_answered_grant;
   logic            l2m_ac_tx_pending;
   logic            l2m_ac_fills_pending;
 
@@ -289,6 +290,7 @@ module tb_l2_sys;
     .l2m_cru_nack_pending_o    (l2m_cru_nack_pending),
     .l2m_l1m_answered_valid_o  (l2m_l1m_answered_valid),
     .l2m_l1m_answered_o        (l2m_l1m_answered),
+    .l2m_l1m_answered_grant_o  (l2m_l1m_answered_grant),
     .l2m_ac_tx_pending_o       (l2m_ac_tx_pending),
     .l2m_ac_fills_pending_o    (l2m_ac_fills_pending)
   );
