@@ -1404,6 +1404,12 @@
       "txr_dropped_abort":         txr_dropped_window(CauseExplicit);
       "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
       "own_late_restart":          ownlate_sweep();
+      "stall_end_fills_ahead":     stall_end_test("load");
+      "stall_end_two_misses":      stall_end_test("two");
+      "stall_end_drain":           stall_end_test("drain");
+      "stall_end_upgrade":         stall_end_test("upgrade");
+      "stall_end_futile_during":   stall_end_test("load", "during");
+      "stall_end_futile_after":    stall_end_test("load", "after");
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
