@@ -101,7 +101,7 @@
   // clear in every read from free_from on. The margin of StallReadMargin
   // cycles on each side covers the register stage of the read.
   function automatic void stall_poll_check(line_addr_t line, int held_from, int held_to,
-                                           int free_from, int last_dat);
+                                           int free_from, int end_event, string end_what);
     int  last_stalled = -1;
     bit  early_seen   = 1'b0;
     bit  late_seen    = 1'b0;
@@ -112,17 +112,18 @@
       if (stalled) last_stalled = read_cycle;
       if (!stalled && read_cycle >= held_from && read_cycle <= held_to && !early_seen) begin
         early_seen = 1'b1;
-        fail($sformatf("line 0x%0h: STATUS.stalled clear in cycle %0d, the stall must hold from cycle %0d to %0d (last DAT flit of the retry's answer in cycle %0d)",
-                       line, read_cycle, held_from, held_to, last_dat));
+        fail($sformatf("line 0x%0h: STATUS.stalled clear in cycle %0d, the stall must hold from cycle %0d to %0d (%s in cycle %0d)",
+                       line, read_cycle, held_from, held_to, end_what, end_event));
       end
       if (stalled && read_cycle >= free_from && !late_seen) begin
         late_seen = 1'b1;
-        fail($sformatf("line 0x%0h: STATUS.stalled set in cycle %0d, %0d cycles after the last DAT flit of the retry's answer in cycle %0d, the stall must end by cycle %0d",
-                       line, read_cycle, read_cycle - last_dat, last_dat, free_from - int'(StallReadMargin)));
+        fail($sformatf("line 0x%0h: STATUS.stalled set in cycle %0d, %0d cycles after the %s in cycle %0d, the stall must end by cycle %0d",
+                       line, read_cycle, read_cycle - end_event, end_what, end_event,
+                       free_from - int'(StallReadMargin)));
       end
     end
-    note($sformatf("line 0x%0h: %0d STATUS reads, last read with stalled set in cycle %0d, %0d cycles after the last DAT flit",
-                   line, stall_reads.size(), last_stalled, last_stalled - last_dat));
+    note($sformatf("line 0x%0h: %0d STATUS reads, last read with stalled set in cycle %0d, %0d cycles after the %s",
+                   line, stall_reads.size(), last_stalled, last_stalled - end_event, end_what));
     if (stall_reads.size() == 0 || stall_reads[$].cycle < free_from) begin
       fail($sformatf("line 0x%0h: STATUS not read after cycle %0d", line, free_from));
     end
@@ -159,6 +160,21 @@
     hang($sformatf("line 0x%0h: no Nack of the store's drain miss counted in NACKS_RECEIVED", line));
   endtask
 
+  // Data whose second beat follows the first after beat_gap idle cycles
+  task automatic stall_send_data(line_addr_t line, mesi_e state, int beat_gap);
+    line_data_t data = memory_of(line);
+    if (beat_gap == 0) begin
+      send_data(line, state, data);
+      return;
+    end
+    dat_q.push_back(make_flit(MsgData, line, '0, '0, 1'b0, 1'b0, state, data[0+:BeatWidth]));
+    wait_dat_idle();
+    tick(beat_gap);
+    dat_q.push_back(make_flit(MsgData, line, '0, '0, 1'b0, 1'b1, state, data[BeatWidth+:BeatWidth]));
+    if (!compack_due.exists(line)) compack_due[line] = 0;
+    compack_due[line]++;
+  endtask
+
   // ===========================================================================
   // Stall end behind queued fills
   // ===========================================================================
@@ -171,8 +187,10 @@
   // second Nacked load answered ahead of the fills), drain (GetX of a
   // transactional store) and upgrade (Grant of a transactional store's
   // Upgrade). abort_at is none, during (ABORT while the retry is held) or
-  // after (ABORT once the stall has ended).
-  task automatic stall_end_round(string kind, int fills, bit chain, string abort_at);
+  // after (ABORT once the stall has ended). The home may leave fill_gap idle
+  // cycles before the retry's answer and beat_gap between its two beats.
+  task automatic stall_end_round(string kind, int fills, bit chain, string abort_at, int fill_gap,
+                                 int beat_gap);
     line_addr_t  nacked      = line_in(StallTag + 32, 2, 3);
     line_addr_t  early       = line_in(StallTag + 33, 3, 2);
     line_addr_t  stored      = line_in(StallTag + 34, 1, 1);
@@ -203,8 +221,8 @@
     retry_msg   = kind == "upgrade" ? MsgUpgrade : (kind == "drain" ? MsgGetX : MsgGetS);
     retry_level = chain ? lvl(31) : '0;
     abort_cycle = -1;
-    note($sformatf("%s miss of line 0x%0h, %0d fills ahead, %s policy, abort %s", kind, target, fills,
-                   chain ? "chain-level" : "requester-wins", abort_at));
+    note($sformatf("%s miss of line 0x%0h, %0d fills ahead, %s policy, abort %s, fill gap %0d, beat gap %0d",
+                   kind, target, fills, chain ? "chain-level" : "requester-wins", abort_at, fill_gap, beat_gap));
 
     // Registers
     apb_write(12'h000, chain ? 32'h1 : 32'h0);
@@ -281,10 +299,14 @@
 
     // Fills, then the retry's answer behind them
     for (int k = 0; k < fills; k++) send_data(filled[k], MesiE, memory_of(filled[k]));
+    if (fill_gap > 0) begin
+      wait_dat_idle();
+      tick(fill_gap);
+    end
     case (kind)
       "upgrade": send_grant(stored);
-      "drain":   send_data(stored, MesiM, memory_of(stored));
-      default:   send_data(nacked, MesiE, memory_of(nacked));
+      "drain":   stall_send_data(stored, MesiM, beat_gap);
+      default:   stall_send_data(nacked, MesiE, beat_gap);
     endcase
     wait_dat_idle();
     last_dat = dat_last_cycle;
@@ -328,13 +350,15 @@
       high = abort_cycle + int'(StallAbortWindow) - nack_cycle;
       stall_poll_check(target, nack_cycle + int'(StallStartWindow + StallReadMargin),
                        abort_cycle - int'(StallReadMargin),
-                       abort_cycle + int'(StallAbortWindow + StallReadMargin), last_dat);
+                       abort_cycle + int'(StallAbortWindow + StallReadMargin), abort_cycle,
+                       "acceptance of the ABORT");
     end else begin
       low  = last_dat - nack_cycle - int'(StallStartWindow);
       high = last_dat + int'(StallEndWindow) - nack_cycle;
       stall_poll_check(target, nack_cycle + int'(StallStartWindow + StallReadMargin),
                        last_dat - int'(StallReadMargin),
-                       last_dat + int'(StallEndWindow + StallReadMargin), last_dat);
+                       last_dat + int'(StallEndWindow + StallReadMargin), last_dat,
+                       "last DAT flit of the retry's answer");
     end
 
     apb_read(12'h13C, value);
@@ -384,12 +408,16 @@
 
   task automatic stall_end_test(string kind, string abort_at = "none");
     int    fills;
+    int    fill_gap;
+    int    beat_gap;
     string policy;
     if (!$value$plusargs("fills=%d", fills)) fills = 4;
     if (!$value$plusargs("policy=%s", policy)) policy = "wins";
+    if (!$value$plusargs("fill_gap=%d", fill_gap)) fill_gap = 0;
+    if (!$value$plusargs("beat_gap=%d", beat_gap)) beat_gap = 0;
     if (fills < 0 || fills > int'(StallMaxFills)) begin
       fail($sformatf("+fills=%0d outside 0 to %0d", fills, StallMaxFills));
       return;
     end
-    stall_end_round(kind, fills, policy == "chain", abort_at);
+    stall_end_round(kind, fills, policy == "chain", abort_at, fill_gap, beat_gap);
   endtask
