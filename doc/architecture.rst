@@ -584,9 +584,11 @@ DAT is accepted in every cycle after ``init_done``. Each request entry has a
 512-bit line buffer, one row of a 32 x 512 RAM, written a beat at a time. A
 DAT flit that completes a message in cycle t is offered to the pipeline in
 cycle t+2. The entry index of an L1 request is reported to the L1 MSHRs in
-cycle t+1, and the pipeline reports an L1 request that it has given an MSHR,
-or has handed back, in the cycle after P2. The L1 MSHRs count the fills of an ended transaction
-by these reports (Section 3.6). While the pipeline holds the fill
+cycle t+1, with a flag that marks Data or Grant apart from a Nack, and the
+pipeline reports an L1 request that it has given an MSHR, or has handed back,
+in the cycle after P2. The L1 MSHRs count the fills of an ended transaction
+by these reports (Section 3.6) and end the stall of a retry answered with Data
+or Grant (Section 7.1). While the pipeline holds the fill
 back, its buffer row is read again in every cycle, so RAM read data is never
 used later than the cycle after its read. Data, Grant and Nack are handed to the pipeline whole. After
 the pipeline has installed Data or Grant, the entry sends CompAck through the
@@ -840,6 +842,13 @@ MSHRs hold a Nack that has reached the CRU but not yet the L1 MSHRs
 (``l2m_cru_nack_pending``), or the L1 MSHRs hold an entry between its Nack
 and its grant. The pipeline passes a Nack to the L1 MSHRs in the same cycle as
 its fill done, so the two marks overlap and the level cannot rise in between.
+A retry answered by the fabric is granted by the L2 MSHRs' report of the last
+DAT flit of its Data or Grant (Section 5.4), so the stall ends in the cycle
+after that flit. The fill may then wait much longer for the L2 pipeline and
+for the L1, behind other fills and their victims and behind snoop passes, and
+the stall does not wait with it. A retry that the L2 answers from its own
+copy is granted by its first fill beat, which comes before its loads are
+answered.
 The CRU acts on a received Nack only while a transaction is active and the
 Nack's epoch (carried in ``nack_info_t``) is current. Any other Nack is
 accepted and dropped without a level change, an abort or a count.
