@@ -1574,9 +1574,12 @@ Job               Properties                           Harness                  
                   ended transaction is decided, SNP is                          16.
                   held only under the fabric rules
 ``l1_mshr_retry`` no Nacked request is lost or         two L1 MSHR entries with prove, abc pdr,
-                  duplicated, and a drain refused for  an L2 and pipeline       unbounded. Cover,
-                  want of an entry takes the first     environment              depth 16.
-                  entry that frees within 16 cycles
+                  duplicated, a stall runs from the    an L2 and pipeline       unbounded. Cover,
+                  Nack to the report of Data or Grant  environment              depth 16.
+                  or the first fill beat, and a drain
+                  refused for want of an entry takes
+                  the first entry that frees within
+                  16 cycles
 ``abort_commit``  an abort leaves no speculative data  abort engine with a      prove, abc pdr,
                   visible                              reduced L1               unbounded. Cover,
                                                                                 depth 24.
