@@ -55,7 +55,7 @@ module bft_l2_mshr
   output nack_info_t      l2m_cru_nack_o,
   output logic            l2m_cru_nack_pending_o,
 
-  // L1 request answered by the fabric, with Data or Grant rather than a Nack
+  // L1 request answered by the fabric, and whether by Data or Grant
   output logic            l2m_l1m_answered_valid_o,
   output l1_mshr_idx_t    l2m_l1m_answered_o,
   output logic            l2m_l1m_answered_grant_o,

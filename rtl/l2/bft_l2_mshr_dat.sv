@@ -20,7 +20,7 @@ module bft_l2_mshr_dat
   input  logic          l2p_l2m_fill_ready_i,
   output l2_fill_t      l2m_l2p_fill_o,
 
-  // L1 request answered by the fabric, with Data or Grant rather than a Nack
+  // L1 request answered by the fabric, and whether by Data or Grant
   output logic          l2m_l1m_answered_valid_o,
   output l1_mshr_idx_t  l2m_l1m_answered_o,
   output logic          l2m_l1m_answered_grant_o,
