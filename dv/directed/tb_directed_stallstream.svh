@@ -1,0 +1,368 @@
+// =============================================================================
+// tb_directed_stallstream.svh : stall extent under snoop streams and backpressure
+// =============================================================================
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  // A stall begins from 1 to StallStartLate cycles after its Nack is accepted
+  // on DAT, and ends from 0 to StallEndLimit cycles after the last DAT flit of
+  // the granted retry. STATUS and the counters are read over APB, and a read
+  // in cycle r is taken to show the state of cycle r-2 at the earliest.
+  localparam int unsigned StallStartLate  = 8;
+  localparam int unsigned StallReadLag    = 2;
+  localparam int unsigned StallTail       = StallEndLimit + StallReadLag + 6;
+  localparam int unsigned StallSetTag     = 30000;
+  localparam int unsigned StallNackedTag  = 31000;
+  localparam int unsigned StallStreamHold = 20;
+  localparam int unsigned StallStreamLead = 20;
+  localparam int unsigned StallStreamSpread = 15;
+  localparam int unsigned StallSharedLines = 120;
+
+  localparam logic [11:0] RegCtrl         = 12'h000;
+  localparam logic [11:0] RegBackoffMin   = 12'h008;
+  localparam logic [11:0] RegBackoffMax   = 12'h00C;
+  localparam logic [11:0] RegStatus       = 12'h010;
+  localparam logic [11:0] RegNacksRecv    = 12'h134;
+  localparam logic [11:0] RegRetries      = 12'h138;
+  localparam logic [11:0] RegStallCycles  = 12'h13C;
+  localparam logic [11:0] RegFutileStall  = 12'h140;
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  int stall_status_cycle [$];
+  bit stall_status_value [$];
+
+  // Access cycle of the APB transfer just completed
+  task automatic stall_read(logic [11:0] addr, output logic [31:0] value, output int accessed);
+    apb_read(addr, value);
+    accessed = cycle - 1;
+  endtask
+
+  task automatic stall_clear(output int accessed);
+    apb_write(RegStallCycles, 32'h0);
+    accessed = cycle - 1;
+  endtask
+
+  task automatic stall_poll_once();
+    logic [31:0] value;
+    int          accessed;
+    stall_read(RegStatus, value, accessed);
+    if (!value[0]) fail($sformatf("STATUS 0x%0h read in %0d, transaction not active", value, accessed));
+    stall_status_cycle.push_back(accessed);
+    stall_status_value.push_back(value[12]);
+  endtask
+
+  // STATUS.stalled must read 1 where every cycle of the read lag lies inside
+  // the certain part of the stall, and 0 once the latest end is past
+  function automatic void stall_status_check(string what, int nacked, int granted, int since);
+    int must_from = nacked + int'(StallStartLate) + int'(StallReadLag);
+    int must_to   = granted - 1;
+    int clear_at  = granted + int'(StallEndLimit) + int'(StallReadLag) + 1;
+    int ones      = 0;
+    int zeros     = 0;
+    int last_one  = -1;
+    foreach (stall_status_cycle[i]) begin
+      int at = stall_status_cycle[i];
+      if (at < since) continue;
+      if (stall_status_value[i]) begin
+        ones++;
+        last_one = at;
+      end else begin
+        zeros++;
+      end
+      if (at >= must_from && at <= must_to && !stall_status_value[i]) begin
+        fail($sformatf("%s: STATUS.stalled 0 in %0d, Nack accepted in %0d, last DAT flit of the grant in %0d, stall certain from %0d to %0d",
+                       what, at, nacked, granted, nacked + int'(StallStartLate), granted - 1));
+      end
+      if (at >= clear_at && stall_status_value[i]) begin
+        fail($sformatf("%s: STATUS.stalled 1 in %0d, %0d cycles after the last DAT flit of the grant in %0d, limit %0d",
+                       what, at, at - granted, granted, StallEndLimit));
+      end
+    end
+    note($sformatf("%s: STATUS read %0d times, stalled in %0d, last read stalled in %0d (%0d after the last DAT flit)",
+                   what, ones + zeros, ones, last_one, last_one < 0 ? 0 : last_one - granted));
+  endfunction
+
+  // Counted stall cycles against the extent bounds of one stall
+  function automatic void stall_count_check(string what, int counted, int nacked, int granted);
+    int lower = granted - (nacked + int'(StallStartLate));
+    int upper = granted + int'(StallEndLimit) - (nacked + 1) + 1;
+    if (lower < 0) lower = 0;
+    note($sformatf("%s: STALL_CYCLES %0d, Nack accepted in %0d, last DAT flit of the grant in %0d, bounds %0d to %0d",
+                   what, counted, nacked, granted, lower, upper));
+    if (counted > upper) begin
+      fail($sformatf("%s: STALL_CYCLES %0d above %0d, Nack accepted in %0d, last DAT flit of the grant in %0d, end limit %0d cycles",
+                     what, counted, upper, nacked, granted, StallEndLimit));
+    end
+    if (counted < lower) begin
+      fail($sformatf("%s: STALL_CYCLES %0d below %0d, Nack accepted in %0d, last DAT flit of the grant in %0d",
+                     what, counted, lower, nacked, granted));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Inv stream of shared lines
+  // ===========================================================================
+
+  // An Inv of a line held S makes a lookup pass and an update pass, so a
+  // stream of them can keep the update passes going after the lookup hold
+  // has started. Once the shared lines are used up the stream goes on with
+  // fresh lines, which make one pass each.
+  localparam int unsigned StallShareTag   = 32000;
+  localparam int unsigned StallFreshTag   = 40000;
+  localparam int unsigned StallShareBatch = 12;
+
+  line_addr_t stall_shared [$];
+  bit         stall_stream_on;
+  bit         stall_stream_done;
+  int         stall_stream_per_ten;
+  int         stall_stream_sent;
+  int         stall_stream_fresh;
+  int         stall_stream_avoid;
+  msg_e       stall_stream_kind [line_addr_t];
+
+  function automatic void stall_stream_collect();
+    for (int i = 0; i < rsp_q.size(); ) begin
+      message_t m = rsp_q[i];
+      if (!stall_stream_kind.exists(m.addr)) begin
+        i++;
+        continue;
+      end
+      if (m.msg != MsgAck) fail($sformatf("stream Inv answered %s", msg_text(m)));
+      home_after_snoop(m, MsgInv);
+      stall_stream_kind.delete(m.addr);
+      rsp_q.delete(i);
+    end
+  endfunction
+
+  // Plain loads leave the lines S in this core, outside every L1 set avoided
+  task automatic stall_share_lines(int count, int avoid);
+    int ids [$];
+    int made = 0;
+    stall_shared.delete();
+    while (made < count) begin
+      ids.delete();
+      for (int b = 0; b < int'(StallShareBatch) && made < count; b++) begin
+        int         set  = (avoid + 1 + made % (L1SetsTest - 1)) % L1SetsTest;
+        line_addr_t line = line_in(StallShareTag + made, set, made / (L1SetsTest - 1));
+        int         id;
+        gets_state[line] = MesiS;
+        issue_load(0, word_at(line, 0), 1'b0, id);
+        ids.push_back(id);
+        stall_shared.push_back(line);
+        made++;
+      end
+      foreach (ids[k]) begin
+        word_t      data;
+        ld_status_e status;
+        wait_load(0, ids[k], data, status);
+        if (status != LdOk) fail("plain load of a shared line answered LdAborted");
+      end
+    end
+    tick(20);
+  endtask
+
+  task automatic stall_stream();
+    int slot   = 0;
+    int waited = 0;
+    stall_stream_done = 1'b0;
+    while (stall_stream_on || stall_stream_kind.size() > 0) begin
+      @(negedge clk);
+      stall_stream_collect();
+      if (stall_stream_on && snp_q.size() <= 1) begin
+        if (slot % 10 < stall_stream_per_ten) begin
+          line_addr_t line;
+          if (stall_shared.size() > 0) begin
+            line = stall_shared.pop_front();
+          end else begin
+            int set = (stall_stream_avoid + 1 + stall_stream_fresh % (L1SetsTest - 1)) % L1SetsTest;
+            line = line_in(StallFreshTag + stall_stream_fresh, set, stall_stream_fresh / 3);
+            stall_stream_fresh++;
+          end
+          stall_stream_kind[line] = MsgInv;
+          void'(send_snp(MsgInv, line, LowerId, '0, 1'b0));
+          stall_stream_sent++;
+        end
+        slot++;
+      end
+      if (!stall_stream_on && ++waited > int'(StarveDrainLimit)) begin
+        hang($sformatf("%0d stream Invs not answered", stall_stream_kind.size()));
+      end
+      tick();
+    end
+    stall_stream_done = 1'b1;
+  endtask
+
+  task automatic stall_stream_begin(int avoid);
+    stall_stream_avoid   = avoid;
+    stall_stream_sent    = 0;
+    stall_stream_fresh   = 0;
+    stall_stream_on      = 1'b1;
+    stall_stream_per_ten = $test$plusargs("stream_gap") ? 9 : 10;
+    note($sformatf("stream of Invs in %0d cycles of 10, %0d of shared lines first",
+                   stall_stream_per_ten, stall_shared.size()));
+    fork
+      stall_stream();
+    join_none
+  endtask
+
+  task automatic stall_stream_end();
+    stall_stream_on = 1'b0;
+    while (!stall_stream_done) tick();
+  endtask
+
+  // ===========================================================================
+  // Stall end of a retried miss under a snoop stream
+  // ===========================================================================
+
+  // Plain stores fill every way of the first L1 sets with M lines, so a plain
+  // load of a ninth line of each set needs a victim before its fill installs
+  task automatic stall_fill_sets(int sets, output line_addr_t ninth [$]);
+    ninth.delete();
+    for (int set = 0; set < sets; set++) begin
+      for (int way = 0; way < 8; way++) begin
+        line_addr_t line = line_in(StallSetTag + 16 * set + way, set, way);
+        store(word_at(line, 0), {16'h57A1, 8'(set), 8'(way), 32'h1}, 1'b0);
+      end
+      ninth.push_back(line_in(StallSetTag + 16 * set + 8, set, 0));
+    end
+    if (sets > 0) store_barrier(line_in(StallSetTag + 16 * (sets - 1) + 7, sets - 1, 7), 64'h57A1_0000_0000_0BA7);
+    tick(20);
+  endtask
+
+  // The transactional load of line nacked is Nacked once. An Inv stream of
+  // fresh lines outside the L1 set of that line runs from the Nack until
+  // well past the stall bound, and the home answers the retry under it,
+  // after the Data of any ninth lines that wait in the L1 ahead of it.
+  task automatic stall_end_snoop_stream();
+    string       policy;
+    string       stream;
+    bit          chain;
+    int          lead;
+    int          ahead = 0;
+    int          nacked_set;
+    line_addr_t  nacked;
+    line_addr_t  ninth [$];
+    int          ninth_id [$];
+    message_t    m;
+    int          id;
+    int          cleared;
+    int          nack_at;
+    int          retry_at;
+    int          granted;
+    int          accessed;
+    int          since;
+    logic [31:0] value;
+    word_t       data;
+    ld_status_e  status;
+
+    stream_seed();
+    if (!$value$plusargs("policy=%s", policy)) policy = "wins";
+    chain = (policy == "chain");
+    void'($value$plusargs("ahead=%d", ahead));
+    if (!$value$plusargs("stream=%s", stream)) stream = "shared";
+    if (ahead > int'(L1SetsTest)) ahead = L1SetsTest;
+    nacked_set = ahead > 0 ? ahead - 1 : 1;
+    nacked     = line_in(StallNackedTag, nacked_set, 3);
+    note($sformatf("policy %s, %0d L1 fills queued ahead of the retry, Invs of %s lines",
+                   chain ? "chain-level" : "requester-wins", ahead, stream));
+
+    apb_write(RegCtrl, {31'b0, chain});
+    apb_write(RegBackoffMin, 32'd4);
+    apb_write(RegBackoffMax, 32'd4);
+    if (stream == "shared") stall_share_lines(StallSharedLines, nacked_set);
+    stall_fill_sets(ahead, ninth);
+
+    scripted[nacked] = 1'b1;
+    foreach (ninth[k]) scripted[ninth[k]] = 1'b1;
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    stall_clear(cleared);
+
+    // First request of the line is Nacked
+    issue_load(1, word_at(nacked, 2), 1'b1, id);
+    expect_req(nacked, m);
+    if (m.msg != MsgGetS || !m.tx) fail($sformatf("transactional miss sent %s", msg_text(m)));
+    send_nack(nacked, NackerId, lvl(40));
+    wait_dat_idle();
+    nack_at = dat_last_cycle;
+    since   = cycle;
+
+    // Stream up, retry held by the home while STATUS is polled
+    stall_stream_begin(nacked_set);
+    lead = cycle + int'(StallStreamLead) + stream_pick(0, StallStreamSpread);
+    while (script_req_q.size() == 0 || count_line_requests(nacked) == 0 || cycle < lead) begin
+      stall_poll_once();
+      if (cycle > nack_at + int'(ReqTimeout)) hang("retry of the Nacked line never sent");
+    end
+    expect_req(nacked, m);
+    retry_at = m.cycle;
+    if (m.msg != MsgGetS || !m.tx) fail($sformatf("retry sent %s", msg_text(m)));
+
+    // Ninth lines miss and their Data go first
+    foreach (ninth[k]) begin
+      int nid;
+      issue_load(0, word_at(ninth[k], 1), 1'b0, nid);
+      ninth_id.push_back(nid);
+    end
+    foreach (ninth[k]) begin
+      expect_req(ninth[k], m);
+      send_data(ninth[k], MesiE, memory_of(ninth[k]));
+    end
+    wait_dat_idle();
+    stall_poll_once();
+    stall_poll_once();
+
+    send_data(nacked, MesiE, memory_of(nacked));
+    wait_dat_idle();
+    granted = dat_last_cycle;
+    note($sformatf("Nack accepted in %0d, retry sent in %0d, last DAT flit of its Data in %0d, %0d stream Invs sent",
+                   nack_at, retry_at, granted, stall_stream_sent));
+
+    // Stream kept up past the latest stall end
+    while (cycle < granted + int'(StallTail)) stall_poll_once();
+    stall_read(RegStallCycles, value, accessed);
+    stall_poll_once();
+    if (!stall_status_value[$]) begin
+      stall_count_check("stall under the stream", value, nack_at, granted);
+    end else begin
+      fail($sformatf("stall under the stream: still stalled when STALL_CYCLES %0d was read in %0d, %0d cycles after the last DAT flit in %0d",
+                     value, accessed, accessed - granted, granted));
+      stall_count_check("stall under the stream", value, nack_at, granted);
+    end
+    stall_status_check("stall under the stream", nack_at, granted, since);
+    note($sformatf("transactional load answered in %0d, %0d cycles after the last DAT flit",
+                   ld_done[1][id] ? ld_cycle[1][id] : -1, ld_done[1][id] ? ld_cycle[1][id] - granted : -1));
+
+    while (cycle < granted + int'(StallTail) + int'(StallStreamHold)) tick();
+    stall_stream_end();
+
+    // Loads answered, transaction commits
+    wait_load(1, id, data, status);
+    if (status != LdOk || data != word_of(memory_of(nacked), 2)) begin
+      fail($sformatf("transactional load of the Nacked line: %s 0x%0h", status.name(), data));
+    end
+    foreach (ninth[k]) begin
+      wait_load(0, ninth_id[k], data, status);
+      if (status != LdOk || data != word_of(memory_of(ninth[k]), 1)) begin
+        fail($sformatf("plain load of ninth line 0x%0h: %s 0x%0h", ninth[k], status.name(), data));
+      end
+    end
+    wait_compack(nacked);
+    foreach (ninth[k]) wait_compack(ninth[k]);
+    apb_read(RegNacksRecv, value);
+    if (value != 1) fail($sformatf("NACKS_RECEIVED %0d, expected 1", value));
+    apb_read(RegRetries, value);
+    if (value != 1) fail($sformatf("RETRIES %0d, expected 1", value));
+    command_expect(CmdCommit, CmdOk, 0, "commit");
+    check_quiet("stall under the stream");
+  endtask
+
+  function automatic int count_line_requests(line_addr_t line);
+    int count = 0;
+    foreach (script_req_q[i]) count += (script_req_q[i].addr == line);
+    return count;
+  endfunction
