@@ -14,10 +14,10 @@
   localparam int unsigned StallReadLag    = 2;
   localparam int unsigned StallTail       = StallEndLimit + StallReadLag + 6;
   localparam int unsigned StallSetTag     = 30000;
-  localparam int unsigned StallNackedTag  = 31000;
+  localparam int unsigned StallNackedTag  = 29000;
   localparam int unsigned StallStreamHold = 20;
-  localparam int unsigned StallStreamLead = 20;
-  localparam int unsigned StallStreamSpread = 15;
+  localparam int unsigned StallRounds     = 8;
+  localparam int unsigned StallHoldStep   = 5;
   localparam int unsigned StallSharedLines = 120;
 
   localparam logic [11:0] RegCtrl         = 12'h000;
@@ -121,9 +121,15 @@
   bit         stall_stream_done;
   int         stall_stream_per_ten;
   int         stall_stream_sent;
-  int         stall_stream_fresh;
+  int         stall_stream_fresh = 0;
   int         stall_stream_avoid;
   msg_e       stall_stream_kind [line_addr_t];
+
+  // Stream lines go round the L1 sets, skipping avoid unless it is negative
+  function automatic int stall_stream_set(int avoid, int number);
+    if (avoid < 0) return number % L1SetsTest;
+    return (avoid + 1 + number % (L1SetsTest - 1)) % L1SetsTest;
+  endfunction
 
   function automatic void stall_stream_collect();
     for (int i = 0; i < rsp_q.size(); ) begin
@@ -140,15 +146,15 @@
   endfunction
 
   // Plain loads leave the lines S in this core, outside every L1 set avoided
-  task automatic stall_share_lines(int count, int avoid);
+  task automatic stall_share_lines(int count, int avoid, int tag);
     int ids [$];
     int made = 0;
     stall_shared.delete();
     while (made < count) begin
       ids.delete();
       for (int b = 0; b < int'(StallShareBatch) && made < count; b++) begin
-        int         set  = (avoid + 1 + made % (L1SetsTest - 1)) % L1SetsTest;
-        line_addr_t line = line_in(StallShareTag + made, set, made / (L1SetsTest - 1));
+        int         set  = stall_stream_set(avoid, made);
+        line_addr_t line = line_in(tag + made, set, made / L1SetsTest);
         int         id;
         gets_state[line] = MesiS;
         issue_load(0, word_at(line, 0), 1'b0, id);
@@ -179,8 +185,8 @@
           if (stall_shared.size() > 0) begin
             line = stall_shared.pop_front();
           end else begin
-            int set = (stall_stream_avoid + 1 + stall_stream_fresh % (L1SetsTest - 1)) % L1SetsTest;
-            line = line_in(StallFreshTag + stall_stream_fresh, set, stall_stream_fresh / 3);
+            int set = stall_stream_set(stall_stream_avoid, stall_stream_fresh);
+            line = line_in(StallFreshTag + stall_stream_fresh, set, stall_stream_fresh / L1SetsTest);
             stall_stream_fresh++;
           end
           stall_stream_kind[line] = MsgInv;
@@ -200,7 +206,6 @@
   task automatic stall_stream_begin(int avoid);
     stall_stream_avoid   = avoid;
     stall_stream_sent    = 0;
-    stall_stream_fresh   = 0;
     stall_stream_on      = 1'b1;
     stall_stream_per_ten = $test$plusargs("stream_gap") ? 9 : 10;
     note($sformatf("stream of Invs in %0d cycles of 10, %0d of shared lines first",
@@ -221,33 +226,41 @@
 
   // Plain stores fill every way of the first L1 sets with M lines, so a plain
   // load of a ninth line of each set needs a victim before its fill installs
-  task automatic stall_fill_sets(int sets, output line_addr_t ninth [$]);
+  task automatic stall_fill_sets(int sets, int ahead, int tag, output line_addr_t ninth [$]);
     ninth.delete();
     for (int set = 0; set < sets; set++) begin
       for (int way = 0; way < 8; way++) begin
-        line_addr_t line = line_in(StallSetTag + 16 * set + way, set, way);
+        line_addr_t line = line_in(tag + 16 * set + way, set, way);
         store(word_at(line, 0), {16'h57A1, 8'(set), 8'(way), 32'h1}, 1'b0);
       end
-      ninth.push_back(line_in(StallSetTag + 16 * set + 8, set, 0));
+      if (set < ahead) ninth.push_back(line_in(tag + 16 * set + 8, set, 0));
     end
-    if (sets > 0) store_barrier(line_in(StallSetTag + 16 * (sets - 1) + 7, sets - 1, 7), 64'h57A1_0000_0000_0BA7);
+    if (sets > 0) store_barrier(line_in(tag + 16 * (sets - 1) + 7, sets - 1, 7), 64'h57A1_0000_0000_0BA7);
     tick(20);
   endtask
 
-  // The transactional load of line nacked is Nacked once. An Inv stream of
-  // fresh lines outside the L1 set of that line runs from the Nack until
-  // well past the stall bound, and the home answers the retry under it,
-  // after the Data of any ninth lines that wait in the L1 ahead of it.
-  task automatic stall_end_snoop_stream();
-    string       policy;
-    string       stream;
-    bit          chain;
-    int          lead;
-    int          ahead = 0;
-    int          nacked_set;
-    line_addr_t  nacked;
+  function automatic int count_line_requests(line_addr_t line);
+    int count = 0;
+    foreach (script_req_q[i]) count += (script_req_q[i].addr == line);
+    return count;
+  endfunction
+
+  int stall_worst_end;
+  int stall_worst_count;
+  int stall_late_rounds;
+
+  // The transactional load of line nacked is Nacked once. Its L1 set is
+  // full of M lines unless full is 0, so its fill needs a victim. An Inv
+  // stream outside that L1 set runs from the Nack until well past the stall
+  // bound, and the home holds the retry for a given number of cycles and
+  // answers it under the stream, after the Data of any ninth lines that wait
+  // in the L1 ahead of it.
+  task automatic stall_stream_round(int round, string stream, int full, int ahead, int hold);
+    int          nacked_set = full > 0 ? full - 1 : 1;
+    line_addr_t  nacked     = line_in(StallNackedTag + round, nacked_set, 3);
     line_addr_t  ninth [$];
     int          ninth_id [$];
+    string       what = $sformatf("round %0d", round);
     message_t    m;
     int          id;
     int          cleared;
@@ -256,26 +269,18 @@
     int          granted;
     int          accessed;
     int          since;
+    int          last_stalled;
     logic [31:0] value;
+    logic [31:0] nacks_before;
+    logic [31:0] retries_before;
     word_t       data;
     ld_status_e  status;
+    int          avoid      = $test$plusargs("stream_all_sets") ? -1 : nacked_set;
 
-    stream_seed();
-    if (!$value$plusargs("policy=%s", policy)) policy = "wins";
-    chain = (policy == "chain");
-    void'($value$plusargs("ahead=%d", ahead));
-    if (!$value$plusargs("stream=%s", stream)) stream = "shared";
-    if (ahead > int'(L1SetsTest)) ahead = L1SetsTest;
-    nacked_set = ahead > 0 ? ahead - 1 : 1;
-    nacked     = line_in(StallNackedTag, nacked_set, 3);
-    note($sformatf("policy %s, %0d L1 fills queued ahead of the retry, Invs of %s lines",
-                   chain ? "chain-level" : "requester-wins", ahead, stream));
-
-    apb_write(RegCtrl, {31'b0, chain});
-    apb_write(RegBackoffMin, 32'd4);
-    apb_write(RegBackoffMax, 32'd4);
-    if (stream == "shared") stall_share_lines(StallSharedLines, nacked_set);
-    stall_fill_sets(ahead, ninth);
+    if (stream == "shared") stall_share_lines(StallSharedLines, avoid, StallShareTag + 256 * round);
+    stall_fill_sets(full, ahead, StallSetTag + 64 * round, ninth);
+    apb_read(RegNacksRecv, nacks_before);
+    apb_read(RegRetries, retries_before);
 
     scripted[nacked] = 1'b1;
     foreach (ninth[k]) scripted[ninth[k]] = 1'b1;
@@ -285,22 +290,24 @@
     // First request of the line is Nacked
     issue_load(1, word_at(nacked, 2), 1'b1, id);
     expect_req(nacked, m);
-    if (m.msg != MsgGetS || !m.tx) fail($sformatf("transactional miss sent %s", msg_text(m)));
+    if (m.msg != MsgGetS || !m.tx) fail($sformatf("%s: transactional miss sent %s", what, msg_text(m)));
     send_nack(nacked, NackerId, lvl(40));
     wait_dat_idle();
     nack_at = dat_last_cycle;
     since   = cycle;
+    stall_status_cycle.delete();
+    stall_status_value.delete();
 
     // Stream up, retry held by the home while STATUS is polled
-    stall_stream_begin(nacked_set);
-    lead = cycle + int'(StallStreamLead) + stream_pick(0, StallStreamSpread);
-    while (script_req_q.size() == 0 || count_line_requests(nacked) == 0 || cycle < lead) begin
+    stall_stream_begin(avoid);
+    while (script_req_q.size() == 0 || count_line_requests(nacked) == 0) begin
       stall_poll_once();
       if (cycle > nack_at + int'(ReqTimeout)) hang("retry of the Nacked line never sent");
     end
     expect_req(nacked, m);
     retry_at = m.cycle;
-    if (m.msg != MsgGetS || !m.tx) fail($sformatf("retry sent %s", msg_text(m)));
+    if (m.msg != MsgGetS || !m.tx) fail($sformatf("%s: retry sent %s", what, msg_text(m)));
+    while (cycle < retry_at + hold) stall_poll_once();
 
     // Ninth lines miss and their Data go first
     foreach (ninth[k]) begin
@@ -313,29 +320,31 @@
       send_data(ninth[k], MesiE, memory_of(ninth[k]));
     end
     wait_dat_idle();
-    stall_poll_once();
-    stall_poll_once();
 
     send_data(nacked, MesiE, memory_of(nacked));
     wait_dat_idle();
     granted = dat_last_cycle;
-    note($sformatf("Nack accepted in %0d, retry sent in %0d, last DAT flit of its Data in %0d, %0d stream Invs sent",
-                   nack_at, retry_at, granted, stall_stream_sent));
 
     // Stream kept up past the latest stall end
     while (cycle < granted + int'(StallTail)) stall_poll_once();
     stall_read(RegStallCycles, value, accessed);
     stall_poll_once();
-    if (!stall_status_value[$]) begin
-      stall_count_check("stall under the stream", value, nack_at, granted);
-    end else begin
-      fail($sformatf("stall under the stream: still stalled when STALL_CYCLES %0d was read in %0d, %0d cycles after the last DAT flit in %0d",
-                     value, accessed, accessed - granted, granted));
-      stall_count_check("stall under the stream", value, nack_at, granted);
+    if (stall_status_value[$]) begin
+      fail($sformatf("%s: still stalled when STALL_CYCLES %0d was read in %0d, %0d cycles after the last DAT flit in %0d",
+                     what, value, accessed, accessed - granted, granted));
     end
-    stall_status_check("stall under the stream", nack_at, granted, since);
-    note($sformatf("transactional load answered in %0d, %0d cycles after the last DAT flit",
-                   ld_done[1][id] ? ld_cycle[1][id] : -1, ld_done[1][id] ? ld_cycle[1][id] - granted : -1));
+    stall_count_check(what, value, nack_at, granted);
+    stall_status_check(what, nack_at, granted, since);
+    last_stalled = -1;
+    foreach (stall_status_cycle[i]) if (stall_status_value[i]) last_stalled = stall_status_cycle[i];
+    note($sformatf("%s: retry sent in %0d and held %0d cycles, %0d fills ahead, %0d stream Invs sent, transactional load answered %0d cycles after the last DAT flit",
+                   what, retry_at, hold, ninth.size(), stall_stream_sent,
+                   ld_done[1][id] ? ld_cycle[1][id] - granted : -1));
+    if (last_stalled - granted > stall_worst_end) stall_worst_end = last_stalled - granted;
+    if (int'(value) - (granted + int'(StallEndLimit) - nack_at) > stall_worst_count) begin
+      stall_worst_count = int'(value) - (granted + int'(StallEndLimit) - nack_at);
+    end
+    if (int'(value) > granted + int'(StallEndLimit) - nack_at) stall_late_rounds++;
 
     while (cycle < granted + int'(StallTail) + int'(StallStreamHold)) tick();
     stall_stream_end();
@@ -343,26 +352,59 @@
     // Loads answered, transaction commits
     wait_load(1, id, data, status);
     if (status != LdOk || data != word_of(memory_of(nacked), 2)) begin
-      fail($sformatf("transactional load of the Nacked line: %s 0x%0h", status.name(), data));
+      fail($sformatf("%s: transactional load of the Nacked line: %s 0x%0h", what, status.name(), data));
     end
     foreach (ninth[k]) begin
       wait_load(0, ninth_id[k], data, status);
       if (status != LdOk || data != word_of(memory_of(ninth[k]), 1)) begin
-        fail($sformatf("plain load of ninth line 0x%0h: %s 0x%0h", ninth[k], status.name(), data));
+        fail($sformatf("%s: plain load of ninth line 0x%0h: %s 0x%0h", what, ninth[k], status.name(), data));
       end
     end
     wait_compack(nacked);
     foreach (ninth[k]) wait_compack(ninth[k]);
     apb_read(RegNacksRecv, value);
-    if (value != 1) fail($sformatf("NACKS_RECEIVED %0d, expected 1", value));
+    if (value != nacks_before + 1) fail($sformatf("%s: NACKS_RECEIVED grew by %0d, expected 1", what, value - nacks_before));
     apb_read(RegRetries, value);
-    if (value != 1) fail($sformatf("RETRIES %0d, expected 1", value));
+    if (value != retries_before + 1) fail($sformatf("%s: RETRIES grew by %0d, expected 1", what, value - retries_before));
     command_expect(CmdCommit, CmdOk, 0, "commit");
-    check_quiet("stall under the stream");
+    check_quiet(what);
+
+    // Later Puts of these lines go to the home model
+    foreach (ninth[k]) scripted.delete(ninth[k]);
+    scripted.delete(nacked);
   endtask
 
-  function automatic int count_line_requests(line_addr_t line);
-    int count = 0;
-    foreach (script_req_q[i]) count += (script_req_q[i].addr == line);
-    return count;
-  endfunction
+  // Rounds sweep the hold of the retry under the stream
+  task automatic stall_end_snoop_stream();
+    string policy;
+    string stream;
+    bit    chain;
+    int    ahead  = 0;
+    int    full;
+    int    rounds = StallRounds;
+
+    stream_seed();
+    if (!$value$plusargs("policy=%s", policy)) policy = "wins";
+    if (!$value$plusargs("stream=%s", stream)) stream = "shared";
+    chain = (policy == "chain");
+    void'($value$plusargs("ahead=%d", ahead));
+    void'($value$plusargs("rounds=%d", rounds));
+    if (ahead > int'(L1SetsTest)) ahead = L1SetsTest;
+    if (!$value$plusargs("full=%d", full)) full = 1;
+    if (full < ahead) full = ahead;
+    if (full > int'(L1SetsTest)) full = L1SetsTest;
+    note($sformatf("policy %s, %0d L1 sets full of M lines, %0d L1 fills queued ahead of the retry, Invs of %s lines, %0d rounds",
+                   chain ? "chain-level" : "requester-wins", full, ahead, stream, rounds));
+
+    apb_write(RegCtrl, {31'b0, chain});
+    apb_write(RegBackoffMin, 32'd4);
+    apb_write(RegBackoffMax, 32'd4);
+    stall_worst_end   = -1000;
+    stall_worst_count = -1000;
+    stall_late_rounds = 0;
+    for (int round = 0; round < rounds; round++) begin
+      stall_stream_round(round, stream, full, ahead, round * int'(StallHoldStep) + stream_pick(0, StallHoldStep - 1));
+    end
+    $display("stall_end_snoop_stream: %0d rounds, latest STATUS.stalled %0d cycles after the last DAT flit, STALL_CYCLES at most %0d from its upper bound, %0d rounds above it",
+             rounds, stall_worst_end, stall_worst_count, stall_late_rounds);
+  endtask
