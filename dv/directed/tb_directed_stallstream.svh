@@ -203,11 +203,11 @@
     stall_stream_done = 1'b1;
   endtask
 
-  task automatic stall_stream_begin(int avoid);
+  task automatic stall_stream_begin(int avoid, int per_ten = 0);
     stall_stream_avoid   = avoid;
     stall_stream_sent    = 0;
     stall_stream_on      = 1'b1;
-    stall_stream_per_ten = $test$plusargs("stream_gap") ? 9 : 10;
+    stall_stream_per_ten = per_ten > 0 ? per_ten : ($test$plusargs("stream_gap") ? 9 : 10);
     note($sformatf("stream of Invs in %0d cycles of 10, %0d of shared lines first",
                    stall_stream_per_ten, stall_shared.size()));
     fork
@@ -407,4 +407,457 @@
     end
     $display("stall_end_snoop_stream: %0d rounds, latest STATUS.stalled %0d cycles after the last DAT flit, STALL_CYCLES at most %0d from its upper bound, %0d rounds above it",
              rounds, stall_worst_end, stall_worst_count, stall_late_rounds);
+  endtask
+
+  // ===========================================================================
+  // Random stalls under backpressure, queued fills and snoops
+  // ===========================================================================
+
+  // Each transaction runs episodes of transactional load misses, some of
+  // them Nacked once or more, with plain misses whose Data the home sends
+  // ahead of the next grant, plain stores and an Inv stream at times. After
+  // every grant of an episode plus the end limit, STALL_CYCLES is read, and
+  // the change since the previous read is held to the cycles that must and
+  // may be stalled in the window that the two reads cover.
+  localparam int unsigned RandTransactions = 10;
+  localparam int unsigned RandEpisodesMax  = 3;
+  localparam int unsigned RandMissesMax    = 3;
+  localparam int unsigned RandFillsMax     = 4;
+  localparam int unsigned RandStoresMax    = 3;
+  localparam int unsigned RandNacksMax     = 3;
+  localparam int unsigned RandDelayMax     = 24;
+  localparam int unsigned RandFillHold     = 80;
+  localparam int unsigned RandSharedLines  = 40;
+  localparam int unsigned RandTxTag        = 50000;
+  localparam int unsigned RandFillTag      = 60000;
+  localparam int unsigned RandStoreTag     = 70000;
+  localparam int unsigned RandShareTag     = 80000;
+  localparam int unsigned RandNackerLevel  = 40;
+
+  typedef struct {
+    line_addr_t line;
+    int         nacks;
+    int         first_nack;
+    int         granted;
+  } rand_miss_t;
+
+  typedef struct {
+    int         due;
+    line_addr_t line;
+    bit         nack;
+  } rand_answer_t;
+
+  bit           rand_on;
+  bit           rand_apb_lock;
+  bit           rand_poll_on;
+  bit           rand_poll_idle;
+  int           rand_miss_index [line_addr_t];
+  rand_miss_t   rand_misses [$];
+  int           rand_planned [line_addr_t];
+  int           rand_nacks_sent [line_addr_t];
+  bit           rand_fill [line_addr_t];
+  message_t     rand_held [$];
+  int           rand_held_since [$];
+  rand_answer_t rand_due [$];
+  int           rand_tag;
+  int           rand_last_read;
+  logic [31:0]  rand_last_value;
+  int           rand_windows;
+  int           rand_stalls;
+  int           rand_polls;
+  int           rand_worst_upper;
+  int           rand_worst_lower;
+  int           rand_worst_end;
+
+  // Nack and grant cycles of the transactional misses, as seen on DAT
+  int rand_seen_index;
+
+  always @(posedge clk) begin
+    if (rst_n && rand_on && dat_valid && dat_ready && rand_miss_index.exists(dat_flit.hdr.addr)) begin
+      rand_seen_index = rand_miss_index[dat_flit.hdr.addr];
+      if (dat_flit.hdr.msg == MsgNack) begin
+        if (rand_misses[rand_seen_index].nacks == 0) rand_misses[rand_seen_index].first_nack = cycle;
+        rand_misses[rand_seen_index].nacks++;
+      end else if (dat_flit.hdr.msg == MsgGrant || (dat_flit.hdr.msg == MsgData && dat_flit.hdr.beat)) begin
+        rand_misses[rand_seen_index].granted = cycle;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Home of the random test
+  // ===========================================================================
+
+  // Plain Data held for a grant go out just ahead of it, so their L1 fills
+  // queue in front of the granted one
+  function automatic void rand_release_held();
+    while (rand_held.size() > 0) begin
+      message_t m = rand_held.pop_front();
+      void'(rand_held_since.pop_front());
+      send_data(m.addr, MesiE, memory_of(m.addr));
+    end
+  endfunction
+
+  task automatic rand_server();
+    message_t m;
+    while (rand_on) begin
+      tick();
+      while (script_req_q.size() > 0) begin
+        m = script_req_q.pop_front();
+        if (m.msg == MsgGetS && rand_miss_index.exists(m.addr)) begin
+          rand_answer_t answer;
+          if (!m.tx) fail($sformatf("transactional miss sent %s", msg_text(m)));
+          answer.due  = cycle + stream_pick(0, RandDelayMax);
+          answer.line = m.addr;
+          answer.nack = rand_nacks_sent[m.addr] < rand_planned[m.addr];
+          if (answer.nack) rand_nacks_sent[m.addr]++;
+          rand_due.push_back(answer);
+        end else if (m.msg == MsgGetS && rand_fill.exists(m.addr)) begin
+          rand_held.push_back(m);
+          rand_held_since.push_back(cycle);
+        end else begin
+          serve_auto(m);
+        end
+      end
+      for (int i = 0; i < rand_due.size(); ) begin
+        if (rand_due[i].due <= cycle) begin
+          if (rand_due[i].nack) begin
+            send_nack(rand_due[i].line, NackerId, lvl(RandNackerLevel));
+          end else begin
+            rand_release_held();
+            send_data(rand_due[i].line, MesiE, memory_of(rand_due[i].line));
+          end
+          rand_due.delete(i);
+        end else begin
+          i++;
+        end
+      end
+      if (rand_held.size() > 0 && cycle - rand_held_since[0] > int'(RandFillHold)) rand_release_held();
+    end
+  endtask
+
+  // ===========================================================================
+  // Bounds from the port events
+  // ===========================================================================
+
+  // A miss Nacked first in n and granted in d is stalled in n+8 to d-1 for
+  // certain and may be stalled in n+1 to d+32
+  function automatic bit rand_must(int at);
+    foreach (rand_misses[i]) begin
+      if (rand_misses[i].nacks > 0 && rand_misses[i].granted >= 0
+          && at >= rand_misses[i].first_nack + int'(StallStartLate) && at <= rand_misses[i].granted - 1) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit rand_may(int at);
+    foreach (rand_misses[i]) begin
+      if (rand_misses[i].nacks > 0 && at >= rand_misses[i].first_nack + 1
+          && (rand_misses[i].granted < 0 || at <= rand_misses[i].granted + int'(StallEndLimit))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void rand_window_check(int first, int last, int counted, string what);
+    int lower = 0;
+    int upper = 0;
+    for (int at = first; at <= last; at++) begin
+      lower += rand_must(at);
+      upper += rand_may(at);
+    end
+    rand_windows++;
+    if (upper > 0) begin
+      rand_stalls++;
+      if (counted - upper > rand_worst_upper) rand_worst_upper = counted - upper;
+      if (lower - counted > rand_worst_lower) rand_worst_lower = lower - counted;
+      note($sformatf("%s: STALL_CYCLES grew by %0d over cycles %0d to %0d, bounds %0d to %0d",
+                     what, counted, first, last, lower, upper));
+    end
+    if (counted > upper) begin
+      fail($sformatf("%s: STALL_CYCLES grew by %0d over cycles %0d to %0d, above %0d cycles that may be stalled",
+                     what, counted, first, last, upper));
+    end
+    if (counted < lower) begin
+      fail($sformatf("%s: STALL_CYCLES grew by %0d over cycles %0d to %0d, below %0d cycles that must be stalled",
+                     what, counted, first, last, lower));
+    end
+  endfunction
+
+  function automatic void rand_status_check(string what);
+    foreach (stall_status_cycle[i]) begin
+      int  at       = stall_status_cycle[i];
+      bit  all_must = 1'b1;
+      bit  any_may  = 1'b0;
+      for (int c = at - int'(StallReadLag); c <= at; c++) begin
+        all_must &= rand_must(c);
+        any_may  |= rand_may(c);
+      end
+      rand_polls++;
+      if (all_must && !stall_status_value[i]) begin
+        fail($sformatf("%s: STATUS.stalled 0 in %0d, inside the certain stall of a Nacked miss", what, at));
+      end
+      if (!any_may && stall_status_value[i]) begin
+        fail($sformatf("%s: STATUS.stalled 1 in %0d, outside every stall a Nack allows", what, at));
+      end
+    end
+    stall_status_cycle.delete();
+    stall_status_value.delete();
+  endfunction
+
+  // ===========================================================================
+  // APB shared by the STATUS poll and the counter reads
+  // ===========================================================================
+
+  task automatic rand_poller();
+    rand_poll_idle = 1'b0;
+    while (rand_poll_on) begin
+      if (!rand_apb_lock) begin
+        rand_apb_lock = 1'b1;
+        stall_poll_once();
+        rand_apb_lock = 1'b0;
+      end
+      tick(stream_pick(1, 4));
+    end
+    rand_poll_idle = 1'b1;
+  endtask
+
+  task automatic rand_poll_start();
+    rand_poll_on = 1'b1;
+    fork
+      rand_poller();
+    join_none
+  endtask
+
+  task automatic rand_poll_stop();
+    rand_poll_on = 1'b0;
+    while (!rand_poll_idle) tick();
+  endtask
+
+  task automatic rand_read(logic [11:0] addr, output logic [31:0] value, output int accessed);
+    while (rand_apb_lock) tick();
+    rand_apb_lock = 1'b1;
+    stall_read(addr, value, accessed);
+    rand_apb_lock = 1'b0;
+  endtask
+
+  task automatic rand_stall_read(string what);
+    logic [31:0] value;
+    int          accessed;
+    rand_read(RegStallCycles, value, accessed);
+    rand_window_check(rand_last_read - 1, accessed - 2, int'(value - rand_last_value), what);
+    rand_last_read  = accessed;
+    rand_last_value = value;
+  endtask
+
+  // ===========================================================================
+  // Episodes and transactions
+  // ===========================================================================
+
+  function automatic line_addr_t rand_line(int base);
+    line_addr_t line = line_in(base + rand_tag, stream_pick(0, L1SetsTest - 1), stream_pick(0, 3));
+    rand_tag++;
+    return line;
+  endfunction
+
+  task automatic rand_episode(int transaction, int episode);
+    string      what    = $sformatf("transaction %0d episode %0d", transaction, episode);
+    int         misses  = stream_pick(1, RandMissesMax);
+    int         fills   = stream_pick(0, RandFillsMax);
+    int         stores  = stream_pick(0, RandStoresMax);
+    bit         stream  = stream_pick(0, 2) != 0;
+    line_addr_t tx_lines [$];
+    int         tx_ports [$];
+    int         tx_ids [$];
+    int         tx_words [$];
+    line_addr_t fill_lines [$];
+    int         fill_ids [$];
+    int         last_grant;
+    int         waited;
+    word_t      data;
+    ld_status_e status;
+
+    note($sformatf("%s: %0d transactional misses, %0d plain misses held for a grant, %0d plain stores, %s",
+                   what, misses, fills, stores, stream ? "Inv stream" : "no stream"));
+    if (stream) stall_stream_begin(stream_pick(0, 1) ? -1 : stream_pick(0, L1SetsTest - 1), stream_pick(9, 10));
+    tick(stream_pick(0, 30));
+
+    // Plain stores to new lines, so that later fills find M victims
+    for (int k = 0; k < stores; k++) begin
+      store(word_at(rand_line(RandStoreTag), 0), {16'h5EA1, 16'(transaction), 16'(episode), 16'(k)}, 1'b0);
+    end
+
+    // Transactional misses, with their Nacks planned
+    for (int k = 0; k < misses; k++) begin
+      line_addr_t line = rand_line(RandTxTag);
+      rand_miss_t miss = '{line: line, nacks: 0, first_nack: -1, granted: -1};
+      scripted[line]        = 1'b1;
+      rand_planned[line]    = stream_pick(0, 3) == 0 ? 0 : stream_pick(1, RandNacksMax);
+      rand_nacks_sent[line] = 0;
+      rand_miss_index[line] = rand_misses.size();
+      rand_misses.push_back(miss);
+      tx_lines.push_back(line);
+    end
+
+    // Plain misses whose Data wait for the next grant
+    for (int k = 0; k < fills; k++) begin
+      line_addr_t line = rand_line(RandFillTag);
+      scripted[line]  = 1'b1;
+      rand_fill[line] = 1'b1;
+      fill_lines.push_back(line);
+    end
+
+    // Loads issued in a random order with random gaps
+    begin
+      int order [$];
+      for (int k = 0; k < misses + fills; k++) order.insert(stream_pick(0, order.size()), k);
+      foreach (order[i]) begin
+        int id;
+        if (order[i] < misses) begin
+          int port = stream_pick(0, 1);
+          int word = stream_pick(0, 7);
+          issue_load(port, word_at(tx_lines[order[i]], word), 1'b1, id);
+          tx_ports.push_back(port);
+          tx_words.push_back(word);
+          tx_ids.push_back(id);
+        end else begin
+          issue_load(0, word_at(fill_lines[order[i] - misses], 3), 1'b0, id);
+          fill_ids.push_back(id);
+        end
+        tick(stream_pick(0, 12));
+      end
+      // Map the answers back to the lines in issue order
+      begin
+        line_addr_t tx_sorted [$];
+        line_addr_t fill_sorted [$];
+        foreach (order[i]) begin
+          if (order[i] < misses) tx_sorted.push_back(tx_lines[order[i]]);
+          else fill_sorted.push_back(fill_lines[order[i] - misses]);
+        end
+        tx_lines   = tx_sorted;
+        fill_lines = fill_sorted;
+      end
+    end
+
+    // Every load answered
+    foreach (tx_lines[k]) begin
+      wait_load(tx_ports[k], tx_ids[k], data, status);
+      if (status != LdOk || data != word_of(memory_of(tx_lines[k]), tx_words[k])) begin
+        fail($sformatf("%s: transactional load of line 0x%0h: %s 0x%0h", what, tx_lines[k], status.name(), data));
+      end
+    end
+    foreach (fill_lines[k]) begin
+      wait_load(0, fill_ids[k], data, status);
+      if (status != LdOk || data != word_of(memory_of(fill_lines[k]), 3)) begin
+        fail($sformatf("%s: plain load of line 0x%0h: %s 0x%0h", what, fill_lines[k], status.name(), data));
+      end
+    end
+    foreach (tx_lines[k]) wait_compack(tx_lines[k]);
+    foreach (fill_lines[k]) wait_compack(fill_lines[k]);
+
+    // Read once the latest stall end is past
+    last_grant = 0;
+    foreach (tx_lines[k]) begin
+      int index = rand_miss_index[tx_lines[k]];
+      if (rand_misses[index].granted > last_grant) last_grant = rand_misses[index].granted;
+    end
+    while (cycle < last_grant + int'(StallTail)) tick();
+    rand_stall_read(what);
+    if (stream) stall_stream_end();
+
+    foreach (tx_lines[k]) begin
+      int index = rand_miss_index[tx_lines[k]];
+      note($sformatf("%s: line 0x%0h Nacked %0d times, first Nack in %0d, granted in %0d",
+                     what, tx_lines[k], rand_misses[index].nacks, rand_misses[index].first_nack,
+                     rand_misses[index].granted));
+      if (rand_misses[index].nacks != rand_planned[tx_lines[k]]) begin
+        fail($sformatf("%s: line 0x%0h Nacked %0d times, %0d planned", what, tx_lines[k],
+                       rand_misses[index].nacks, rand_planned[tx_lines[k]]));
+      end
+    end
+
+    // Later Puts of these lines go to the home model
+    foreach (tx_lines[k]) scripted.delete(tx_lines[k]);
+    foreach (fill_lines[k]) begin
+      scripted.delete(fill_lines[k]);
+      rand_fill.delete(fill_lines[k]);
+    end
+  endtask
+
+  task automatic rand_transaction(int transaction);
+    string       what = $sformatf("transaction %0d", transaction);
+    int          episodes = stream_pick(1, RandEpisodesMax);
+    int          nacks_planned = 0;
+    int          first_miss = rand_misses.size();
+    logic [31:0] nacks_before;
+    logic [31:0] retries_before;
+    logic [31:0] value;
+    int          accessed;
+    bit          seen;
+    abort_cause_e cause;
+
+    stall_share_lines(RandSharedLines, -1, RandShareTag + 64 * transaction);
+    rand_read(RegNacksRecv, nacks_before, accessed);
+    rand_read(RegRetries, retries_before, accessed);
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    rand_poll_start();
+    for (int episode = 0; episode < episodes; episode++) rand_episode(transaction, episode);
+    rand_poll_stop();
+    rand_status_check(what);
+
+    for (int i = first_miss; i < rand_misses.size(); i++) nacks_planned += rand_misses[i].nacks;
+    rand_read(RegNacksRecv, value, accessed);
+    if (value - nacks_before != nacks_planned) begin
+      fail($sformatf("%s: NACKS_RECEIVED grew by %0d, %0d Nacks sent", what, value - nacks_before, nacks_planned));
+    end
+    rand_read(RegRetries, value, accessed);
+    if (value - retries_before != nacks_planned) begin
+      fail($sformatf("%s: RETRIES grew by %0d, %0d Nacks sent", what, value - retries_before, nacks_planned));
+    end
+    wait_restart(0, seen, cause);
+    if (seen) fail($sformatf("%s: aborted with %s", what, cause.name()));
+    command_expect(CmdCommit, CmdOk, 0, "commit");
+  endtask
+
+  task automatic stall_random();
+    string policy;
+    int    transactions = RandTransactions;
+
+    stream_seed();
+    if (!$value$plusargs("policy=%s", policy)) policy = stream_pick(0, 1) ? "chain" : "wins";
+    void'($value$plusargs("transactions=%d", transactions));
+    note($sformatf("policy %s, REQ stalled %0d%%, RSP stalled %0d%%, %0d transactions",
+                   policy, req_stall_percent, rsp_stall_percent, transactions));
+    apb_write(RegCtrl, {31'b0, policy == "chain"});
+    apb_write(RegBackoffMin, 32'(stream_pick(4, 8)));
+    apb_write(RegBackoffMax, 32'(stream_pick(8, 64)));
+
+    rand_on          = 1'b1;
+    rand_apb_lock    = 1'b0;
+    rand_poll_idle   = 1'b1;
+    rand_tag         = 0;
+    rand_windows     = 0;
+    rand_stalls      = 0;
+    rand_polls       = 0;
+    rand_worst_upper = -1000;
+    rand_worst_lower = -1000;
+    stall_status_cycle.delete();
+    stall_status_value.delete();
+    fork
+      rand_server();
+    join_none
+    rand_read(RegStallCycles, rand_last_value, rand_last_read);
+
+    for (int transaction = 0; transaction < transactions; transaction++) rand_transaction(transaction);
+    rand_stall_read("after the last commit");
+
+    $display("stall_random: %0d windows read, %0d with a stall, STALL_CYCLES at most %0d above the upper bound and %0d below the lower, %0d STATUS reads checked",
+             rand_windows, rand_stalls, rand_worst_upper, rand_worst_lower, rand_polls);
+    if (rand_stalls == 0) fail("no stall measured");
+    rand_on = 1'b0;
+    tick(4);
+    check_quiet("random stalls");
   endtask

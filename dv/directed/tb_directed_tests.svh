@@ -1405,6 +1405,7 @@
       "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
       "own_late_restart":          ownlate_sweep();
       "stall_end_snoop_stream":    stall_end_snoop_stream();
+      "stall_random":              stall_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
