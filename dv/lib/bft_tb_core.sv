@@ -418,6 +418,63 @@ module bft_tb_core
     endcase
   endfunction
 
+  // A read taken while the core has no transaction and no stall open counts
+  // every stall cycle of the model's spans, so its value becomes the new
+  // exact base and the next read is held to the stalls after it alone
+  function automatic void check_cru_counter(int unsigned addr, logic [31:0] read_data, bit error);
+    cru_model cru   = cru_of(Core);
+    bound_t   bound = cru_bound(addr);
+    if (error || read_data < bound.low || read_data > bound.high) begin
+      fail($sformatf("core %0d: APB read %h = %0d PSLVERR %0d, the conflict model allows %0d to %0d",
+                     Core, addr, read_data, error, bound.low, bound.high));
+    end
+    if (error || cru.open || cru.stalls.size() != 0) return;
+    case (addr)
+      RegStall:  cru.stall_cycles  = '{read_data, read_data};
+      RegFutile: cru.futile_cycles = '{read_data, read_data};
+      default: ;
+    endcase
+  endfunction
+
+  // With +stall_reads each transaction attempt is followed by reads of the
+  // stall counters, so every window holds the stalls of one attempt
+  bit              stall_reads;
+  int unsigned     stall_windows;
+  int unsigned     stall_windows_stalled;
+  longint unsigned stall_least_margin;
+
+  initial begin
+    stall_reads           = $test$plusargs("stall_reads");
+    stall_windows         = 0;
+    stall_windows_stalled = 0;
+    stall_least_margin    = Never;
+  end
+
+  final begin
+    if (stall_reads) begin
+      $display("RESULT stall reads, core %0d: %0d windows read, %0d with a stall, least margin to the upper bound %0d",
+               Core, stall_windows, stall_windows_stalled, stall_least_margin);
+    end
+  end
+
+  task automatic read_stall_counters();
+    logic [31:0] read_data;
+    bit          error;
+    bound_t      bound;
+    apb_transfer(0, RegStall, '0, read_data, error);
+    bound = cru_bound(RegStall);
+    stall_windows++;
+    if (bound.high > bound.low) begin
+      stall_windows_stalled++;
+      if (read_data <= bound.high && bound.high - read_data < stall_least_margin) begin
+        stall_least_margin = bound.high - read_data;
+      end
+    end
+    check_cru_counter(RegStall, read_data, error);
+    apb_transfer(0, RegFutile, '0, read_data, error);
+    check_cru_counter(RegFutile, read_data, error);
+  endtask
+
   function automatic void clear_cru_counter(int unsigned addr);
     cru_model cru = cru_of(Core);
     case (addr)
@@ -532,6 +589,7 @@ module bft_tb_core
 
     for (int unsigned tries = 0; tries < max_retries; tries++) begin
       attempt(body, 0, done, lock_busy, lost);
+      if (!lost && stall_reads) read_stall_counters();
       if (lost || done) return;
       if (lock_busy) spin_on_lock(lost);
       else repeat ($urandom_range(8 << tries, 0)) tick();
@@ -543,6 +601,7 @@ module bft_tb_core
     // acquires of several cores can abort one another for ever.
     for (int unsigned acquires = 0; ; acquires++) begin
       attempt(body, 1, done, lock_busy, lost);
+      if (!lost && stall_reads) read_stall_counters();
       if (lost || done) break;
       if (lock_busy) spin_on_lock(lost);
       else repeat ($urandom_range(16 << ((acquires < 6) ? acquires : 6), 0)) tick();
@@ -656,11 +715,7 @@ module bft_tb_core
                              op.addr, error, read_data));
             end
           end else if (cru_counter(op.addr)) begin
-            automatic bound_t bound = cru_bound(op.addr);
-            if (error || read_data < bound.low || read_data > bound.high) begin
-              fail($sformatf("core %0d: APB read %h = %0d PSLVERR %0d, the conflict model allows %0d to %0d",
-                             Core, op.addr, read_data, error, bound.low, bound.high));
-            end
+            check_cru_counter(op.addr, read_data, error);
           end else if (error || (known && read_data != expected)) begin
             fail($sformatf("core %0d: APB read %h = %h PSLVERR %0d, expected %h", Core,
                            op.addr, read_data, error, expected));
