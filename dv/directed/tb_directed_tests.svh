@@ -1410,6 +1410,8 @@
       "stall_end_upgrade":         stall_end_test("upgrade");
       "stall_end_futile_during":   stall_end_test("load", "during");
       "stall_end_futile_after":    stall_end_test("load", "after");
+      "stall_end_snoop_stream":    stall_end_snoop_stream();
+      "stall_random":              stall_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
