@@ -188,9 +188,10 @@
   // transactional store) and upgrade (Grant of a transactional store's
   // Upgrade). abort_at is none, during (ABORT while the retry is held) or
   // after (ABORT once the stall has ended). The home may leave fill_gap idle
-  // cycles before the retry's answer and beat_gap between its two beats.
+  // cycles before the retry's answer and beat_gap between its two beats, and
+  // Nacks a load miss nacks times in all.
   task automatic stall_end_round(string kind, int fills, bit chain, string abort_at, int fill_gap,
-                                 int beat_gap);
+                                 int beat_gap, int nacks);
     line_addr_t  nacked      = line_in(StallTag + 32, 2, 3);
     line_addr_t  early       = line_in(StallTag + 33, 3, 2);
     line_addr_t  stored      = line_in(StallTag + 34, 1, 1);
@@ -212,6 +213,7 @@
     int          high;
     int          stall_cycles;
     int          futile;
+    int          counted;
     logic [31:0] value;
     logic [31:0] status_reg;
     word_t       data;
@@ -259,6 +261,14 @@
       send_nack(nacked, NackerId, lvl(StallNackerLevel));
       wait_dat_idle();
       nack_cycle = dat_last_cycle;
+
+      // Retries Nacked again, the stall goes on from the first Nack
+      for (int n = 1; n < nacks; n++) begin
+        expect_req(nacked, m);
+        if (m.msg != MsgGetS || !m.tx) fail($sformatf("line 0x%0h: retry %0d sent %s", nacked, n, msg_text(m)));
+        send_nack(nacked, NackerId, lvl(StallNackerLevel));
+        wait_dat_idle();
+      end
     end
 
     // Retry held by the home
@@ -364,6 +374,9 @@
     apb_read(12'h13C, value);
     stall_cycles = value;
     apb_read(12'h010, status_reg);
+    apb_read(12'h134, value);
+    counted = (storing ? 1 : nacks) + (kind == "two");
+    if (value != counted) fail($sformatf("line 0x%0h: NACKS_RECEIVED %0d, expected %0d", target, value, counted));
     note($sformatf("line 0x%0h: STALL_CYCLES %0d, bound %0d to %0d, STATUS 0x%0h", target, stall_cycles,
                    low, high, status_reg));
     if (stall_cycles < low || stall_cycles > high) begin
@@ -410,14 +423,16 @@
     int    fills;
     int    fill_gap;
     int    beat_gap;
+    int    nacks;
     string policy;
     if (!$value$plusargs("fills=%d", fills)) fills = 4;
     if (!$value$plusargs("policy=%s", policy)) policy = "wins";
     if (!$value$plusargs("fill_gap=%d", fill_gap)) fill_gap = 0;
     if (!$value$plusargs("beat_gap=%d", beat_gap)) beat_gap = 0;
-    if (fills < 0 || fills > int'(StallMaxFills)) begin
-      fail($sformatf("+fills=%0d outside 0 to %0d", fills, StallMaxFills));
+    if (!$value$plusargs("nacks=%d", nacks)) nacks = 1;
+    if (fills < 0 || fills > int'(StallMaxFills) || nacks < 1) begin
+      fail($sformatf("+fills=%0d outside 0 to %0d or +nacks=%0d below 1", fills, StallMaxFills, nacks));
       return;
     end
-    stall_end_round(kind, fills, policy == "chain", abort_at, fill_gap, beat_gap);
+    stall_end_round(kind, fills, policy == "chain", abort_at, fill_gap, beat_gap, nacks);
   endtask
