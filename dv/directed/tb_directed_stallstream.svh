@@ -316,10 +316,14 @@
       ninth_id.push_back(nid);
     end
     foreach (ninth[k]) begin
+      while (stream_stall_requests_of(ninth[k]) == 0) begin
+        stream_stall_poll_once();
+        if (cycle > retry_at + hold + int'(ReqTimeout)) hang($sformatf("%s: no request of ninth line 0x%0h", what, ninth[k]));
+      end
       expect_req(ninth[k], m);
       send_data(ninth[k], MesiE, memory_of(ninth[k]));
     end
-    wait_dat_idle();
+    while (dat_q.size() > 0) stream_stall_poll_once();
 
     send_data(nacked, MesiE, memory_of(nacked));
     wait_dat_idle();
@@ -337,9 +341,10 @@
     stream_stall_status_check(what, nack_at, granted, since);
     last_stalled = -1;
     foreach (stream_stall_status_cycle[i]) if (stream_stall_status_value[i]) last_stalled = stream_stall_status_cycle[i];
-    note($sformatf("%s: retry sent in %0d and held %0d cycles, %0d fills ahead, %0d stream Invs sent, transactional load answered %0d cycles after the last DAT flit",
+    note($sformatf("%s: retry sent in %0d and held %0d cycles, %0d fills ahead, %0d stream Invs sent, transactional load %s",
                    what, retry_at, hold, ninth.size(), stream_stall_inv_sent,
-                   ld_done[1][id] ? ld_cycle[1][id] - granted : -1));
+                   ld_done[1][id] ? $sformatf("answered %0d cycles after the last DAT flit", ld_cycle[1][id] - granted)
+                                  : "not answered by the counter read"));
     if (last_stalled - granted > stream_stall_worst_end) stream_stall_worst_end = last_stalled - granted;
     if (int'(value) - (granted + int'(StallEndLimit) - nack_at) > stream_stall_worst_count) begin
       stream_stall_worst_count = int'(value) - (granted + int'(StallEndLimit) - nack_at);
