@@ -452,39 +452,37 @@
     bit         nack;
   } random_stall_answer_t;
 
-  bit           random_stall_on;
-  bit           random_stall_apb_lock;
-  bit           random_stall_poll_on;
-  bit           random_stall_poll_idle;
-  int           random_stall_miss_index [line_addr_t];
+  bit                   random_stall_on;
+  bit                   random_stall_apb_lock;
+  bit                   random_stall_poll_on;
+  bit                   random_stall_poll_idle;
+  int                   random_stall_miss_index [line_addr_t];
   random_stall_miss_t   random_stall_misses [$];
-  int           random_stall_planned [line_addr_t];
-  int           random_stall_nacks_sent [line_addr_t];
-  bit           random_stall_fill [line_addr_t];
-  message_t     random_stall_held [$];
-  int           random_stall_held_since [$];
+  int                   random_stall_planned [line_addr_t];
+  int                   random_stall_nacks_sent [line_addr_t];
+  bit                   random_stall_fill [line_addr_t];
+  message_t             random_stall_held [$];
+  int                   random_stall_held_since [$];
   random_stall_answer_t random_stall_due [$];
-  int           random_stall_tag;
-  int           random_stall_last_read;
-  logic [31:0]  random_stall_last_value;
-  int           random_stall_windows;
-  int           random_stall_stalls;
-  int           random_stall_polls;
-  int           random_stall_worst_upper;
-  int           random_stall_worst_lower;
-  int           random_stall_worst_end;
+  int                   random_stall_tag;
+  int                   random_stall_last_read;
+  logic [31:0]          random_stall_last_value;
+  int                   random_stall_windows;
+  int                   random_stall_stalls;
+  int                   random_stall_polls;
+  int                   random_stall_worst_upper;
+  int                   random_stall_worst_lower;
 
   // Nack and grant cycles of the transactional misses, as seen on DAT
-  int random_stall_seen_index;
-
   always @(posedge clk) begin
-    if (rst_n && random_stall_on && dat_valid && dat_ready && random_stall_miss_index.exists(dat_flit.hdr.addr)) begin
-      random_stall_seen_index = random_stall_miss_index[dat_flit.hdr.addr];
+    if (rst_n && random_stall_on && dat_valid && dat_ready
+        && random_stall_miss_index.exists(dat_flit.hdr.addr)) begin
+      automatic int index = random_stall_miss_index[dat_flit.hdr.addr];
       if (dat_flit.hdr.msg == MsgNack) begin
-        if (random_stall_misses[random_stall_seen_index].nacks == 0) random_stall_misses[random_stall_seen_index].first_nack = cycle;
-        random_stall_misses[random_stall_seen_index].nacks++;
+        if (random_stall_misses[index].nacks == 0) random_stall_misses[index].first_nack = cycle;
+        random_stall_misses[index].nacks++;
       end else if (dat_flit.hdr.msg == MsgGrant || (dat_flit.hdr.msg == MsgData && dat_flit.hdr.beat)) begin
-        random_stall_misses[random_stall_seen_index].granted = cycle;
+        random_stall_misses[index].granted = cycle;
       end
     end
   end
