@@ -316,10 +316,14 @@
       ninth_id.push_back(nid);
     end
     foreach (ninth[k]) begin
+      while (stream_stall_requests_of(ninth[k]) == 0) begin
+        stream_stall_poll_once();
+        if (cycle > retry_at + hold + int'(ReqTimeout)) hang($sformatf("%s: no request of ninth line 0x%0h", what, ninth[k]));
+      end
       expect_req(ninth[k], m);
       send_data(ninth[k], MesiE, memory_of(ninth[k]));
     end
-    wait_dat_idle();
+    while (dat_q.size() > 0) stream_stall_poll_once();
 
     send_data(nacked, MesiE, memory_of(nacked));
     wait_dat_idle();
@@ -337,9 +341,10 @@
     stream_stall_status_check(what, nack_at, granted, since);
     last_stalled = -1;
     foreach (stream_stall_status_cycle[i]) if (stream_stall_status_value[i]) last_stalled = stream_stall_status_cycle[i];
-    note($sformatf("%s: retry sent in %0d and held %0d cycles, %0d fills ahead, %0d stream Invs sent, transactional load answered %0d cycles after the last DAT flit",
+    note($sformatf("%s: retry sent in %0d and held %0d cycles, %0d fills ahead, %0d stream Invs sent, transactional load %s",
                    what, retry_at, hold, ninth.size(), stream_stall_inv_sent,
-                   ld_done[1][id] ? ld_cycle[1][id] - granted : -1));
+                   ld_done[1][id] ? $sformatf("answered %0d cycles after the last DAT flit", ld_cycle[1][id] - granted)
+                                  : "not answered by the counter read"));
     if (last_stalled - granted > stream_stall_worst_end) stream_stall_worst_end = last_stalled - granted;
     if (int'(value) - (granted + int'(StallEndLimit) - nack_at) > stream_stall_worst_count) begin
       stream_stall_worst_count = int'(value) - (granted + int'(StallEndLimit) - nack_at);
@@ -447,39 +452,37 @@
     bit         nack;
   } random_stall_answer_t;
 
-  bit           random_stall_on;
-  bit           random_stall_apb_lock;
-  bit           random_stall_poll_on;
-  bit           random_stall_poll_idle;
-  int           random_stall_miss_index [line_addr_t];
+  bit                   random_stall_on;
+  bit                   random_stall_apb_lock;
+  bit                   random_stall_poll_on;
+  bit                   random_stall_poll_idle;
+  int                   random_stall_miss_index [line_addr_t];
   random_stall_miss_t   random_stall_misses [$];
-  int           random_stall_planned [line_addr_t];
-  int           random_stall_nacks_sent [line_addr_t];
-  bit           random_stall_fill [line_addr_t];
-  message_t     random_stall_held [$];
-  int           random_stall_held_since [$];
+  int                   random_stall_planned [line_addr_t];
+  int                   random_stall_nacks_sent [line_addr_t];
+  bit                   random_stall_fill [line_addr_t];
+  message_t             random_stall_held [$];
+  int                   random_stall_held_since [$];
   random_stall_answer_t random_stall_due [$];
-  int           random_stall_tag;
-  int           random_stall_last_read;
-  logic [31:0]  random_stall_last_value;
-  int           random_stall_windows;
-  int           random_stall_stalls;
-  int           random_stall_polls;
-  int           random_stall_worst_upper;
-  int           random_stall_worst_lower;
-  int           random_stall_worst_end;
+  int                   random_stall_tag;
+  int                   random_stall_last_read;
+  logic [31:0]          random_stall_last_value;
+  int                   random_stall_windows;
+  int                   random_stall_stalls;
+  int                   random_stall_polls;
+  int                   random_stall_worst_upper;
+  int                   random_stall_worst_lower;
 
   // Nack and grant cycles of the transactional misses, as seen on DAT
-  int random_stall_seen_index;
-
   always @(posedge clk) begin
-    if (rst_n && random_stall_on && dat_valid && dat_ready && random_stall_miss_index.exists(dat_flit.hdr.addr)) begin
-      random_stall_seen_index = random_stall_miss_index[dat_flit.hdr.addr];
+    if (rst_n && random_stall_on && dat_valid && dat_ready
+        && random_stall_miss_index.exists(dat_flit.hdr.addr)) begin
+      automatic int index = random_stall_miss_index[dat_flit.hdr.addr];
       if (dat_flit.hdr.msg == MsgNack) begin
-        if (random_stall_misses[random_stall_seen_index].nacks == 0) random_stall_misses[random_stall_seen_index].first_nack = cycle;
-        random_stall_misses[random_stall_seen_index].nacks++;
+        if (random_stall_misses[index].nacks == 0) random_stall_misses[index].first_nack = cycle;
+        random_stall_misses[index].nacks++;
       end else if (dat_flit.hdr.msg == MsgGrant || (dat_flit.hdr.msg == MsgData && dat_flit.hdr.beat)) begin
-        random_stall_misses[random_stall_seen_index].granted = cycle;
+        random_stall_misses[index].granted = cycle;
       end
     end
   end
