@@ -37,6 +37,7 @@ module bft_l1_fill
   input  plru_t                          plru_i,
   input  logic                           line_locked_i,
   input  logic                           line_locked_q_i,
+  input  logic                           install_held_i,
   input  way_mask_t                      ways_locked_i,
   input  way_mask_t                      ways_busy_i,
 
@@ -97,6 +98,7 @@ module bft_l1_fill
   output line_addr_t                     fill_line_o,
   output logic                           fill_set_hold_o,
   output logic                           fill_tag_busy_o,
+  output logic                           install_due_o,
 
   output logic                           l1_ac_capacity_o
 );
@@ -282,9 +284,12 @@ module bft_l1_fill
   // Both beats are in before the first write. The install waits while a probe
   // holds the line, so a probe decides on the state before the install and
   // can still cancel it. The lock flag is registered and a cycle late to clear.
+  // The install also gives its cycle to a look of its set, which reads the tag
+  // copy before the tag write and would otherwise have to wait a cycle.
   // A cancelled fill writes nothing and only steps through to its done.
   assign write_fire = (state_q == FillWrite) && beat1_have_q
-                      && (cancel_q || (!bank_wr_stall_i && !(second_q && line_locked_q_i)));
+                      && (cancel_q || (!bank_wr_stall_i
+                                       && !(second_q && (line_locked_q_i || install_held_i))));
 
   // Beat due for its bank write
   assign bank_wr_pending_o = (state_q == FillWrite) && beat1_have_q && !cancel_q;
@@ -492,6 +497,7 @@ module bft_l1_fill
   assign fill_busy_o     = (state_q != FillIdle);
   assign fill_set_hold_o = (state_q == FillChoose) || (state_q == FillDone);
   assign fill_tag_busy_o = (state_q == FillLookup);
+  assign install_due_o   = (state_q == FillWrite) && beat1_have_q && second_q && !cancel_q;
 
   assign l1_ac_capacity_o = capacity_q;
 

@@ -155,6 +155,7 @@ module bft_l1_pipe
   logic        fill_busy;
   logic        fill_set_hold;
   logic        fill_tag_busy;
+  logic        install_due;
   logic        fill_line_locked;
   logic        fill_line_locked_q;
   logic        fill_end_valid;
@@ -213,7 +214,7 @@ module bft_l1_pipe
   set_t        look_set;
   line_addr_t  look_line;
   logic        look_pending_read;
-  logic        look_hold;
+  logic        install_look;
   logic        fill_tag_wait_q;
   logic        fill_line_rd_req;
   logic        push_line_rd_req;
@@ -485,6 +486,7 @@ module bft_l1_pipe
     .plru_i                   (fill_plru),
     .line_locked_i            (fill_line_locked),
     .line_locked_q_i          (fill_line_locked_q),
+    .install_held_i           (install_look),
     .ways_locked_i            (fill_ways_locked),
     .ways_busy_i              (fill_ways_busy),
     .merge_armed_i            (merge_armed),
@@ -531,6 +533,7 @@ module bft_l1_pipe
     .fill_line_o              (fill_line),
     .fill_set_hold_o          (fill_set_hold),
     .fill_tag_busy_o          (fill_tag_busy),
+    .install_due_o            (install_due),
     .l1_ac_capacity_o         (l1_ac_capacity_o)
   );
 
@@ -634,19 +637,17 @@ module bft_l1_pipe
   // Probe port
   // ===========================================================================
 
-  // A look takes the shared tag copy ahead of the fill's tag read, and waits
-  // only in an install cycle of its set, whose tag write it would miss. A look
-  // of the fill's own line goes ahead, because the install then waits for its
-  // lock. This ready looks at the payload.
-  assign look_hold = install_valid && (snp_l1_look_i.line[SetWidth-1:0] == fill_set);
+  // A look takes the shared tag copy ahead of the fill's tag read and ahead of
+  // an install of its set, whose tag write would change the set under the read
+  assign install_look = look_fire && (snp_l1_look_i.line[SetWidth-1:0] == fill_set);
 
-  // The snoop handler holds SNP while a fill waits for the tag copy, so the
-  // looks run out within a few cycles
+  // The snoop handler holds SNP while a fill waits for the tag copy or for a
+  // look of its set, so the looks run out within a few cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_tag_wait_q <= 1'b0;
     end else begin
-      fill_tag_wait_q <= fill_tag_busy && look_fire;
+      fill_tag_wait_q <= (fill_tag_busy && look_fire) || (install_due && install_look);
     end
   end
 
@@ -669,7 +670,6 @@ module bft_l1_pipe
     .l1_snp_act_valid_o  (l1_snp_act_valid_o),
     .l1_snp_act_o        (l1_snp_act_o),
     .l1_snp_act_beat_o   (l1_snp_act_beat_o),
-    .tag_busy_i          (look_hold),
     .tag_rd_en_o         (probe_tag_rd_en),
     .tag_rd_set_o        (probe_tag_rd_set),
     .tag_rd_data_i       (tag_rd_data[CopyProbe]),

@@ -99,6 +99,7 @@ module bft_l1_pipe_chk
   input logic                           fill_wr_valid,
   input logic                           fill_second,
   input logic                           fill_line_locked_q,
+  input logic                           install_look,
 
   // Line reads held for a conflicting act
   input logic                           snp_l1_read_hold_i,
@@ -320,14 +321,15 @@ module bft_l1_pipe_chk
   // ===========================================================================
 
   // Cycles in a row that a due fill beat waits for drain writes alone. The wait
-  // of the install beat for a probe lock is not counted and restarts the count.
+  // of the install beat for a probe lock or a look is not counted and restarts
+  // the count.
   localparam int unsigned FillWrWaitMax = 3;
 
   logic       fill_wr_blocked;
   logic [2:0] fill_wr_wait_q;
 
   assign fill_wr_blocked = fill_wr_pending && !fill_wr_valid
-                           && !(fill_second && fill_line_locked_q);
+                           && !(fill_second && (fill_line_locked_q || install_look));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,6 +455,10 @@ module bft_l1_pipe_chk
   // Every snoop entry can hold a lock, so a look never waits for one
   look_finds_free_lock : assert property (@(posedge clk_i) disable iff (!rst_ni)
     snp_l1_look_valid_i |-> (lock_valid != '1));
+
+  // No install writes the set of a look in the same cycle
+  no_install_in_look_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install_valid |-> !install_look);
 
   // No probe holds a line lock across the install of that line
   no_install_under_lock : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -591,6 +597,7 @@ bind bft_l1_pipe bft_l1_pipe_chk #(
   .fill_wr_valid           (fill_bank_wr_valid),
   .fill_second             (u_fill.second_q),
   .fill_line_locked_q      (fill_line_locked_q),
+  .install_look            (install_look),
   .snp_l1_read_hold_i      (snp_l1_read_hold_i),
   .fill_line_rd_gnt        (line_rd_gnt[LineRdFill]),
   .push_line_rd_gnt        (line_rd_gnt[LineRdPush])

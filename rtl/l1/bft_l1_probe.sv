@@ -31,7 +31,6 @@ module bft_l1_probe
   output beat_t                           l1_snp_act_beat_o,
 
   // Probe tag copy, shared with the fill look-up
-  input  logic                            tag_busy_i,
   output logic                            tag_rd_en_o,
   output logic [SetWidth-1:0]             tag_rd_set_o,
   input  logic [L1Ways-1:0][TagWidth-1:0] tag_rd_data_i,
@@ -120,7 +119,7 @@ module bft_l1_probe
 
   assign acting = lock_q[snp_l1_act_i.lock];
 
-  assign l1_snp_look_ready_o = init_done_i && (valid_q != '1) && !tag_busy_i;
+  assign l1_snp_look_ready_o = init_done_i && (valid_q != '1);
   assign look_fire           = snp_l1_look_valid_i && l1_snp_look_ready_o;
   assign look_fire_o         = look_fire;
   assign tag_rd_en_o         = look_fire;

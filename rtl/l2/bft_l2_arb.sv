@@ -233,29 +233,24 @@ module bft_l2_arb
   logic [StarveWidth-1:0] starve_q [NumOps];
   logic [StarveWidth-1:0] starve_d [NumOps];
   logic [NumOps-1:0]      starve_clear;
-  logic [NumOps-1:0]      cand_in_wb;
   logic [NumOps-1:0]      cand_waiting;
   logic                   hold_d;
   logic                   hold_soon_d;
   logic                   hold_soon_q;
 
   // A victim, push or ownership request stays valid until it leaves P2, so
-  // its count restarts while it is in P1 or P2
+  // its count restarts while it is in P1 or P2. An L1 miss or ownership
+  // request also starts again from zero while its line is in the writeback
+  // register, so that leaving that wait never raises the hold without the
+  // early flag a pass ahead.
   assign starve_clear[OpSnoop]  = 1'b1;
   assign starve_clear[OpFill]   = grant_o[OpFill] || !fill_valid_i;
   assign starve_clear[OpVictim] = grant_o[OpVictim] || !victim_valid_i || op_busy[OpVictim];
   assign starve_clear[OpPush]   = grant_o[OpPush] || !push_valid_i || op_busy[OpPush];
-  assign starve_clear[OpReq]    = grant_o[OpReq] || !req_valid_i;
-  assign starve_clear[OpOwn]    = grant_o[OpOwn] || !own_valid_i || op_busy[OpOwn];
+  assign starve_clear[OpReq]    = grant_o[OpReq] || !req_valid_i || req_in_wb;
+  assign starve_clear[OpOwn]    = grant_o[OpOwn] || !own_valid_i || op_busy[OpOwn] || own_in_wb;
 
-  assign cand_in_wb[OpSnoop]  = 1'b0;
-  assign cand_in_wb[OpFill]   = 1'b0;
-  assign cand_in_wb[OpVictim] = 1'b0;
-  assign cand_in_wb[OpPush]   = 1'b0;
-  assign cand_in_wb[OpReq]    = req_in_wb;
-  assign cand_in_wb[OpOwn]    = own_in_wb;
-
-  assign cand_waiting = cand_valid & ~cand_in_wb & ~grant_o & ~starve_clear;
+  assign cand_waiting = cand_valid & ~grant_o & ~starve_clear;
 
   always_comb begin
     for (int op = 0; op < NumOps; op++) begin
@@ -264,14 +259,12 @@ module bft_l2_arb
   end
 
   // The hold drops while the candidate is not valid or its line waits in the
-  // writeback register, because that wait may need a snoop answered first.
-  // The snoop handler stops taking SNP one pass before the hold can rise, so
-  // no snoop it has just taken finds its lookup held. The early flag leaves
-  // out fill_wait_i and fq_credit_i, and so is high in every cycle before the
-  // hold rises, except the one in which an L1 miss or ownership request
-  // leaves the writeback wait. A request in that wait must not hold SNP,
-  // because its Put may need REQ, which the home can hold until its SNP is
-  // taken.
+  // writeback register, because that wait may need a snoop answered first,
+  // and a request in that wait must not hold SNP either. Its Put may need REQ,
+  // which the home can hold until its SNP is taken. The snoop handler stops
+  // taking SNP one pass before the hold can rise, so no snoop it has just
+  // taken finds its lookup held. The early flag leaves out fill_wait_i and
+  // fq_credit_i, and so is high in every cycle before the hold rises.
   always_comb begin
     hold_d      = 1'b0;
     hold_soon_d = 1'b0;
@@ -284,7 +277,7 @@ module bft_l2_arb
         starve_d[op] = starve_q[op] + 1'b1;
       end
       hold_d      |= cand_waiting[op] && (starve_d[op] == StarveWidth'(StarvePasses));
-      hold_soon_d |= (starve_d[op] >= StarveWidth'(StarvePasses - 1)) && !cand_in_wb[op];
+      hold_soon_d |= starve_d[op] >= StarveWidth'(StarvePasses - 1);
     end
   end
 

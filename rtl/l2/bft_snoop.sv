@@ -124,6 +124,7 @@ module bft_snoop
   snp_idx_t                                   beat_idx_q;
   logic                                       snp_take;
   logic [SnpEntries-1:0]                      new_entry;
+  logic [SnpEntries-1:0]                      late_q;
   snp_req_t                                   new_req;
   logic [SnpEntries-1:0]                      finish;
   logic [SnpEntries-1:0]                      answer_raise;
@@ -198,6 +199,7 @@ module bft_snoop
     .send                  (send),
     .snp_take              (snp_take),
     .new_entry             (new_entry),
+    .late_q                (late_q),
     .new_req               (new_req),
     .finish                (finish),
     .answer_raise          (answer_raise),
@@ -253,6 +255,7 @@ module bft_snoop
     .l1_hit_q             (l1_hit_q),
     .upgrade_q            (upgrade_q),
     .fill_wait_q          (fill_wait_q),
+    .late_q               (late_q),
     .l2_q                 (l2_q),
     .slot_data_q          (slot_data_q),
     .evict_data_q         (evict_data_q),
@@ -268,6 +271,7 @@ module bft_snoop
     .snp_l2p_pass_valid_o (snp_l2p_pass_valid_o),
     .l2p_snp_pass_ready_i (l2p_snp_pass_ready_i),
     .l2p_snp_hold_i       (l2p_snp_hold_i),
+    .l2p_snp_hold_soon_i  (l2p_snp_hold_soon_i),
     .snp_l2p_pass_o       (snp_l2p_pass_o),
     .snp_l2p_lock_o       (snp_l2p_lock_o),
     .l2p_snp_busy_i       (l2p_snp_busy_i)

@@ -263,6 +263,23 @@ module bft_snoop_chk
       timed_q[entry] && !first_q[entry] |-> look_wait_q[entry] <= look_lost_q[entry] + LookupSlack);
   end
 
+  // A snoop taken while its set was busy starts its lookup two cycles later
+  logic [SnpEntries-1:0] late_take_q;
+  logic [SnpEntries-1:0] late_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_take_q <= '0;
+      late_due_q  <= '0;
+    end else begin
+      late_take_q <= (snp_take && (line_live == '0) && l2p_snp_arrive_late_i) ? new_entry : '0;
+      late_due_q  <= late_take_q & lookup_ready;
+    end
+  end
+
+  late_lookup_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (late_due_q != '0) |-> ((lookup_fire | ~lookup_ready) & late_due_q) != '0);
+
   // Every busy slot belongs to exactly one forward
   slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ($countones(slot_busy_q) == $countones(forward_held)) && !slot_shared && !slot_not_busy);

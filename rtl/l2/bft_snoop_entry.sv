@@ -71,6 +71,7 @@ module bft_snoop_entry
   // Allocation
   output logic                                  snp_take,
   output logic [SnpEntries-1:0]                 new_entry,
+  output logic [SnpEntries-1:0]                 late_q,
   output snp_req_t                              new_req,
   output logic [SnpEntries-1:0]                 finish,
   output logic [SnpEntries-1:0]                 answer_raise,
@@ -189,11 +190,15 @@ module bft_snoop_entry
     end
   end
 
+  // A snoop that starts late has no cycle to spare, so its entry is marked
+  // for the next cycle, in which the look stage keeps its lookup pass free
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_q <= 1'b0;
+      late_q    <= '0;
     end else begin
       backlog_q <= lookup_backlog;
+      late_q    <= (snp_take && (new_behind == '0) && l2p_snp_arrive_late_i) ? new_entry : '0;
     end
   end
 

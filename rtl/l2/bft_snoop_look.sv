@@ -28,6 +28,7 @@ module bft_snoop_look
   input  logic [SnpEntries-1:0]                      l1_hit_q,
   input  logic [SnpEntries-1:0]                      upgrade_q,
   input  logic [SnpEntries-1:0]                      fill_wait_q,
+  input  logic [SnpEntries-1:0]                      late_q,
   /* verilator lint_off UNUSEDSIGNAL */
   // An update pass needs only the L2 state
   input  snp_l2_result_t [SnpEntries-1:0]            l2_q,
@@ -51,6 +52,7 @@ module bft_snoop_look
   input  logic                                       l2p_snp_pass_ready_i,
   output snp_pass_t                                  snp_l2p_pass_o,
   input  logic                                       l2p_snp_hold_i,
+  input  logic                                       l2p_snp_hold_soon_i,
   output line_mark_t [SnpEntries-1:0]                snp_l2p_lock_o,
   input  busy_mark_t [BusyLines-1:0]                 l2p_snp_busy_i
 );
@@ -131,7 +133,15 @@ module bft_snoop_look
     end
   end
 
-  assign lookup_pick = (stay_q && ((stay_pick_q & lookup_ready) != '0)) ? stay_pick_q : turn_pick;
+  always_comb begin
+    if ((late_q & lookup_ready) != '0) begin
+      lookup_pick = late_q;
+    end else if (stay_q && ((stay_pick_q & lookup_ready) != '0)) begin
+      lookup_pick = stay_pick_q;
+    end else begin
+      lookup_pick = turn_pick;
+    end
+  end
 
   bft_rr_arb #(
     .Num (SnpEntries)
@@ -181,7 +191,16 @@ module bft_snoop_look
   // The pipeline holds every lookup while a fill or L1 request it has passed
   // over too often waits, and updates then take the passes
   assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i && !update_first_q
-                  && !l2p_snp_hold_i;
+                  && !l2p_snp_hold_i && (late_q == '0);
+
+  // A snoop taken while its set was busy starts its lookup two cycles later,
+  // and the pass in between would count towards a forced update or the
+  // lookup hold. No lookup takes that pass, so no update is forced in the
+  // late snoop's cycle, and no update takes it either once a fill or L1
+  // request is one pass short of the hold. The late snoop stays picked.
+  logic update_held;
+
+  assign update_held = (late_q != '0) && l2p_snp_hold_soon_i;
 
   always_comb begin
     snp_l2p_pass_o = '0;
@@ -224,7 +243,7 @@ module bft_snoop_look
 
   // The lookup pass and the L1 look go together, so both are offered only in a
   // cycle in which both sides are ready; neither ready depends on these valids
-  assign snp_l2p_pass_valid_o = lookup_go || (update_ready != '0);
+  assign snp_l2p_pass_valid_o = lookup_go || ((update_ready != '0) && !update_held);
   assign snp_l1_look_valid_o  = lookup_go && l2p_snp_pass_ready_i;
   assign snp_l1_look_o        = '{tag: lookup_idx, line: req_q[lookup_idx].line};
   assign pass_fire            = snp_l2p_pass_valid_o && l2p_snp_pass_ready_i;
