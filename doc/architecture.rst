@@ -205,6 +205,8 @@ is written second, so a first write into a held line leaves its data as it
 was. The second write, which installs the line, waits while a probe lock
 holds the line. The flag for this wait is registered from the locks and the
 looks of the cycle before, so it stays set one cycle after the lock is freed.
+The install also waits in a cycle in which a look of its set is taken
+(Section 3.5).
 
 The L1 takes the beats of one line at a time, beat 0 then beat 1, with no
 other line between them. Beat 0 of the next line is taken in the cycle the
@@ -248,13 +250,15 @@ The victim read of a fill and the read of a clean-copy push do not start in a
 cycle in which the snoop handler raises its read hold (Section 6).
 
 A look takes the shared tag copy ahead of the fill, whose tag read then waits
-a cycle. A fill that waited raises a registered flag, which the snoop handler
-uses to hold SNP, so the looks run out and the fill reads within a few
-cycles. The look ready depends on the look payload. It is low in an install
-cycle of the looked set, whose tag write the look would miss. A look of a line
-with a fill on its way is otherwise taken, because R and W are flops and the
-beats change only data, and the install then waits for the lock. The ready outputs of the L1 rely on
-``init_done`` being low during reset and are not reset on their own.
+a cycle. It also goes ahead of an install of its set, because the install
+would write the tags of the set under the look's read, and the install waits
+a cycle. A fill that waited for either raises a registered flag, which the
+snoop handler uses to hold SNP, so the looks run out and the fill goes on
+within a few cycles. The look ready is therefore low only while every lock is
+held, which one lock for each snoop entry rules out. A look of a line with a
+fill on its way is taken, because R and W are flops and the beats change only
+data, and the install then waits for the lock. The ready outputs of the L1
+rely on ``init_done`` being low during reset and are not reset on their own.
 
 3.6 L1 MSHRs
 ------------
@@ -454,7 +458,8 @@ fill that the miss waits for needs an inclusion probe whose lookup the hold
 stops.
 The hold is dropped when the waiting operation is granted, and also while it
 is not valid or while an L1 miss or ownership request has its line in the
-writeback register, because those waits can depend on a snoop answer. A
+writeback register, because those waits can depend on a snoop answer. The
+count of such a request then starts again from zero. A
 waiting operation is therefore passed by at most 25 snoop passes (16
 lookups, one more in the first cycle of a resumed wait, and one update of
 each of the 8 snoop entries).
@@ -686,11 +691,10 @@ look in ``bft_snoop_look``, the conflict decision and the L1 act in
 ``bft_snoop_slot``, and the RSP answer order in ``bft_snoop_rsp``.
 
 The L1 look and the L2 lookup pass are offered together, and only when both
-are ready. The L1 refuses looks of single lines (a line with an L1 fill or a
-missed drain in progress), so a look refused in two cycles running moves the
-lookup pick to the next waiting entry, and a refused line holds back no other.
-A pick refused once, or refused only by the pipeline because its set is in P1
-or P2, stays picked, as that refusal lasts one or two cycles. Lookup passes go ahead of update
+are ready. The L1 takes every look once initialization is done (Section 3.5).
+A look refused in two cycles running would move the lookup pick to the next
+waiting entry. A pick refused only by the pipeline because its set is in P1
+or P2 stays picked, as that refusal lasts one or two cycles. Lookup passes go ahead of update
 passes, because a lookup may be a conflicting forward. A stream of lookups of
 one set can take every pass that the pipeline gives the set, so once 8 lookup
 passes have gone while an update waits, the next pass goes to an update.
@@ -782,11 +786,12 @@ lookup backlog      two or more lookups were left waiting at the end of the last
                     first lookup cycle (registered in ``bft_snoop_entry``)
 update due          an update waits and the lookup count since the last update pass is 7,
                     or the forced update pass is pending (``bft_snoop_look``)
-lookup hold soon    a fill, L1 victim or push, or an L1 miss or ownership request outside
-                    the writeback register, has been passed by 15 or more snoop passes
-                    (registered in ``bft_l2_arb``, one pass ahead of the lookup hold)
-fill tag wait       an L1 fill waited for the tag copy because a look took it
-                    (registered in ``bft_l1_pipe``)
+lookup hold soon    a fill, L1 victim, push, L1 miss or ownership request has been passed by
+                    15 or more snoop passes (registered in ``bft_l2_arb``, one pass ahead
+                    of the lookup hold)
+fill tag wait       an L1 fill waited for the tag copy because a look took it, or a look
+                    of its set was taken while its install was due (registered in
+                    ``bft_l1_pipe``)
 =================== =====================================================================
 
 The pipeline tells the handler in the cycle an SNP message is accepted
@@ -795,19 +800,19 @@ that set in this cycle or an operation other than a snoop pass holds it in
 P1. Such a snoop starts its lookup a cycle late, and the backlog flag holds
 SNP for that cycle, so no snoop accepted behind it competes for the pass. P0
 keeps other operations off the set meanwhile, so the lookup is not refused a
-second time. A look refused in an install cycle of its set, and an L1 miss
-or ownership request that leaves the writeback wait with 16 passes counted,
-are not foreseen. Each
-leaves one snoop waiting for a cycle, and the backlog flag then holds SNP for
-the next cycle, so the loss does not accumulate. A lookup pick that did not
-pass stays picked in the next cycle, so the older snoop goes ahead of the one
-accepted behind it, and the pick moves on only when the L1 refuses the same
-look in two cycles running. The early hold flag leaves out the fill-queue credit and
+second time. Such a late snoop has no cycle to spare, so it is marked for the
+cycle between its acceptance and its lookup. In that cycle it is picked, no
+other lookup starts, and no update pass goes while the early hold flag below
+is up. A pass in that cycle could otherwise force an update
+pass or raise the lookup hold in the late snoop's lookup cycle, because the
+flags that hold SNP look only one pass ahead. A lookup pick that did not pass
+stays picked in the next cycle, so the older snoop goes ahead of the one
+accepted behind it. The early hold flag leaves out the fill-queue credit and
 the inclusion probe wait, so it is high in every cycle before the lookup hold
-rises, with one exception. An L1 miss or ownership request whose line leaves
-the writeback register with 16 passes counted raises the hold without the
-early flag, because a request that waits on that register must not hold SNP.
-Its Put may need REQ, and the home may hold REQ until its SNP is taken.
+rises. The count of an L1 miss or ownership request starts again from zero
+while its line is in the writeback register, because a request that waits on
+that register must not hold SNP. Its Put may need REQ, and the home may hold
+REQ until its SNP is taken.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other

@@ -628,21 +628,23 @@ The block obeys the following rules on the fabric.
     that cycle or held by an operation other than a snoop pass that was
     granted in the cycle before.
   - In the previous cycle, an L1 fill waited for its tag read because a
-    snoop look took the tag copy.
+    snoop look took the tag copy, or a snoop look of its L1 set was taken
+    while its install was due.
   - An update pass waits and 7 lookup passes have gone while an update pass
     waited since the last update pass, or the update pass forced by the
     eighth has not yet been issued.
   - At the end of the previous cycle, an L1 miss, L1 victim, clean-copy
     push, ownership request or fabric fill waiting to enter the L2 pipeline
-    had been passed by 15 or more snoop passes, other than an L1 miss or
-    ownership request whose line was then in the writeback register.
+    had been passed by 15 or more snoop passes.
 - Snoops do not hold back the block's own misses and fills, L1 victims,
   clean-copy pushes and ownership requests for longer than a fixed number of
   L2 pipeline passes. Each of these that waits to enter the L2 pipeline is
   passed by at most 25 snoop passes, after which it enters. Once 16 passes
   have gone by, no snoop of the block starts its lookup until the waiting
   operation has entered, and SNP is held from the 15th pass, as listed in the
-  previous rule.
+  previous rule. An L1 miss or ownership request does not wait while its line
+  is in the writeback register, and its passes are counted from zero again
+  once the line has left it.
 - Answers without data (Ack and Nack) pass queued data answers of forwards
   without a conflict at message boundaries on RSP, so answers for different
   lines may leave in another order than their SNP messages arrived. CompAck
