@@ -1404,6 +1404,7 @@
       "txr_dropped_abort":         txr_dropped_window(CauseExplicit);
       "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
       "own_late_restart":          ownlate_sweep();
+      "fwd_fill_l1_install":       fwd_fill_l1_install();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
