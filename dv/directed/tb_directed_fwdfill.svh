@@ -12,6 +12,7 @@
   localparam int unsigned FwdFillLead      = 14;
   localparam int unsigned FwdFillFirstA    = 8;
   localparam int unsigned FwdFillFirstB    = 12;
+  localparam int unsigned FwdFillAttempts  = 4;
   localparam int unsigned FwdFillOwnedTag  = 7600;
   localparam int unsigned FwdFillTargetTag = 7700;
   localparam int unsigned FwdFillSameTag   = 7710;
@@ -44,6 +45,7 @@
   int         fwdfill_moved;
   int         fwdfill_rounds;
   int         fwdfill_latency_count [int];
+  bit         fwdfill_late_pair     [int];
   bit         fwdfill_pair_seen     [int];
 
   // First DAT beat of each line, by cycle of acceptance
@@ -134,10 +136,12 @@
   // flit is queued at the falling edge of the cycle before its planned
   // acceptance. DAT carries the two beats of a message back to back, so when
   // the plans overlap the later Data follows the earlier one. The forwards
-  // ahead, the snoop of the read-set line and the stream behind it are queued
-  // together, so SNP is offered in every cycle from the first of them on.
-  task automatic fwdfill_round(string test, fwdfill_kind_e kind, int ahead, int a_offset, int b_offset,
-                            bit verbose);
+  // ahead are queued gap cycles before they are needed for t-2 and t-1. The
+  // snoop of the read-set line and the stream behind it are queued together,
+  // so SNP is offered in every cycle from t on.
+  task automatic fwdfill_round(fwdfill_kind_e kind, int ahead, int gap, int a_offset,
+                               int b_offset, bit verbose, output int a_seen, output int b_seen,
+                               output int moved);
     int           same_id;
     int           other_id;
     int           planned;
@@ -148,6 +152,7 @@
     int           same_at;
     int           other_at;
     int           first;
+    int           last;
     bit           seen;
     abort_cause_e cause;
     word_t        data;
@@ -166,13 +171,17 @@
     writer_tx = (kind == FwdFillNack);
 
     @(negedge clk);
-    planned = cycle + int'(FwdFillLead) + ahead;
-    first   = planned - 1 - ahead;
-    while (cycle < planned) begin
+    planned = cycle + int'(FwdFillLead) + ahead + gap;
+    first   = planned - 1 - ahead - gap;
+    last    = planned + ((a_offset > b_offset) ? a_offset : b_offset) - 1;
+    if (last < planned - 1) last = planned - 1;
+    while (cycle <= last) begin
       if (cycle == planned + b_offset - 1) send_data(fwdfill_other, MesiE, memory_of(fwdfill_other));
       if (cycle == planned + a_offset - 1) send_data(fwdfill_same, MesiE, memory_of(fwdfill_same));
       if (cycle == first) begin
         for (int k = 0; k < ahead; k++) numbers[k] = send_snp(MsgFwdGetX, fwdfill_owned[k], writer, '0, 1'b0);
+      end
+      if (cycle == planned - 1) begin
         number = send_snp(msg, fwdfill_target, writer, '0, writer_tx);
         for (int k = ahead; k < int'(FwdFillOwned); k++) begin
           numbers[k] = send_snp(MsgFwdGetX, fwdfill_owned[k], writer, '0, 1'b0);
@@ -188,9 +197,16 @@
     while (!fwdfill_dat_at.exists(fwdfill_same) || !fwdfill_dat_at.exists(fwdfill_other)) tick();
     same_at  = fwdfill_dat_at[fwdfill_same];
     other_at = fwdfill_dat_at[fwdfill_other];
-    what = $sformatf("%s of read-set line 0x%0h from core %0d tx %0b, %0d forwards ahead, SNP accepted in %0d (planned %0d), Data of line A 0x%0h at t%+0d (planned t%+0d), line B 0x%0h at t%+0d (planned t%+0d)",
-                     msg.name(), fwdfill_target, writer, writer_tx, ahead, accepted, planned,
-                     fwdfill_same, same_at - accepted, a_offset, fwdfill_other, other_at - accepted, b_offset);
+    moved    = accepted - planned;
+    what = $sformatf("%s of read-set line 0x%0h from core %0d tx %0b, SNP accepted in %0d (planned %0d), Data of line A 0x%0h at %s (planned %s), line B 0x%0h at %s (planned %s)",
+                     msg.name(), fwdfill_target, writer, writer_tx, accepted, planned,
+                     fwdfill_same, fwdfill_at(same_at - accepted), fwdfill_at(a_offset), fwdfill_other,
+                     fwdfill_at(other_at - accepted), fwdfill_at(b_offset));
+    for (int k = 0; k < ahead; k++) begin
+      int ahead_at;
+      wait_snp_accepted(numbers[k], ahead_at);
+      what = {what, $sformatf(", FwdGetX ahead at %s", fwdfill_at(ahead_at - accepted))};
+    end
 
     case (kind)
       FwdFillNack: begin
@@ -214,8 +230,9 @@
     home_after_snoop(answer, msg);
 
     // Latency against the conflicting-forward target
-    if (same_at - accepted != a_offset || other_at - accepted != b_offset) fwdfill_moved++;
-    fwdfill_pair_seen[(same_at - accepted) * 100 + (other_at - accepted)] = 1'b1;
+    a_seen = same_at - accepted;
+    b_seen = other_at - accepted;
+    fwdfill_pair_seen[fwdfill_pair(a_seen, b_seen)] = 1'b1;
     if (!fwdfill_latency_count.exists(latency)) fwdfill_latency_count[latency] = 0;
     fwdfill_latency_count[latency]++;
     if (kind != FwdFillInv) begin
@@ -223,6 +240,7 @@
       if (latency > fwdfill_worst) fwdfill_worst = latency;
       if (latency > int'(SnoopLimit)) begin
         fwdfill_late++;
+        fwdfill_late_pair[fwdfill_pair(a_seen, b_seen)] = 1'b1;
         fail($sformatf("%s: first RSP flit valid in %0d, %0d cycles after acceptance, limit %0d",
                        what, answer.cycle, latency, SnoopLimit));
       end
@@ -283,6 +301,7 @@
     fwdfill_moved  = 0;
     fwdfill_rounds = 0;
     fwdfill_latency_count.delete();
+    fwdfill_late_pair.delete();
     fwdfill_pair_seen.delete();
 
     // The limit is measured with RSP always ready
@@ -290,35 +309,110 @@
     rsp_hold          = 1'b0;
   endfunction
 
+  function automatic string fwdfill_at(int offset);
+    return (offset < 0) ? $sformatf("t-%0d", -offset) : $sformatf("t+%0d", offset);
+  endfunction
+
+  function automatic int fwdfill_pair(int a_offset, int b_offset);
+    return (a_offset + 100) * 1000 + (b_offset + 100);
+  endfunction
+
+  // DAT carries the beats of one message back to back, so two Data that
+  // start less than two cycles apart cannot be aligned
+  function automatic bit fwdfill_overlap(int a_offset, int b_offset);
+    return a_offset - b_offset < 2 && b_offset - a_offset < 2;
+  endfunction
+
   function automatic void fwdfill_summary(string test, fwdfill_kind_e kind);
-    string spread = "";
-    foreach (fwdfill_latency_count[latency]) spread = {spread, $sformatf(" %0d:%0d", latency, fwdfill_latency_count[latency])};
+    string spread  = "";
+    int    planned = 0;
+    int    met     = 0;
+
+    for (int b = -int'(FwdFillFirstB); b <= 0; b++) begin
+      for (int a = -int'(FwdFillFirstA); a <= 0; a++) begin
+        if (fwdfill_overlap(a, b)) continue;
+        planned++;
+        if (fwdfill_pair_seen.exists(fwdfill_pair(a, b))) met++;
+        else if (test != "fwd_fill_l1_install") begin
+          fail($sformatf("alignment of Data A at %s and Data B at %s never met", fwdfill_at(a), fwdfill_at(b)));
+        end
+      end
+    end
+
+    foreach (fwdfill_latency_count[latency]) begin
+      spread = {spread, $sformatf(" %0d:%0d", latency, fwdfill_latency_count[latency])};
+    end
     if (kind == FwdFillInv) begin
       $display("%s: %0d alignments run, Inv latencies (cycles:count)%s, outside the limit of forwards",
                test, fwdfill_rounds, spread);
     end else begin
-      $display("%s: %0d alignments timed, worst %0d cycles (limit %0d), %0d late, latencies (cycles:count)%s",
-               test, fwdfill_timed, fwdfill_worst, SnoopLimit, fwdfill_late, spread);
+      $display("%s: %0d rounds timed, worst %0d cycles (limit %0d), %0d rounds late in %0d alignments, latencies (cycles:count)%s",
+               test, fwdfill_timed, fwdfill_worst, SnoopLimit, fwdfill_late, fwdfill_late_pair.size(), spread);
       if (fwdfill_timed == 0) fail("no conflicting forward was timed");
     end
-    $display("%s: %0d distinct alignments met, %0d rounds off their planned cycles", test,
-             fwdfill_pair_seen.size(), fwdfill_moved);
+    if (test != "fwd_fill_l1_install") begin
+      $display("%s: %0d of the %0d alignments apart on DAT met, %0d rounds repeated",
+               test, met, planned, fwdfill_moved);
+    end
   endfunction
 
   // Line B at t-8, line A at t-4
   task automatic fwd_fill_l1_install();
+    int a_seen;
+    int b_seen;
+    int moved;
     fwdfill_start();
-    fwdfill_round("fwd_fill_l1_install", FwdFillPlain, 0, -4, -8, 1'b1);
+    fwdfill_round(FwdFillPlain, 0, 0, -4, -8, 1'b1, a_seen, b_seen, moved);
+    if (a_seen != -4 || b_seen != -8) fail("Data not at t-4 and t-8 of the forward");
     fwdfill_summary("fwd_fill_l1_install", FwdFillPlain);
   endtask
 
-  // Every alignment of A from t-8 to t and B from t-12 to t
+  // Every alignment of A from t-8 to t and B from t-12 to t. Where a snoop
+  // ahead holds SNP and moves the forward, the round is run again with the
+  // Data moved by as much.
   task automatic fwd_fill_sweep(string test, fwdfill_kind_e kind, int ahead);
     fwdfill_start();
     for (int b = -int'(FwdFillFirstB); b <= 0; b++) begin
       for (int a = -int'(FwdFillFirstA); a <= 0; a++) begin
-        fwdfill_round(test, kind, ahead, a, b, 1'b0);
+        int shift = 0;
+        int gap   = 0;
+        for (int attempt = 0; attempt < int'(FwdFillAttempts); attempt++) begin
+          int a_seen;
+          int b_seen;
+          int moved;
+          fwdfill_round(kind, ahead, gap, a + shift, b + shift, 1'b0, a_seen, b_seen, moved);
+          if ((a_seen == a && b_seen == b) || fwdfill_overlap(a, b)) break;
+          fwdfill_moved++;
+          if (ahead > 0 && moved > 0) gap += moved;
+          else shift += a - a_seen;
+          note($sformatf("alignment A %s B %s met as A %s B %s, SNP %0d cycles late, again with the forwards ahead %0d cycles earlier and the Data %0d cycles later",
+                         fwdfill_at(a), fwdfill_at(b), fwdfill_at(a_seen), fwdfill_at(b_seen), moved, gap,
+                         shift));
+        end
       end
     end
     fwdfill_summary(test, kind);
+  endtask
+
+  task automatic fwd_fill_sweep_plain();
+    fwd_fill_sweep("fwd_fill_sweep_plain", FwdFillPlain, 0);
+  endtask
+
+  task automatic fwd_fill_sweep_ahead_one();
+    fwd_fill_sweep("fwd_fill_sweep_ahead_one", FwdFillPlain, 1);
+  endtask
+
+  task automatic fwd_fill_sweep_ahead_two();
+    fwd_fill_sweep("fwd_fill_sweep_ahead_two", FwdFillPlain, 2);
+  endtask
+
+  task automatic fwd_fill_sweep_nack();
+    fwd_fill_sweep("fwd_fill_sweep_nack", FwdFillNack, 0);
+  endtask
+
+  // Section 12 holds an Inv to the limit only for a conflict that the
+  // signature alone reports, so this sweep checks the answers and counts
+  // the latencies
+  task automatic fwd_fill_sweep_inv();
+    fwd_fill_sweep("fwd_fill_sweep_inv", FwdFillInv, 0);
   endtask

@@ -1405,6 +1405,11 @@
       "txr_dropped_nesting":       txr_dropped_window(CauseNesting);
       "own_late_restart":          ownlate_sweep();
       "fwd_fill_l1_install":       fwd_fill_l1_install();
+      "fwd_fill_sweep_plain":      fwd_fill_sweep_plain();
+      "fwd_fill_sweep_ahead_one":  fwd_fill_sweep_ahead_one();
+      "fwd_fill_sweep_ahead_two":  fwd_fill_sweep_ahead_two();
+      "fwd_fill_sweep_nack":       fwd_fill_sweep_nack();
+      "fwd_fill_sweep_inv":        fwd_fill_sweep_inv();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
