@@ -1158,6 +1158,7 @@ module tb_directed;
   `include "tb_directed_snoopstream.svh"
   `include "tb_directed_txrules.svh"
   `include "tb_directed_ownlate.svh"
+  `include "tb_directed_fwdhunt.svh"
 
   // ===========================================================================
   // Main

@@ -1,0 +1,814 @@
+// =============================================================================
+// tb_directed_fwdhunt.svh : conflicting forward of an L1 line against own work
+// =============================================================================
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned HuntSet        = 1;
+  localparam int unsigned HuntWays       = 8;
+  localparam int unsigned HuntEvents     = 3;
+  localparam int unsigned HuntAfter      = 10;
+  localparam int unsigned HuntTail       = 12;
+  localparam int unsigned HuntTagBase    = 30000;
+  localparam int unsigned HuntInitLevel  = 32;
+  localparam int unsigned HuntDrainLimit = 600;
+
+  // Decision of the forward: Nack to a losing transactional requester, or an
+  // abort with a data answer for a plain or a winning requester
+  typedef enum int {
+    HuntNack,
+    HuntPlain,
+    HuntTxWins
+  } hunt_answer_e;
+
+  typedef enum int {
+    EvNone,
+    EvFabric,
+    EvL2,
+    EvLoadMiss,
+    EvPush,
+    EvOwnMiss,
+    EvUpgrade,
+    EvSnoopHeld,
+    EvSnoopAbsent,
+    EvReload,
+    EvRestore,
+    EvReqRelease,
+    EvPutAck
+  } hunt_event_e;
+
+  // Line of an event: in the L2 set of the forward, in another L2 set of its
+  // L1 set, or in another L1 set
+  typedef enum int {
+    PlaceSameL2,
+    PlaceSameL1,
+    PlaceOtherL1
+  } hunt_place_e;
+
+  typedef struct {
+    hunt_event_e kind;
+    hunt_place_e place;
+    msg_e        msg;
+    int          offset;
+  } hunt_event_t;
+
+  typedef struct {
+    hunt_answer_e answer;
+    bit           write;
+    bit           full;
+    bit           dirty;
+    bit           full_same;
+    int           lead;
+    int           ahead;
+    int           count;
+    hunt_event_t  events [HuntEvents];
+  } hunt_plan_t;
+
+  // SNP roles in a window
+  typedef enum int {
+    RoleLead,
+    RoleAhead,
+    RoleEvent,
+    RoleTarget,
+    RoleAfter
+  } hunt_role_e;
+
+  // ===========================================================================
+  // Generator
+  // ===========================================================================
+
+  // Own generator, so a seed gives the same offsets under both simulators
+  logic [63:0] hunt_state;
+
+  function automatic void hunt_seed();
+    hunt_state = 64'h4A17_F00D_0000_0001 ^ (64'(seed) << 24);
+  endfunction
+
+  function automatic int hunt_pick(int low, int high);
+    hunt_state ^= hunt_state << 13;
+    hunt_state ^= hunt_state >> 7;
+    hunt_state ^= hunt_state << 17;
+    return low + int'(hunt_state[62:32] % 64'(high - low + 1));
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  int         hunt_tag;
+  line_data_t hunt_value    [line_addr_t];
+  bit         hunt_mine     [line_addr_t];
+
+  // Results of a test
+  int         hunt_rounds;
+  int         hunt_timed;
+  int         hunt_worst;
+  int         hunt_late;
+  int         hunt_void;
+  int         hunt_histogram [32];
+  string      hunt_late_text [$];
+
+  // Port events of the window
+  bit         hunt_watch;
+  int         hunt_dat_at   [line_addr_t];
+  int         hunt_ld_at    [line_addr_t];
+  int         hunt_st_at    [line_addr_t];
+  int         hunt_snp_held;
+
+  always @(posedge clk) begin
+    if (rst_n && hunt_watch) begin
+      if (dat_valid && dat_ready && dat_flit.hdr.beat == 1'b0 && !hunt_dat_at.exists(dat_flit.hdr.addr)) begin
+        hunt_dat_at[dat_flit.hdr.addr] = cycle;
+      end
+      for (int p = 0; p < NumLoadPorts; p++) begin
+        if (ld_valid[p] && ld_ready[p] && !hunt_ld_at.exists(ld_req[p].addr[WordAddrWidth-1:WordIdxWidth])) begin
+          hunt_ld_at[ld_req[p].addr[WordAddrWidth-1:WordIdxWidth]] = cycle;
+        end
+      end
+      if (st_valid && st_ready && !hunt_st_at.exists(st_req.addr[WordAddrWidth-1:WordIdxWidth])) begin
+        hunt_st_at[st_req.addr[WordAddrWidth-1:WordIdxWidth]] = cycle;
+      end
+      if (snp_valid && !snp_ready) hunt_snp_held++;
+      if (hunt_trace) hunt_trace_cycle();
+    end
+  end
+
+  // Port activity of each cycle of the window, with +hunt_trace
+  bit hunt_trace;
+
+  function automatic void hunt_trace_cycle();
+    string text = "";
+    if (snp_valid) text = {text, $sformatf(" SNP %s 0x%0h%s", snp_flit.hdr.msg.name(), snp_flit.hdr.addr,
+                                           snp_ready ? "" : " held")};
+    if (dat_valid && dat_ready) text = {text, $sformatf(" DAT %s 0x%0h beat %0d", dat_flit.hdr.msg.name(),
+                                                        dat_flit.hdr.addr, dat_flit.hdr.beat)};
+    if (rsp_valid) text = {text, $sformatf(" RSP %s 0x%0h beat %0d", rsp_flit.hdr.msg.name(), rsp_flit.hdr.addr,
+                                           rsp_flit.hdr.beat)};
+    if (req_valid) text = {text, $sformatf(" REQ %s 0x%0h%s", req_flit.hdr.msg.name(), req_flit.hdr.addr,
+                                           req_ready ? "" : " held")};
+    for (int p = 0; p < NumLoadPorts; p++) begin
+      if (ld_valid[p] && ld_ready[p]) text = {text, $sformatf(" LD%0d line 0x%0h", p, ld_req[p].addr[WordAddrWidth-1:WordIdxWidth])};
+      if (ld_rsp_valid[p]) text = {text, $sformatf(" LDRSP%0d id %0d", p, ld_rsp[p].id)};
+    end
+    if (st_valid && st_ready) text = {text, $sformatf(" ST line 0x%0h tx %0b", st_req.addr[WordAddrWidth-1:WordIdxWidth], st_req.tx)};
+    if (restart_valid) text = {text, $sformatf(" RESTART %s", restart.cause.name())};
+    if (text != "") $display("[%0d]%s", cycle, text);
+  endfunction
+
+  // ===========================================================================
+  // Lines
+  // ===========================================================================
+
+  function automatic line_addr_t hunt_new_line(int l1_set, int slice);
+    line_addr_t line = line_in(HuntTagBase + hunt_tag, l1_set, slice);
+    hunt_tag++;
+    return line;
+  endfunction
+
+  // X sits in slice 0 of its L1 set, so its L2 set is HuntSet
+  function automatic line_addr_t hunt_place_line(hunt_place_e place);
+    case (place)
+      PlaceSameL2: return hunt_new_line(HuntSet, 0);
+      PlaceSameL1: return hunt_new_line(HuntSet, 1 + hunt_tag % 3);
+      default:     return hunt_new_line((HuntSet + 1 + hunt_tag % 3) % L1SetsTest, hunt_tag % 4);
+    endcase
+  endfunction
+
+  function automatic word_t hunt_word(line_addr_t line, int kind);
+    return {8'hF7, 8'(kind), 16'(line >> 4), 32'(line)};
+  endfunction
+
+  // Loads without waiting for acceptance, so a batch fills both queues
+  function automatic int hunt_issue(int port, line_addr_t line, logic tx);
+    int id = ld_next[port];
+    while (ld_busy[port][id]) id = (id + 1) % 16;
+    ld_next[port] = (id + 1) % 16;
+    ld_busy[port][id] = 1'b1;
+    ld_done[port][id] = 1'b0;
+    ld_pushed[port]++;
+    ld_q[port].push_back('{addr: word_at(line, 0), id: load_id_t'(id), tx: tx});
+    return id;
+  endfunction
+
+  function automatic void hunt_store_now(line_addr_t line, int word, word_t value, logic tx);
+    st_pushed++;
+    st_q.push_back('{addr: word_at(line, word), mask: '1, data: value, tx: tx});
+  endfunction
+
+  task automatic hunt_check_load(int port, int id, line_addr_t line, string what);
+    word_t      data;
+    ld_status_e status;
+    wait_load(port, id, data, status);
+    if (status != LdOk || data != word_of(hunt_value[line], 0)) begin
+      fail($sformatf("%s: load of line 0x%0h answered %s 0x%0h, expected 0x%0h", what, line,
+                     status.name(), data, word_of(hunt_value[line], 0)));
+    end
+  endtask
+
+  // Plain loads of a batch, at most twelve on each port at once
+  task automatic hunt_load_batch(line_addr_t lines[$], string what);
+    int ids   [$];
+    int ports [$];
+    foreach (lines[i]) begin
+      if (!hunt_value.exists(lines[i])) hunt_value[lines[i]] = memory_of(lines[i]);
+      hunt_mine[lines[i]] = 1'b1;
+    end
+    for (int first = 0; first < lines.size(); first += 24) begin
+      ids.delete();
+      ports.delete();
+      for (int i = first; i < lines.size() && i < first + 24; i++) begin
+        ports.push_back(i % 2);
+        ids.push_back(hunt_issue(i % 2, lines[i], 1'b0));
+      end
+      foreach (ids[k]) hunt_check_load(ports[k], ids[k], lines[first + k], what);
+    end
+  endtask
+
+  // Loaded, then written by a plain store that hits the E copy
+  task automatic hunt_own_batch(line_addr_t lines[$], bit dirty, string what);
+    hunt_load_batch(lines, what);
+    if (!dirty) return;
+    foreach (lines[i]) begin
+      word_t value = hunt_word(lines[i], 1);
+      hunt_store_now(lines[i], 0, value, 1'b0);
+      hunt_value[lines[i]] = with_word(hunt_value[lines[i]], 0, value);
+    end
+    while (st_q.size() > 0) tick();
+    tick(24);
+  endtask
+
+  // Every line of the round is taken back by the home, so the next round
+  // starts with empty sets
+  task automatic hunt_clear(string what);
+    line_addr_t lines [$];
+    message_t   answer;
+    foreach (hunt_mine[line]) begin
+      bit owner  = dir_owner.exists(line) && dir_owner[line];
+      bit sharer = dir_sharer.exists(line) && dir_sharer[line];
+      scripted[line] = 1'b0;
+      if (owner || sharer) begin
+        lines.push_back(line);
+        void'(send_snp(owner ? MsgFwdGetX : MsgInv, line, HigherId, '0, 1'b0));
+      end
+    end
+    foreach (lines[i]) begin
+      line_addr_t line  = lines[i];
+      bit         owner = dir_owner[line];
+      expect_rsp(line, answer);
+      if (owner && (answer.msg != MsgAckData || answer.data != hunt_value[line])) begin
+        fail($sformatf("%s: FwdGetX of line 0x%0h answered %s, word 0 0x%0h, expected AckData word 0 0x%0h",
+                       what, line, msg_text(answer), word_of(answer.data, 0), word_of(hunt_value[line], 0)));
+      end
+      if (!owner && answer.msg != MsgAck) fail($sformatf("%s: Inv of S line 0x%0h answered %s", what, line, msg_text(answer)));
+      home_after_snoop(answer, owner ? MsgFwdGetX : MsgInv);
+    end
+    hunt_mine.delete();
+    hunt_value.delete();
+  endtask
+
+  // Lines left only in the L2: sixteen fresh lines of the L1 set after them
+  // replace every way under the tree pseudo-LRU, then the home takes those
+  task automatic hunt_l2_only(line_addr_t keep[$]);
+    line_addr_t fillers [$];
+    message_t   answer;
+    if (keep.size() == 0) return;
+    hunt_load_batch(keep, "line kept in the L2");
+    for (int i = 0; i < 2 * int'(HuntWays) - keep.size(); i++) begin
+      line_addr_t filler = hunt_new_line(HuntSet, 1 + i % 3);
+      line_addr_t one [$];
+      one.push_back(filler);
+      fillers.push_back(filler);
+      hunt_load_batch(one, "filler");
+    end
+    foreach (fillers[i]) void'(send_snp(MsgFwdGetX, fillers[i], HigherId, '0, 1'b0));
+    foreach (fillers[i]) begin
+      expect_rsp(fillers[i], answer);
+      if (answer.msg != MsgAckData) fail($sformatf("FwdGetX of filler 0x%0h answered %s", fillers[i], msg_text(answer)));
+      home_after_snoop(answer, MsgFwdGetX);
+      hunt_mine.delete(fillers[i]);
+      hunt_value.delete(fillers[i]);
+    end
+  endtask
+
+  // ===========================================================================
+  // Plans
+  // ===========================================================================
+
+  function automatic hunt_plan_t hunt_plan(hunt_answer_e answer, bit write);
+    hunt_plan_t plan;
+    plan.answer    = answer;
+    plan.write     = write;
+    plan.full      = 1'b0;
+    plan.dirty     = 1'b0;
+    plan.full_same = 1'b0;
+    plan.lead      = 0;
+    plan.ahead     = 0;
+    plan.count     = 0;
+    foreach (plan.events[e]) plan.events[e] = '{kind: EvNone, place: PlaceSameL1, msg: MsgInv, offset: 0};
+    return plan;
+  endfunction
+
+  function automatic void hunt_add(ref hunt_plan_t plan, input hunt_event_e kind, hunt_place_e place,
+                                   int offset, msg_e msg = MsgInv);
+    plan.events[plan.count] = '{kind: kind, place: place, msg: msg, offset: offset};
+    plan.count++;
+  endfunction
+
+  function automatic string hunt_answer_text(hunt_answer_e answer);
+    case (answer)
+      HuntNack:   return "Nack";
+      HuntPlain:  return "plain";
+      default:    return "tx-wins";
+    endcase
+  endfunction
+
+  function automatic string hunt_place_text(hunt_place_e place);
+    case (place)
+      PlaceSameL2: return "same L2 set";
+      PlaceSameL1: return "same L1 set";
+      default:     return "other L1 set";
+    endcase
+  endfunction
+
+  function automatic string hunt_event_text(hunt_event_t ev);
+    string text;
+    case (ev.kind)
+      EvFabric:      text = "fabric fill";
+      EvL2:          text = "L2 fill";
+      EvLoadMiss:    text = "load miss";
+      EvPush:        text = "clean-copy push";
+      EvOwnMiss:     text = "store miss";
+      EvUpgrade:     text = "Upgrade";
+      EvSnoopHeld:   text = $sformatf("%s of a held line", ev.msg.name());
+      EvSnoopAbsent: text = "Inv of a line not held";
+      EvReload:      text = "reload of the full set";
+      EvRestore:     text = "stores to the full set";
+      EvReqRelease:  text = "REQ release";
+      EvPutAck:      text = "PutAck";
+      default:       text = "none";
+    endcase
+    return $sformatf("%s (%s) at %0d", text, hunt_place_text(ev.place), ev.offset);
+  endfunction
+
+  function automatic string hunt_plan_text(hunt_plan_t plan);
+    string text = $sformatf("%s %s", hunt_answer_text(plan.answer), plan.write ? "W" : "R");
+    if (plan.full) text = {text, $sformatf(", full %s set%s", plan.dirty ? "dirty" : "clean",
+                                           plan.full_same ? " in the L2 set" : "")};
+    if (plan.lead > 0) text = {text, $sformatf(", %0d Invs lead", plan.lead)};
+    text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
+    for (int e = 0; e < plan.count; e++) text = {text, ", ", hunt_event_text(plan.events[e])};
+    return text;
+  endfunction
+
+  // ===========================================================================
+  // Round
+  // ===========================================================================
+
+  // SNP flits of the window in the order offered
+  int           plan_rel    [$];
+  line_addr_t   plan_line   [$];
+  msg_e         plan_msg    [$];
+  hunt_role_e   plan_role   [$];
+  int           plan_number [$];
+
+  function automatic void hunt_snp_plan(int rel, line_addr_t line, msg_e msg, hunt_role_e role);
+    int at = plan_rel.size();
+    while (at > 0 && plan_rel[at-1] > rel) at--;
+    plan_rel.insert(at, rel);
+    plan_line.insert(at, line);
+    plan_msg.insert(at, msg);
+    plan_role.insert(at, role);
+  endfunction
+
+  task automatic hunt_round(int round, hunt_plan_t plan, string test);
+    line_addr_t   target;
+    line_addr_t   ev_line   [HuntEvents];
+    line_addr_t   ev_extra  [HuntEvents];
+    line_addr_t   full_lines [$];
+    line_addr_t   stream    [$];
+    line_addr_t   keep      [$];
+    line_addr_t   batch     [$];
+    line_addr_t   shared    [$];
+    line_addr_t   fabric    [$];
+    line_addr_t   written   [line_addr_t];
+    int           in_set;
+    int           fills;
+    int           lead_cycles;
+    int           start;
+    int           next;
+    int           target_number;
+    int           accepted;
+    int           latency;
+    int           ld_port   [$];
+    int           ld_id     [$];
+    line_addr_t   ld_line   [$];
+    message_t     m;
+    word_t        tx_value;
+    core_id_t     from_id;
+    logic         from_tx;
+    line_data_t   original;
+    string        what;
+    string        seen_text;
+    bit           seen;
+    abort_cause_e cause;
+
+    hunt_rounds++;
+    plan_rel.delete();
+    plan_line.delete();
+    plan_msg.delete();
+    plan_role.delete();
+    plan_number.delete();
+    hunt_dat_at.delete();
+    hunt_ld_at.delete();
+    hunt_st_at.delete();
+
+    // Lines kept only in the L2 come first, while the L1 set is empty
+    for (int e = 0; e < plan.count; e++) begin
+      ev_line[e]  = hunt_place_line(plan.events[e].place);
+      ev_extra[e] = '0;
+      if (plan.events[e].kind == EvL2) keep.push_back(ev_line[e]);
+    end
+    hunt_l2_only(keep);
+
+    // The forwarded line, held M
+    target = hunt_new_line(HuntSet, 0);
+    batch.delete();
+    batch.push_back(target);
+    hunt_own_batch(batch, 1'b1, "forwarded line");
+
+    // Lines of the events that must be held before the window
+    in_set = 1;
+    fills  = 0;
+    for (int e = 0; e < plan.count; e++) begin
+      line_addr_t line = ev_line[e];
+      bit         here = plan.events[e].place != PlaceOtherL1;
+      batch.delete();
+      batch.push_back(line);
+      case (plan.events[e].kind)
+        EvPush: begin
+          hunt_own_batch(batch, 1'b1, "pushed line");
+          in_set += here;
+        end
+        EvUpgrade: begin
+          gets_state[line] = MesiS;
+          hunt_load_batch(batch, "shared line");
+          in_set += here;
+        end
+        EvSnoopHeld: begin
+          if (plan.events[e].msg == MsgInv) gets_state[line] = MesiS;
+          hunt_own_batch(batch, plan.events[e].msg != MsgInv, "snooped line");
+          in_set += here;
+        end
+        EvFabric, EvL2, EvLoadMiss: fills += here;
+        default: ;
+      endcase
+    end
+
+    // The full set takes a victim for every fill of the window
+    if (plan.full) begin
+      batch.delete();
+      for (int i = in_set; i < int'(HuntWays); i++) begin
+        line_addr_t line = plan.full_same ? hunt_new_line(HuntSet, 0) : hunt_new_line(HuntSet, 1 + i % 3);
+        batch.push_back(line);
+        full_lines.push_back(line);
+      end
+      hunt_own_batch(batch, plan.dirty, "line of the full set");
+    end else if (in_set + fills > int'(HuntWays)) begin
+      fail($sformatf("%s round %0d: %0d lines and %0d fills for one L1 set", test, round, in_set, fills));
+    end
+
+    // Forwards ahead and after, of M lines in the other L1 sets
+    for (int i = 0; i < plan.ahead + int'(HuntAfter); i++) begin
+      stream.push_back(hunt_new_line((HuntSet + 1 + i % 3) % L1SetsTest, i / 3));
+    end
+    hunt_own_batch(stream, 1'b1, "stream line");
+
+    // Transaction, with the forwarded line accessed last in its set
+    command_expect(CmdBegin, CmdOk, 1, "begin");
+    if (plan.write) begin
+      tx_value = hunt_word(target, 2);
+      original = hunt_value[target];
+      store(word_at(target, 2), tx_value, 1'b1);
+      tick(40);
+      load_expect(word_at(target, 3), 1'b0, word_of(hunt_value[target], 3), "forwarded line");
+    end else begin
+      load_expect(word_at(target, 1), 1'b1, word_of(hunt_value[target], 1), "read set");
+      tick(10);
+    end
+
+    // Misses answered by the test in the window
+    for (int e = 0; e < plan.count; e++) begin
+      if (plan.events[e].kind == EvFabric) begin
+        line_addr_t line = ev_line[e];
+        int         id;
+        scripted[line]   = 1'b1;
+        hunt_mine[line]  = 1'b1;
+        hunt_value[line] = memory_of(line);
+        id = hunt_issue(e % 2, line, 1'b0);
+        ld_port.push_back(e % 2);
+        ld_id.push_back(id);
+        ld_line.push_back(line);
+        expect_req(line, m);
+        if (m.msg != MsgGetS) fail($sformatf("%s round %0d: %s for a load miss", test, round, msg_text(m)));
+        fabric.push_back(line);
+      end
+    end
+    tick(8);
+
+    // SNP flits of the window
+    for (int i = 0; i < plan.lead; i++) begin
+      line_addr_t line = hunt_new_line((HuntSet + 1 + i % 3) % L1SetsTest, i % 4);
+      hunt_snp_plan(-plan.lead - plan.ahead + i, line, MsgInv, RoleLead);
+    end
+    for (int i = 0; i < plan.ahead; i++) hunt_snp_plan(-plan.ahead + i, stream[i], MsgFwdGetX, RoleAhead);
+    for (int e = 0; e < plan.count; e++) begin
+      if (plan.events[e].kind inside {EvSnoopHeld, EvSnoopAbsent}) begin
+        hunt_snp_plan(plan.events[e].offset, ev_line[e], plan.events[e].msg, RoleEvent);
+      end
+    end
+    hunt_snp_plan(0, target, MsgFwdGetX, RoleTarget);
+    for (int i = 0; i < int'(HuntAfter); i++) begin
+      hunt_snp_plan(1 + i, stream[plan.ahead + i], MsgFwdGetX, RoleAfter);
+    end
+
+    lead_cycles = plan.lead + plan.ahead;
+    for (int e = 0; e < plan.count; e++) begin
+      if (-plan.events[e].offset > lead_cycles) lead_cycles = -plan.events[e].offset;
+    end
+    lead_cycles += 1;
+
+    // Window: each step runs at the falling edge of the cycle before its
+    // relative cycle, so a flit queued there is offered in that cycle
+    case (plan.answer)
+      HuntNack:   begin from_id = HigherId; from_tx = 1'b1; end
+      HuntPlain:  begin from_id = HigherId; from_tx = 1'b0; end
+      default:    begin from_id = LowerId;  from_tx = 1'b1; end
+    endcase
+    @(negedge clk);
+    start         = cycle + 1 + lead_cycles;
+    next          = 0;
+    target_number = -1;
+    hunt_snp_held = 0;
+    hunt_watch    = 1'b1;
+    for (int rel = -lead_cycles; next < plan_rel.size() || rel <= int'(HuntTail); rel++) begin
+      if (next < plan_rel.size() && plan_rel[next] <= rel && snp_q.size() <= 1) begin
+        bit       tx     = plan_role[next] == RoleTarget ? from_tx : 1'b0;
+        core_id_t id     = plan_role[next] == RoleTarget ? from_id : HigherId;
+        int       number = send_snp(plan_msg[next], plan_line[next], id, '0, tx);
+        plan_number.push_back(number);
+        if (plan_role[next] == RoleTarget) target_number = number;
+        next++;
+      end
+      for (int e = 0; e < plan.count; e++) begin
+        line_addr_t line = ev_line[e];
+        if (plan.events[e].offset != rel) continue;
+        case (plan.events[e].kind)
+          EvFabric: begin
+            send_data(line, MesiE, memory_of(line));
+            dir_owner[line] = 1'b1;
+            scripted[line]  = 1'b0;
+          end
+          EvL2, EvLoadMiss: begin
+            int port = e % 2;
+            hunt_mine[line] = 1'b1;
+            if (!hunt_value.exists(line)) hunt_value[line] = memory_of(line);
+            ld_port.push_back(port);
+            ld_id.push_back(hunt_issue(port, line, 1'b0));
+            ld_line.push_back(line);
+          end
+          EvPush: begin
+            word_t value = hunt_word(line, 3);
+            hunt_store_now(line, 1, value, 1'b1);
+            written[line] = line;
+          end
+          EvOwnMiss, EvUpgrade: begin
+            word_t value = hunt_word(line, 4);
+            hunt_mine[line] = 1'b1;
+            if (!hunt_value.exists(line)) hunt_value[line] = memory_of(line);
+            hunt_store_now(line, 0, value, 1'b0);
+            hunt_value[line] = with_word(hunt_value[line], 0, value);
+          end
+          EvReload: begin
+            foreach (full_lines[i]) begin
+              ld_port.push_back(i % 2);
+              ld_id.push_back(hunt_issue(i % 2, full_lines[i], 1'b0));
+              ld_line.push_back(full_lines[i]);
+            end
+          end
+          EvRestore: begin
+            foreach (full_lines[i]) begin
+              word_t value = hunt_word(full_lines[i], 5);
+              hunt_store_now(full_lines[i], 0, value, 1'b0);
+              hunt_value[full_lines[i]] = with_word(hunt_value[full_lines[i]], 0, value);
+            end
+          end
+          EvReqRelease: req_hold = 1'b0;
+          default: ;
+        endcase
+      end
+      @(negedge clk);
+    end
+
+    // Answers of the window
+    wait_snp_accepted(target_number, accepted);
+    for (int i = 0; i < plan_rel.size(); i++) begin
+      line_addr_t line = plan_line[i];
+      expect_rsp(line, m);
+      if (plan_role[i] == RoleTarget) begin
+        latency = m.cycle - accepted;
+        what    = $sformatf("%s round %0d: FwdGetX of line 0x%0h (%s), SNP accepted in %0d",
+                            test, round, line, hunt_plan_text(plan), accepted);
+        if (plan.answer == HuntNack) begin
+          if (m.msg != MsgNack || m.level != lvl(HuntInitLevel)) begin
+            fail($sformatf("%s: answered %s, expected Nack level %0d", what, msg_text(m), HuntInitLevel));
+          end
+        end else begin
+          line_data_t expected = plan.write ? original : hunt_value[line];
+          if (m.msg != MsgAckData || m.data != expected) begin
+            fail($sformatf("%s: answered %s, word 0 0x%0h, expected AckData word 0 0x%0h", what,
+                           msg_text(m), word_of(m.data, 0), word_of(expected, 0)));
+          end
+          hunt_value[line] = expected;
+        end
+      end else if (plan_msg[i] == MsgInv) begin
+        if (m.msg != MsgAck) fail($sformatf("%s round %0d: Inv of line 0x%0h answered %s", test, round, line, msg_text(m)));
+      end else begin
+        if (m.msg != MsgAckData || m.data != hunt_value[line]) begin
+          fail($sformatf("%s round %0d: %s of line 0x%0h answered %s, word 0 0x%0h, expected AckData word 0 0x%0h",
+                         test, round, plan_msg[i].name(), line, msg_text(m), word_of(m.data, 0),
+                         word_of(hunt_value[line], 0)));
+        end
+      end
+      home_after_snoop(m, plan_msg[i]);
+      if (plan_msg[i] == MsgFwdGetS) dir_sharer[line] = 1'b1;
+    end
+    hunt_watch = 1'b0;
+
+    // Actual offsets of the events against the acceptance of the forward
+    seen_text = "";
+    for (int e = 0; e < plan.count; e++) begin
+      line_addr_t line = ev_line[e];
+      int         at   = -1000;
+      case (plan.events[e].kind)
+        EvFabric:                       if (hunt_dat_at.exists(line)) at = hunt_dat_at[line];
+        EvL2, EvLoadMiss:               if (hunt_ld_at.exists(line)) at = hunt_ld_at[line];
+        EvPush, EvOwnMiss, EvUpgrade:   if (hunt_st_at.exists(line)) at = hunt_st_at[line];
+        EvSnoopHeld, EvSnoopAbsent: begin
+          foreach (plan_line[i]) if (plan_line[i] == line) at = snp_accept_q[plan_number[i]];
+        end
+        default:                        at = start + plan.events[e].offset;
+      endcase
+      seen_text = {seen_text, $sformatf(" %s t%s%0d", hunt_event_text(plan.events[e]),
+                                        at >= accepted ? "+" : "", at - accepted)};
+    end
+
+    hunt_timed++;
+    if (latency >= 0 && latency < 32) hunt_histogram[latency]++;
+    if (latency > hunt_worst) hunt_worst = latency;
+    $display("%s round %0d: %s, SNP offered in %0d accepted in %0d, first RSP flit in %0d, %0d cycles (limit %0d), SNP held %0d cycles, seen:%s",
+             test, round, hunt_plan_text(plan), start, accepted, latency + accepted, latency, SnoopLimit,
+             hunt_snp_held, seen_text);
+    if (latency > int'(SnoopLimit)) begin
+      hunt_late++;
+      hunt_late_text.push_back($sformatf("round %0d, %0d cycles:%s", round, latency, seen_text));
+      fail($sformatf("%s: first RSP flit in %0d, %0d cycles after acceptance, limit %0d, seen:%s",
+                     what, latency + accepted, latency, SnoopLimit, seen_text));
+    end
+
+    // Outcome of the transaction
+    if (plan.answer == HuntNack) begin
+      command_expect(CmdCommit, CmdOk, 0, "commit");
+      if (plan.write) hunt_value[target] = with_word(hunt_value[target], 2, tx_value);
+      foreach (written[line]) hunt_value[line] = with_word(hunt_value[line], 1, hunt_word(line, 3));
+    end else begin
+      expect_restart(plan.answer == HuntPlain ? CauseConflictNtx : CauseConflictTx, what);
+    end
+
+    // Loads of the window, then the stores
+    foreach (ld_id[i]) hunt_check_load(ld_port[i], ld_id[i], ld_line[i], test);
+    for (int e = 0; e < plan.count; e++) begin
+      if (plan.events[e].kind == EvL2 && request_sent(ev_line[e], MsgGetS, start - lead_cycles)) begin
+        hunt_void++;
+        note($sformatf("round %0d: line 0x%0h kept for an L2 fill was requested from the home", round, ev_line[e]));
+      end
+    end
+    while (st_q.size() > 0) tick();
+    tick(60);
+    hunt_clear(test);
+    expect_no_restart($sformatf("%s round %0d", test, round), 10);
+    check_quiet($sformatf("%s round %0d", test, round));
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  function automatic void hunt_start();
+    hunt_seed();
+    hunt_tag    = 0;
+    hunt_rounds = 0;
+    hunt_timed  = 0;
+    hunt_worst  = 0;
+    hunt_late   = 0;
+    hunt_void   = 0;
+    foreach (hunt_histogram[i]) hunt_histogram[i] = 0;
+    hunt_late_text.delete();
+    hunt_value.delete();
+    hunt_mine.delete();
+    hunt_trace        = $test$plusargs("hunt_trace");
+    rsp_stall_percent = 0;
+    rsp_hold          = 1'b0;
+  endfunction
+
+  task automatic hunt_summary(string test);
+    string spread = "";
+    for (int i = 0; i < 32; i++) begin
+      if (hunt_histogram[i] > 0) spread = {spread, $sformatf(" %0d:%0d", i, hunt_histogram[i])};
+    end
+    $display("%s: %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
+             test, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
+    foreach (hunt_late_text[i]) $display("%s: late %s", test, hunt_late_text[i]);
+    if (hunt_void > 0) $display("%s: %0d L2 fills went to the home", test, hunt_void);
+    if (hunt_timed == 0) fail("no conflicting forward was timed");
+  endtask
+
+  // One fill into the L1 set of the forward at every offset. Each offset is
+  // run with a plain requester on a read-set line, whose data answer is the
+  // slowest, and once more with another requester or a write-set line.
+  function automatic hunt_plan_t hunt_rotate(int round, int turn);
+    case (turn % 4)
+      0:       return hunt_plan(HuntNack, 1'b0);
+      1:       return hunt_plan(HuntPlain, 1'b1);
+      2:       return hunt_plan(HuntTxWins, 1'b0);
+      default: return hunt_plan(HuntNack, 1'b1);
+    endcase
+  endfunction
+
+  task automatic fwdhunt_fill(hunt_event_e kind, string test);
+    int first = kind == EvFabric ? -14 : -24;
+    int last  = 6;
+    int round = 0;
+    int turn  = 0;
+    hunt_start();
+    for (int variant = 0; variant < 5; variant++) begin
+      for (int offset = first; offset <= last; offset++) begin
+        for (int pass = 0; pass < 2; pass++) begin
+          hunt_plan_t plan = pass == 0 ? hunt_plan(HuntPlain, 1'b0) : hunt_rotate(round, turn++);
+          case (variant)
+            0: hunt_add(plan, kind, PlaceSameL1, offset);
+            1: hunt_add(plan, kind, PlaceSameL2, offset);
+            2: begin plan.full = 1'b1; plan.dirty = 1'b0; hunt_add(plan, kind, PlaceSameL1, offset); end
+            3: begin plan.full = 1'b1; plan.dirty = 1'b1; hunt_add(plan, kind, PlaceSameL1, offset); end
+            default: begin
+              plan.full = 1'b1; plan.dirty = 1'b1; plan.full_same = 1'b1;
+              hunt_add(plan, kind, PlaceSameL2, offset);
+            end
+          endcase
+          plan.ahead = ((offset + pass) % 2 == 0) ? 0 : 2;
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // Two fills, or a fill and a fill of the L2 set, at random offsets
+  task automatic fwdhunt_pairs(string test);
+    int rounds = 60;
+    void'($value$plusargs("rounds=%d", rounds));
+    hunt_start();
+    for (int round = 0; round < rounds; round++) begin
+      hunt_plan_t plan = hunt_plan(hunt_answer_e'(hunt_pick(0, 2)), hunt_pick(0, 2) == 0);
+      hunt_event_e kinds [4] = '{EvFabric, EvL2, EvLoadMiss, EvFabric};
+      plan.full      = hunt_pick(0, 1);
+      plan.dirty     = hunt_pick(0, 1);
+      plan.full_same = plan.full && hunt_pick(0, 1);
+      plan.ahead     = hunt_pick(0, 2) == 0 ? 0 : 2;
+      hunt_add(plan, kinds[hunt_pick(0, 3)], PlaceSameL2, hunt_pick(-16, 2));
+      hunt_add(plan, kinds[hunt_pick(0, 3)], PlaceSameL1, hunt_pick(-16, 2));
+      hunt_round(round, plan, test);
+    end
+    hunt_summary(test);
+  endtask
+
+  // Two events over a grid of offsets, with a plain requester on a
+  // read-set line and no forward ahead
+  task automatic fwdhunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
+                              hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
+                              bit full, bit dirty, string test);
+    int round = 0;
+    hunt_start();
+    for (int a = first_a; a <= last_a; a++) begin
+      for (int b = first_b; b <= last_b; b++) begin
+        hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+        plan.full  = full;
+        plan.dirty = dirty;
+        hunt_add(plan, kind_a, place_a, a);
+        hunt_add(plan, kind_b, place_b, b);
+        hunt_round(round++, plan, test);
+      end
+    end
+    hunt_summary(test);
+  endtask
