@@ -1159,6 +1159,7 @@ module tb_directed;
   `include "tb_directed_txrules.svh"
   `include "tb_directed_ownlate.svh"
   `include "tb_directed_fwdfill.svh"
+  `include "tb_directed_fwdhunt.svh"
 
   // ===========================================================================
   // Main
