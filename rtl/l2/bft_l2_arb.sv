@@ -213,10 +213,12 @@ module bft_l2_arb
 
   // A snoop taken now finds its set in P1 in the next cycle when P0 grants that
   // set now, and in P2 when an operation other than a snoop pass holds it in P1
+  // or a snoop pass of its own line does
   assign arrive_late_o = arrive_valid_i
                       && ((p0_fire_o && (set_of(p0_line_o) == set_of(arrive_line_i)))
                           || (p1_valid_i && (p1_op_i != OpSnoop)
-                              && (set_of(p1_line_i) == set_of(arrive_line_i))));
+                              && (set_of(p1_line_i) == set_of(arrive_line_i)))
+                          || (p1_valid_i && (p1_op_i == OpSnoop) && (p1_line_i == arrive_line_i)));
 
   // ===========================================================================
   // Starved fills, L1 victims, pushes and L1 requests

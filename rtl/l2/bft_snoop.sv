@@ -125,6 +125,7 @@ module bft_snoop
   logic                                       snp_take;
   logic [SnpEntries-1:0]                      new_entry;
   logic [SnpEntries-1:0]                      late_q;
+  logic [SnpEntries-1:0]                      due_q;
   snp_req_t                                   new_req;
   logic [SnpEntries-1:0]                      finish;
   logic [SnpEntries-1:0]                      answer_raise;
@@ -200,6 +201,7 @@ module bft_snoop
     .snp_take              (snp_take),
     .new_entry             (new_entry),
     .late_q                (late_q),
+    .due_q                 (due_q),
     .new_req               (new_req),
     .finish                (finish),
     .answer_raise          (answer_raise),
@@ -256,6 +258,7 @@ module bft_snoop
     .upgrade_q            (upgrade_q),
     .fill_wait_q          (fill_wait_q),
     .late_q               (late_q),
+    .due_q                (due_q),
     .l2_q                 (l2_q),
     .slot_data_q          (slot_data_q),
     .evict_data_q         (evict_data_q),

@@ -263,22 +263,26 @@ module bft_snoop_chk
       timed_q[entry] && !first_q[entry] |-> look_wait_q[entry] <= look_lost_q[entry] + LookupSlack);
   end
 
-  // A snoop taken while its set was busy starts its lookup two cycles later
+  // A snoop taken with no live entry of its line starts its lookup in the
+  // next cycle, or two cycles later when its set was busy
   logic [SnpEntries-1:0] late_take_q;
-  logic [SnpEntries-1:0] late_due_q;
+  logic [SnpEntries-1:0] due_take_q;
+  logic                  take_late;
+
+  assign take_late = snp_take && l2p_snp_arrive_late_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_take_q <= '0;
-      late_due_q  <= '0;
+      due_take_q  <= '0;
     end else begin
-      late_take_q <= (snp_take && (line_live == '0) && l2p_snp_arrive_late_i) ? new_entry : '0;
-      late_due_q  <= late_take_q & lookup_ready;
+      late_take_q <= (snp_take && (line_live == '0) && take_late) ? new_entry : '0;
+      due_take_q  <= (snp_take && (line_live == '0) && !take_late) ? new_entry : late_take_q;
     end
   end
 
-  late_lookup_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (late_due_q != '0) |-> ((lookup_fire | ~lookup_ready) & late_due_q) != '0);
+  lookup_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((due_take_q & lookup_ready) != '0) |-> ((due_take_q & lookup_fire) != '0));
 
   // Every busy slot belongs to exactly one forward
   slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)

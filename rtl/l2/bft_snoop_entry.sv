@@ -72,6 +72,7 @@ module bft_snoop_entry
   output logic                                  snp_take,
   output logic [SnpEntries-1:0]                 new_entry,
   output logic [SnpEntries-1:0]                 late_q,
+  output logic [SnpEntries-1:0]                 due_q,
   output snp_req_t                              new_req,
   output logic [SnpEntries-1:0]                 finish,
   output logic [SnpEntries-1:0]                 answer_raise,
@@ -190,15 +191,25 @@ module bft_snoop_entry
     end
   end
 
-  // A snoop that starts late has no cycle to spare, so its entry is marked
-  // for the next cycle, in which the look stage keeps its lookup pass free
+  // Mark the entry whose lookup is due in the next cycle, so that no snoop
+  // freed by the end of an earlier one takes its pass. A snoop that starts
+  // late is due a cycle later and has no cycle to spare, so it is marked for
+  // the cycle in between as well, in which the look stage keeps the lookup
+  // pass free.
+  logic starts_late;
+
+  assign starts_late = snp_take && (new_behind == '0) && l2p_snp_arrive_late_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_q <= 1'b0;
       late_q    <= '0;
+      due_q     <= '0;
     end else begin
       backlog_q <= lookup_backlog;
-      late_q    <= (snp_take && (new_behind == '0) && l2p_snp_arrive_late_i) ? new_entry : '0;
+      late_q    <= starts_late ? new_entry : '0;
+      due_q     <= (late_q != '0) ? late_q
+                 : (accept && (new_behind == '0) && !starts_late) ? new_entry : '0;
     end
   end
 

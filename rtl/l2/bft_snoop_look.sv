@@ -29,6 +29,7 @@ module bft_snoop_look
   input  logic [SnpEntries-1:0]                      upgrade_q,
   input  logic [SnpEntries-1:0]                      fill_wait_q,
   input  logic [SnpEntries-1:0]                      late_q,
+  input  logic [SnpEntries-1:0]                      due_q,
   /* verilator lint_off UNUSEDSIGNAL */
   // An update pass needs only the L2 state
   input  snp_l2_result_t [SnpEntries-1:0]            l2_q,
@@ -136,6 +137,8 @@ module bft_snoop_look
   always_comb begin
     if ((late_q & lookup_ready) != '0) begin
       lookup_pick = late_q;
+    end else if ((due_q & lookup_ready) != '0) begin
+      lookup_pick = due_q;
     end else if (stay_q && ((stay_pick_q & lookup_ready) != '0)) begin
       lookup_pick = stay_pick_q;
     end else begin
@@ -194,10 +197,9 @@ module bft_snoop_look
                   && !l2p_snp_hold_i && (late_q == '0);
 
   // A snoop taken while its set was busy starts its lookup two cycles later,
-  // and the pass in between would count towards a forced update or the
-  // lookup hold. No lookup takes that pass, so no update is forced in the
-  // late snoop's cycle, and no update takes it either once a fill or L1
-  // request is one pass short of the hold. The late snoop stays picked.
+  // and a pass in between would count towards a forced update or the lookup
+  // hold. No lookup takes that pass, and no update either once a fill or L1
+  // request is one pass short of the hold.
   logic update_held;
 
   assign update_held = (late_q != '0) && l2p_snp_hold_soon_i;
