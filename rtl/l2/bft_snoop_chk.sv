@@ -264,7 +264,8 @@ module bft_snoop_chk
   end
 
   // A snoop taken with no live entry of its line starts its lookup in the
-  // next cycle, or two cycles later when its set was busy
+  // next cycle, or two cycles later when its set was busy, unless the L1
+  // refuses the look
   logic [SnpEntries-1:0] late_take_q;
   logic [SnpEntries-1:0] due_take_q;
   logic                  take_late;
@@ -282,7 +283,8 @@ module bft_snoop_chk
   end
 
   lookup_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((due_take_q & lookup_ready) != '0) |-> ((due_take_q & lookup_fire) != '0));
+    ((due_take_q & lookup_ready) != '0) && l1_snp_look_ready_i
+    |-> ((due_take_q & lookup_fire) != '0));
 
   // Every busy slot belongs to exactly one forward
   slots_match_forwards : assert property (@(posedge clk_i) disable iff (!rst_ni)
