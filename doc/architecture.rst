@@ -794,25 +794,30 @@ fill tag wait       an L1 fill waited for the tag copy because a look took it, o
                     ``bft_l1_pipe``)
 =================== =====================================================================
 
-The pipeline tells the handler in the cycle an SNP message is accepted
-whether its set will be busy in the next cycle, because P0 grants a pass of
-that set in this cycle or an operation other than a snoop pass holds it in
-P1. Such a snoop starts its lookup a cycle late, and the backlog flag holds
-SNP for that cycle, so no snoop accepted behind it competes for the pass. P0
-keeps other operations off the set meanwhile, so the lookup is not refused a
-second time. Such a late snoop has no cycle to spare, so it is marked for the
-cycle between its acceptance and its lookup. In that cycle it is picked, no
-other lookup starts, and no update pass goes while the early hold flag below
-is up. A pass in that cycle could otherwise force an update
-pass or raise the lookup hold in the late snoop's lookup cycle, because the
-flags that hold SNP look only one pass ahead. A lookup pick that did not pass
-stays picked in the next cycle, so the older snoop goes ahead of the one
-accepted behind it. The early hold flag leaves out the fill-queue credit and
-the inclusion probe wait, so it is high in every cycle before the lookup hold
-rises. The count of an L1 miss or ownership request starts again from zero
-while its line is in the writeback register, because a request that waits on
-that register must not hold SNP. Its Put may need REQ, and the home may hold
-REQ until its SNP is taken.
+The pipeline tells the handler in the cycle an SNP message is accepted whether
+its set will be busy in the next cycle, because P0 grants a pass of that set
+in this cycle, an operation other than a snoop pass holds it in P1 or a snoop
+pass of its own line does. Such a snoop starts its lookup a cycle late, and
+the backlog flag holds SNP for that cycle, so no snoop accepted behind it
+competes for the pass. P0 keeps other operations off the set meanwhile, so the
+lookup is not refused a second time. Such a late snoop has no cycle to spare,
+so it is marked for the cycle between its acceptance and its lookup. In that
+cycle it is picked, no other lookup starts, and no update pass goes while the
+early hold flag below is up. A pass in that cycle could otherwise force an
+update pass or raise the lookup hold in the late snoop's lookup cycle, because
+the flags that hold SNP look only one pass ahead. The snoop or eviction due in
+a cycle, accepted in the cycle before or late as above, is picked ahead of
+every other waiting lookup, so a snoop freed by the end of an earlier snoop of
+its line or of a fill never takes its pass. Otherwise a lookup pick that did
+not pass stays picked in the next cycle, so the older snoop goes ahead of the
+one accepted behind it.
+
+The early hold flag leaves out the fill-queue credit and the inclusion probe
+wait, so it is high in every cycle before the lookup hold rises. The count of
+an L1 miss or ownership request starts again from zero while its line is in
+the writeback register, because a request that waits on that register must not
+hold SNP. Its Put may need REQ, and the home may hold REQ until its SNP is
+taken.
 
 After a snoop-caused abort, the answer is sent right after the gang
 invalidate. A line that had W set is answered from the L2 copy. Any other

@@ -626,7 +626,8 @@ The block obeys the following rules on the fabric.
   - In the previous cycle, an SNP message was accepted while no snoop of its
     line was in progress, and its L2 set was granted an L2 pipeline pass in
     that cycle or held by an operation other than a snoop pass that was
-    granted in the cycle before.
+    granted in the cycle before, or its line was held by a snoop pass that
+    was granted in the cycle before.
   - In the previous cycle, an L1 fill waited for its tag read because a
     snoop look took the tag copy, or a snoop look of its L1 set was taken
     while its install was due.
