@@ -13,6 +13,7 @@
   localparam int unsigned FwdFillFirstA    = 8;
   localparam int unsigned FwdFillFirstB    = 12;
   localparam int unsigned FwdFillAttempts  = 4;
+  localparam int unsigned FwdFillInitLevel = 32;
   localparam int unsigned FwdFillOwnedTag  = 7600;
   localparam int unsigned FwdFillTargetTag = 7700;
   localparam int unsigned FwdFillSameTag   = 7710;
@@ -211,7 +212,7 @@
     case (kind)
       FwdFillNack: begin
         bft_conflict_pkg::outcome_t out;
-        out = bft_conflict_pkg::receiver_decision(1'b1, 32, int'(OwnId), bft_conflict_pkg::NoLevel, 1'b0,
+        out = bft_conflict_pkg::receiver_decision(1'b1, FwdFillInitLevel, int'(OwnId), bft_conflict_pkg::NoLevel, 1'b0,
                                                   int'(writer), bft_conflict_pkg::NoLevel, 1'b1);
         if (answer.msg != MsgNack || answer.level != lvl(out.level)) begin
           fail($sformatf("%s: answered %s, expected Nack level %0d", what, msg_text(answer), out.level));
