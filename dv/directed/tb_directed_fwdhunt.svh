@@ -116,6 +116,8 @@
   int         hunt_ld_at    [line_addr_t];
   int         hunt_st_at    [line_addr_t];
   int         hunt_snp_held;
+  bit         hunt_held_at  [int];
+  int         hunt_late_look;
 
   always @(posedge clk) begin
     if (rst_n && hunt_watch) begin
@@ -130,7 +132,10 @@
       if (st_valid && st_ready && !hunt_st_at.exists(st_req.addr[WordAddrWidth-1:WordIdxWidth])) begin
         hunt_st_at[st_req.addr[WordAddrWidth-1:WordIdxWidth]] = cycle;
       end
-      if (snp_valid && !snp_ready) hunt_snp_held++;
+      if (snp_valid && !snp_ready) begin
+        hunt_snp_held++;
+        hunt_held_at[cycle] = 1'b1;
+      end
       if (hunt_trace) hunt_trace_cycle();
     end
   end
@@ -551,6 +556,7 @@
     next          = 0;
     target_number = -1;
     hunt_snp_held = 0;
+    hunt_held_at.delete();
     hunt_watch    = 1'b1;
     for (int rel = -lead_cycles; next < plan_rel.size() || rel <= int'(HuntTail); rel++) begin
       if (next < plan_rel.size() && plan_rel[next] <= rel && snp_q.size() <= 1) begin
@@ -667,6 +673,11 @@
     hunt_timed++;
     if (latency >= 0 && latency < 32) hunt_histogram[latency]++;
     if (latency > hunt_worst) hunt_worst = latency;
+    // SNP held in the cycle after the forward, as when its L2 set is busy
+    if (hunt_held_at.exists(accepted + 1)) begin
+      hunt_late_look++;
+      seen_text = {seen_text, " SNP held t+1"};
+    end
     $display("%s round %0d: %s, SNP offered in %0d accepted in %0d, first RSP flit in %0d, %0d cycles (limit %0d), SNP held %0d cycles, seen:%s",
              test, round, hunt_plan_text(plan), start, accepted, latency + accepted, latency, SnoopLimit,
              hunt_snp_held, seen_text);
@@ -713,6 +724,7 @@
     hunt_worst  = 0;
     hunt_late   = 0;
     hunt_void   = 0;
+    hunt_late_look = 0;
     foreach (hunt_histogram[i]) hunt_histogram[i] = 0;
     hunt_late_text.delete();
     hunt_value.delete();
@@ -729,6 +741,7 @@
     end
     $display("%s: %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
              test, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
+    $display("%s: SNP held in the cycle after the forward in %0d rounds", test, hunt_late_look);
     foreach (hunt_late_text[i]) $display("%s: late %s", test, hunt_late_text[i]);
     if (hunt_void > 0) $display("%s: %0d L2 fills went to the home", test, hunt_void);
     if (hunt_timed == 0) fail("no conflicting forward was timed");
@@ -808,6 +821,174 @@
         hunt_add(plan, kind_a, place_a, a);
         hunt_add(plan, kind_b, place_b, b);
         hunt_round(round++, plan, test);
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Sweeps set by plusargs
+  // ===========================================================================
+
+  function automatic hunt_event_e hunt_kind_arg(string name);
+    case (name)
+      "fabric":       return EvFabric;
+      "l2":           return EvL2;
+      "miss":         return EvLoadMiss;
+      "push":         return EvPush;
+      "own":          return EvOwnMiss;
+      "upgrade":      return EvUpgrade;
+      "snoop_held":   return EvSnoopHeld;
+      "snoop_absent": return EvSnoopAbsent;
+      "reload":       return EvReload;
+      "restore":      return EvRestore;
+      "none":         return EvNone;
+      default: begin
+        fail($sformatf("unknown event %s", name));
+        return EvNone;
+      end
+    endcase
+  endfunction
+
+  function automatic hunt_place_e hunt_place_arg(string name);
+    case (name)
+      "same_l2":  return PlaceSameL2;
+      "same_l1":  return PlaceSameL1;
+      "other_l1": return PlaceOtherL1;
+      default: begin
+        fail($sformatf("unknown place %s", name));
+        return PlaceSameL1;
+      end
+    endcase
+  endfunction
+
+  function automatic msg_e hunt_msg_arg(string name);
+    case (name)
+      "fwdgets": return MsgFwdGetS;
+      "fwdgetx": return MsgFwdGetX;
+      default:   return MsgInv;
+    endcase
+  endfunction
+
+  typedef struct {
+    hunt_event_e kind;
+    hunt_place_e place;
+    msg_e        msg;
+    int          first;
+    int          last;
+  } hunt_axis_t;
+
+  function automatic hunt_axis_t hunt_axis_arg(string prefix);
+    hunt_axis_t axis;
+    string      text;
+    axis.kind  = EvNone;
+    axis.place = PlaceSameL1;
+    axis.msg   = MsgInv;
+    axis.first = 0;
+    axis.last  = 0;
+    if ($value$plusargs({prefix, "=%s"}, text)) axis.kind = hunt_kind_arg(text);
+    if ($value$plusargs({prefix, "_place=%s"}, text)) axis.place = hunt_place_arg(text);
+    if ($value$plusargs({prefix, "_msg=%s"}, text)) axis.msg = hunt_msg_arg(text);
+    void'($value$plusargs({prefix, "_first=%d"}, axis.first));
+    void'($value$plusargs({prefix, "_last=%d"}, axis.last));
+    return axis;
+  endfunction
+
+  // One or two events over every pair of offsets. +answer picks the
+  // decision (plain, nack, txwins, or both: plain and then one of the others).
+  task automatic fwdhunt_sweep();
+    hunt_axis_t a = hunt_axis_arg("a");
+    hunt_axis_t b = hunt_axis_arg("b");
+    string      answer = "plain";
+    string      test   = "fwdhunt_sweep";
+    int         round  = 0;
+    int         turn   = 0;
+    int         ahead  = 0;
+    int         lead   = 0;
+    int         passes;
+    void'($value$plusargs("answer=%s", answer));
+    void'($value$plusargs("name=%s", test));
+    void'($value$plusargs("ahead=%d", ahead));
+    void'($value$plusargs("lead=%d", lead));
+    passes = answer == "both" ? 2 : 1;
+    if (b.kind == EvNone) begin
+      b.first = 0;
+      b.last  = 0;
+    end
+    hunt_start();
+    for (int oa = a.first; oa <= a.last; oa++) begin
+      for (int ob = b.first; ob <= b.last; ob++) begin
+        for (int pass = 0; pass < passes; pass++) begin
+          hunt_plan_t plan;
+          case (answer)
+            "nack":   plan = hunt_plan(HuntNack, 1'b0);
+            "txwins": plan = hunt_plan(HuntTxWins, 1'b0);
+            "both":   plan = pass == 0 ? hunt_plan(HuntPlain, 1'b0) : hunt_rotate(round, turn++);
+            default:  plan = hunt_plan(HuntPlain, 1'b0);
+          endcase
+          if ($test$plusargs("write")) plan.write = 1'b1;
+          plan.full      = $test$plusargs("full");
+          plan.dirty     = $test$plusargs("dirty");
+          plan.full_same = $test$plusargs("full_same");
+          plan.ahead     = ahead;
+          plan.lead      = lead;
+          if (a.kind != EvNone) hunt_add(plan, a.kind, a.place, oa, a.msg);
+          if (b.kind != EvNone) hunt_add(plan, b.kind, b.place, ob, b.msg);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Busy L2 set and an install into the L1 set
+  // ===========================================================================
+
+  // Each own operation of the L2 set of the forward is placed over a window
+  // of offsets around those that hold SNP in the cycle after the forward,
+  // which are the cycles in which it keeps the lookup of the forward a cycle
+  // late, and the fill of another L2 set of the L1 set is swept around the
+  // offsets at which its install meets the L1 look of the forward.
+  typedef struct {
+    hunt_event_e kind;
+    msg_e        msg;
+    int          first;
+    int          last;
+  } hunt_window_t;
+
+  task automatic fwdhunt_busy(hunt_event_e fill, string test);
+    hunt_window_t windows [$];
+    int           fill_first;
+    int           round = 0;
+    case (fill)
+      EvFabric: fill_first = -11;
+      EvL2:     fill_first = -13;
+      default:  fill_first = -23;
+    endcase
+    windows.push_back('{kind: EvFabric,      msg: MsgInv,     first: -6,  last: -2});
+    windows.push_back('{kind: EvL2,          msg: MsgInv,     first: -7,  last: -3});
+    windows.push_back('{kind: EvLoadMiss,    msg: MsgInv,     first: -18, last: -14});
+    windows.push_back('{kind: EvLoadMiss,    msg: MsgInv,     first: -7,  last: -3});
+    windows.push_back('{kind: EvOwnMiss,     msg: MsgInv,     first: -15, last: -11});
+    windows.push_back('{kind: EvOwnMiss,     msg: MsgInv,     first: -4,  last: 0});
+    windows.push_back('{kind: EvUpgrade,     msg: MsgInv,     first: -14, last: -10});
+    windows.push_back('{kind: EvUpgrade,     msg: MsgInv,     first: -4,  last: 0});
+    windows.push_back('{kind: EvPush,        msg: MsgInv,     first: -9,  last: -5});
+    windows.push_back('{kind: EvPush,        msg: MsgInv,     first: -4,  last: 0});
+    windows.push_back('{kind: EvSnoopAbsent, msg: MsgInv,     first: -3,  last: -1});
+    windows.push_back('{kind: EvSnoopHeld,   msg: MsgInv,     first: -3,  last: -1});
+    windows.push_back('{kind: EvSnoopHeld,   msg: MsgFwdGetS, first: -3,  last: -1});
+    windows.push_back('{kind: EvSnoopHeld,   msg: MsgFwdGetX, first: -3,  last: -1});
+    hunt_start();
+    foreach (windows[w]) begin
+      for (int busy = windows[w].first; busy <= windows[w].last; busy++) begin
+        for (int offset = fill_first; offset <= fill_first + 6; offset++) begin
+          hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+          hunt_add(plan, windows[w].kind, PlaceSameL2, busy, windows[w].msg);
+          hunt_add(plan, fill, PlaceSameL1, offset);
+          hunt_round(round++, plan, test);
+        end
       end
     end
     hunt_summary(test);

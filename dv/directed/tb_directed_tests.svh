@@ -1408,6 +1408,10 @@
       "fwdhunt_l2_fill":           fwdhunt_fill(EvL2, "fwdhunt_l2_fill");
       "fwdhunt_miss_fill":         fwdhunt_fill(EvLoadMiss, "fwdhunt_miss_fill");
       "fwdhunt_pairs":             fwdhunt_pairs("fwdhunt_pairs");
+      "fwdhunt_sweep":             fwdhunt_sweep();
+      "fwdhunt_busy_fabric":       fwdhunt_busy(EvFabric, "fwdhunt_busy_fabric");
+      "fwdhunt_busy_l2":           fwdhunt_busy(EvL2, "fwdhunt_busy_l2");
+      "fwdhunt_busy_miss":         fwdhunt_busy(EvLoadMiss, "fwdhunt_busy_miss");
       "fwdhunt_pair_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -5, -3, EvL2, PlaceSameL1, -12, -8, 1'b0, 1'b0, "fwdhunt_pair_l2_fabric");
       "fwdhunt_grid_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -10, 2, EvL2, PlaceSameL1, -24, 0, 1'b0, 1'b0, "fwdhunt_grid_l2_fabric");
       "fwdhunt_grid_fabric_l2":    fwdhunt_grid(EvL2, PlaceSameL2, -24, 0, EvFabric, PlaceSameL1, -12, 2, 1'b0, 1'b0, "fwdhunt_grid_fabric_l2");
