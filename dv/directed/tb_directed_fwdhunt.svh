@@ -35,6 +35,8 @@
     EvSnoopAbsent,
     EvReload,
     EvRestore,
+    EvReloadAfter,
+    EvRestoreAfter,
     EvReqRelease,
     EvPutAck
   } hunt_event_e;
@@ -60,7 +62,9 @@
     bit           full;
     bit           dirty;
     bit           full_same;
+    bit           shared;
     int           lead;
+    int           lead_kind;
     int           ahead;
     int           count;
     hunt_event_t  events [HuntEvents];
@@ -244,6 +248,20 @@
     tick(24);
   endtask
 
+  // Stores become visible in program order, so once a committed
+  // transactional store is written every older plain store is too
+  task automatic hunt_barrier();
+    line_addr_t line  = hunt_new_line((HuntSet + 2) % L1SetsTest, 3);
+    word_t      value = hunt_word(line, 6);
+    while (st_q.size() > 0) tick();
+    hunt_mine[line]  = 1'b1;
+    hunt_value[line] = with_word(memory_of(line), 0, value);
+    command_expect(CmdBegin, CmdOk, 1, "barrier begin");
+    store(word_at(line, 0), value, 1'b1);
+    command_expect(CmdCommit, CmdOk, 0, "barrier commit");
+    tick(8);
+  endtask
+
   // Every line of the round is taken back by the home, so the next round
   // starts with empty sets
   task automatic hunt_clear(string what);
@@ -308,7 +326,9 @@
     plan.full      = 1'b0;
     plan.dirty     = 1'b0;
     plan.full_same = 1'b0;
+    plan.shared    = 1'b0;
     plan.lead      = 0;
+    plan.lead_kind = 0;
     plan.ahead     = 0;
     plan.count     = 0;
     foreach (plan.events[e]) plan.events[e] = '{kind: EvNone, place: PlaceSameL1, msg: MsgInv, offset: 0};
@@ -350,6 +370,8 @@
       EvSnoopAbsent: text = "Inv of a line not held";
       EvReload:      text = "reload of the full set";
       EvRestore:     text = "stores to the full set";
+      EvReloadAfter:  text = "reload of the full set after the fill";
+      EvRestoreAfter: text = "stores to the full set after the fill";
       EvReqRelease:  text = "REQ release";
       EvPutAck:      text = "PutAck";
       default:       text = "none";
@@ -357,11 +379,21 @@
     return $sformatf("%s (%s) at %0d", text, hunt_place_text(ev.place), ev.offset);
   endfunction
 
+  // Lead of the window: Invs of lines not held take a lookup pass each, Invs
+  // of S lines and FwdGetX of E lines take a lookup and an update pass
+  function automatic string hunt_lead_text(int kind);
+    case (kind)
+      0:       return "Invs of lines not held";
+      1:       return "Invs of S lines";
+      default: return "FwdGetX of E lines";
+    endcase
+  endfunction
+
   function automatic string hunt_plan_text(hunt_plan_t plan);
     string text = $sformatf("%s %s", hunt_answer_text(plan.answer), plan.write ? "W" : "R");
-    if (plan.full) text = {text, $sformatf(", full %s set%s", plan.dirty ? "dirty" : "clean",
+    if (plan.full) text = {text, $sformatf(", full %s set%s", plan.shared ? "shared" : plan.dirty ? "dirty" : "clean",
                                            plan.full_same ? " in the L2 set" : "")};
-    if (plan.lead > 0) text = {text, $sformatf(", %0d Invs lead", plan.lead)};
+    if (plan.lead > 0) text = {text, $sformatf(", lead of %0d %s", plan.lead, hunt_lead_text(plan.lead_kind))};
     text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
     for (int e = 0; e < plan.count; e++) text = {text, ", ", hunt_event_text(plan.events[e])};
     return text;
@@ -393,6 +425,7 @@
     line_addr_t   ev_extra  [HuntEvents];
     line_addr_t   full_lines [$];
     line_addr_t   stream    [$];
+    line_addr_t   lead_lines [$];
     line_addr_t   keep      [$];
     line_addr_t   batch     [$];
     line_addr_t   shared    [$];
@@ -404,6 +437,9 @@
     int           start;
     int           next;
     int           target_number;
+    int           fill_answered;
+    bit           fill_seen;
+    int           after_at;
     int           accepted;
     int           latency;
     int           ld_port   [$];
@@ -478,11 +514,20 @@
         line_addr_t line = plan.full_same ? hunt_new_line(HuntSet, 0) : hunt_new_line(HuntSet, 1 + i % 3);
         batch.push_back(line);
         full_lines.push_back(line);
+        if (plan.shared) gets_state[line] = MesiS;
       end
-      hunt_own_batch(batch, plan.dirty, "line of the full set");
+      hunt_own_batch(batch, plan.dirty && !plan.shared, "line of the full set");
     end else if (in_set + fills > int'(HuntWays)) begin
       fail($sformatf("%s round %0d: %0d lines and %0d fills for one L1 set", test, round, in_set, fills));
     end
+
+    // Lines of the lead, ahead of the lines of the forwards in the L1
+    for (int i = 0; i < plan.lead; i++) begin
+      line_addr_t line = hunt_new_line((HuntSet + 1 + i % 3) % L1SetsTest, i % 4);
+      lead_lines.push_back(line);
+      if (plan.lead_kind == 1) gets_state[line] = MesiS;
+    end
+    if (plan.lead_kind != 0) hunt_load_batch(lead_lines, "line of the lead");
 
     // Forwards ahead and after, of M lines in the other L1 sets
     for (int i = 0; i < plan.ahead + int'(HuntAfter); i++) begin
@@ -524,8 +569,7 @@
 
     // SNP flits of the window
     for (int i = 0; i < plan.lead; i++) begin
-      line_addr_t line = hunt_new_line((HuntSet + 1 + i % 3) % L1SetsTest, i % 4);
-      hunt_snp_plan(-plan.lead - plan.ahead + i, line, MsgInv, RoleLead);
+      hunt_snp_plan(-plan.lead - plan.ahead + i, lead_lines[i], plan.lead_kind == 2 ? MsgFwdGetX : MsgInv, RoleLead);
     end
     for (int i = 0; i < plan.ahead; i++) hunt_snp_plan(-plan.ahead + i, stream[i], MsgFwdGetX, RoleAhead);
     for (int e = 0; e < plan.count; e++) begin
@@ -555,6 +599,9 @@
     start         = cycle + 1 + lead_cycles;
     next          = 0;
     target_number = -1;
+    fill_answered = 0;
+    fill_seen     = 1'b0;
+    after_at      = -1000;
     hunt_snp_held = 0;
     hunt_held_at.delete();
     hunt_watch    = 1'b1;
@@ -567,10 +614,23 @@
         if (plan_role[next] == RoleTarget) target_number = number;
         next++;
       end
+      // The full set is touched again a given number of cycles after the
+      // load of the first fill is answered, which is when its victim leaves
+      if (!fill_seen && ld_id.size() > 0 && ld_done[ld_port[0]][ld_id[0]]) begin
+        fill_seen     = 1'b1;
+        fill_answered = rel;
+      end
       for (int e = 0; e < plan.count; e++) begin
         line_addr_t line = ev_line[e];
-        if (plan.events[e].offset != rel) continue;
-        case (plan.events[e].kind)
+        hunt_event_e kind = plan.events[e].kind;
+        if (kind inside {EvReloadAfter, EvRestoreAfter}) begin
+          if (!fill_seen || fill_answered + plan.events[e].offset != rel) continue;
+          kind = kind == EvReloadAfter ? EvReload : EvRestore;
+          after_at = start + rel;
+        end else if (plan.events[e].offset != rel) begin
+          continue;
+        end
+        case (kind)
           EvFabric: begin
             send_data(line, MesiE, memory_of(line));
             dir_owner[line] = 1'b1;
@@ -664,6 +724,7 @@
         EvSnoopHeld, EvSnoopAbsent: begin
           foreach (plan_line[i]) if (plan_line[i] == line) at = snp_accept_q[plan_number[i]];
         end
+        EvReloadAfter, EvRestoreAfter:  at = after_at;
         default:                        at = start + plan.events[e].offset;
       endcase
       seen_text = {seen_text, $sformatf(" %s t%s%0d", hunt_event_text(plan.events[e]),
@@ -705,8 +766,7 @@
         note($sformatf("round %0d: line 0x%0h kept for an L2 fill was requested from the home", round, ev_line[e]));
       end
     end
-    while (st_q.size() > 0) tick();
-    tick(60);
+    hunt_barrier();
     hunt_clear(test);
     expect_no_restart($sformatf("%s round %0d", test, round), 10);
     check_quiet($sformatf("%s round %0d", test, round));
@@ -842,6 +902,8 @@
       "snoop_absent": return EvSnoopAbsent;
       "reload":       return EvReload;
       "restore":      return EvRestore;
+      "reload_after": return EvReloadAfter;
+      "restore_after": return EvRestoreAfter;
       "none":         return EvNone;
       default: begin
         fail($sformatf("unknown event %s", name));
@@ -899,6 +961,8 @@
   task automatic fwdhunt_sweep();
     hunt_axis_t a = hunt_axis_arg("a");
     hunt_axis_t b = hunt_axis_arg("b");
+    hunt_axis_t c = hunt_axis_arg("c");
+    int         spread = 1000;
     string      answer = "plain";
     string      test   = "fwdhunt_sweep";
     int         round  = 0;
@@ -910,6 +974,7 @@
     void'($value$plusargs("name=%s", test));
     void'($value$plusargs("ahead=%d", ahead));
     void'($value$plusargs("lead=%d", lead));
+    void'($value$plusargs("spread=%d", spread));
     passes = answer == "both" ? 2 : 1;
     if (b.kind == EvNone) begin
       b.first = 0;
@@ -918,6 +983,7 @@
     hunt_start();
     for (int oa = a.first; oa <= a.last; oa++) begin
       for (int ob = b.first; ob <= b.last; ob++) begin
+        if (b.kind != EvNone && (ob < oa || ob > oa + spread) && spread < 1000) continue;
         for (int pass = 0; pass < passes; pass++) begin
           hunt_plan_t plan;
           case (answer)
@@ -930,10 +996,13 @@
           plan.full      = $test$plusargs("full");
           plan.dirty     = $test$plusargs("dirty");
           plan.full_same = $test$plusargs("full_same");
+          plan.shared    = $test$plusargs("shared");
           plan.ahead     = ahead;
           plan.lead      = lead;
+          void'($value$plusargs("lead_kind=%d", plan.lead_kind));
           if (a.kind != EvNone) hunt_add(plan, a.kind, a.place, oa, a.msg);
           if (b.kind != EvNone) hunt_add(plan, b.kind, b.place, ob, b.msg);
+          if (c.kind != EvNone) hunt_add(plan, c.kind, c.place, c.first, c.msg);
           hunt_round(round++, plan, test);
         end
       end
@@ -989,6 +1058,64 @@
           hunt_add(plan, fill, PlaceSameL1, offset);
           hunt_round(round++, plan, test);
         end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Own work passed by a snoop stream
+  // ===========================================================================
+
+  // The forward closes a lead of snoops, one offered per cycle, and one own
+  // operation of its L2 set starts at every offset of the lead, so that it
+  // has been passed by 15, 16 or up to 25 snoop passes when the forward is
+  // accepted. The lead is made of Invs of lines not held (a lookup pass
+  // each) or of plain FwdGetX of E lines (a lookup and an update pass each,
+  // with data answers). Each offset runs once more behind an Inv of another
+  // line of the L2 set just ahead of the forward, which holds its lookup a
+  // cycle.
+  localparam int unsigned HuntPassLead = 40;
+
+  task automatic fwdhunt_pass(hunt_event_e kind, bit full, bit dirty, hunt_event_e after, string test);
+    int round = 0;
+    hunt_start();
+    for (int lead_kind = 0; lead_kind <= 2; lead_kind += 2) begin
+      for (int ahead = 0; ahead < 2; ahead++) begin
+        for (int offset = -int'(HuntPassLead) - 4; offset <= 0; offset++) begin
+          hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+          plan.lead      = HuntPassLead;
+          plan.lead_kind = lead_kind;
+          plan.full      = full;
+          plan.dirty     = dirty;
+          plan.full_same = full;
+          hunt_add(plan, kind, full ? PlaceSameL1 : PlaceSameL2, offset);
+          if (after != EvNone) hunt_add(plan, after, PlaceSameL1, round % 3);
+          if (ahead) hunt_add(plan, EvSnoopAbsent, PlaceSameL2, -1);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // Plain stores to the seven S lines of the L2 set of the forward drain
+  // one Upgrade at a time under a lead of Invs of S lines, while a fill of
+  // the L1 set takes one of them as its victim
+  task automatic fwdhunt_upgrades(string test);
+    int round = 0;
+    hunt_start();
+    for (int stores = -68; stores <= -66; stores++) begin
+      for (int fill = -64; fill <= -46; fill++) begin
+        hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+        plan.lead      = 70;
+        plan.lead_kind = 1;
+        plan.full      = 1'b1;
+        plan.full_same = 1'b1;
+        plan.shared    = 1'b1;
+        hunt_add(plan, EvFabric, PlaceSameL1, fill);
+        hunt_add(plan, EvRestore, PlaceSameL1, stores);
+        hunt_round(round++, plan, test);
       end
     end
     hunt_summary(test);

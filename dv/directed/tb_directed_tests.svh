@@ -1412,6 +1412,15 @@
       "fwdhunt_busy_fabric":       fwdhunt_busy(EvFabric, "fwdhunt_busy_fabric");
       "fwdhunt_busy_l2":           fwdhunt_busy(EvL2, "fwdhunt_busy_l2");
       "fwdhunt_busy_miss":         fwdhunt_busy(EvLoadMiss, "fwdhunt_busy_miss");
+      "fwdhunt_pass_miss":         fwdhunt_pass(EvLoadMiss, 1'b0, 1'b0, EvNone, "fwdhunt_pass_miss");
+      "fwdhunt_pass_store_miss":   fwdhunt_pass(EvOwnMiss, 1'b0, 1'b0, EvNone, "fwdhunt_pass_store_miss");
+      "fwdhunt_pass_upgrade":      fwdhunt_pass(EvUpgrade, 1'b0, 1'b0, EvNone, "fwdhunt_pass_upgrade");
+      "fwdhunt_pass_push":         fwdhunt_pass(EvPush, 1'b0, 1'b0, EvNone, "fwdhunt_pass_push");
+      "fwdhunt_pass_victim_clean": fwdhunt_pass(EvFabric, 1'b1, 1'b0, EvNone, "fwdhunt_pass_victim_clean");
+      "fwdhunt_pass_victim_dirty": fwdhunt_pass(EvFabric, 1'b1, 1'b1, EvNone, "fwdhunt_pass_victim_dirty");
+      "fwdhunt_pass_victim_miss":  fwdhunt_pass(EvFabric, 1'b1, 1'b0, EvReloadAfter, "fwdhunt_pass_victim_miss");
+      "fwdhunt_pass_victim_store": fwdhunt_pass(EvFabric, 1'b1, 1'b1, EvRestoreAfter, "fwdhunt_pass_victim_store");
+      "fwdhunt_upgrades":          fwdhunt_upgrades("fwdhunt_upgrades");
       "fwdhunt_pair_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -5, -3, EvL2, PlaceSameL1, -12, -8, 1'b0, 1'b0, "fwdhunt_pair_l2_fabric");
       "fwdhunt_grid_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -10, 2, EvL2, PlaceSameL1, -24, 0, 1'b0, 1'b0, "fwdhunt_grid_l2_fabric");
       "fwdhunt_grid_fabric_l2":    fwdhunt_grid(EvL2, PlaceSameL2, -24, 0, EvFabric, PlaceSameL1, -12, 2, 1'b0, 1'b0, "fwdhunt_grid_fabric_l2");
