@@ -16,7 +16,8 @@
   localparam int unsigned HuntDrainLimit = 600;
 
   // Decision of the forward: Nack to a losing transactional requester, or an
-  // abort with a data answer for a plain or a winning requester
+  // abort with a data answer for a plain requester or a transactional one at
+  // level 40, which wins with or without a level of this core
   typedef enum int {
     HuntNack,
     HuntPlain,
@@ -63,6 +64,8 @@
     bit           dirty;
     bit           full_same;
     bit           shared;
+    msg_e         first_msg;
+    int           first_gap;
     int           lead;
     int           lead_kind;
     int           ahead;
@@ -327,6 +330,8 @@
     plan.dirty     = 1'b0;
     plan.full_same = 1'b0;
     plan.shared    = 1'b0;
+    plan.first_msg = MsgNone;
+    plan.first_gap = 0;
     plan.lead      = 0;
     plan.lead_kind = 0;
     plan.ahead     = 0;
@@ -395,6 +400,10 @@
                                            plan.full_same ? " in the L2 set" : "")};
     if (plan.lead > 0) text = {text, $sformatf(", lead of %0d %s", plan.lead, hunt_lead_text(plan.lead_kind))};
     text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
+    if (plan.first_msg != MsgNone) begin
+      text = {text, $sformatf(", Nacked %s of the line %0d cycles ahead of its answer", plan.first_msg.name(),
+                              plan.first_gap)};
+    end
     for (int e = 0; e < plan.count; e++) text = {text, ", ", hunt_event_text(plan.events[e])};
     return text;
   endfunction
@@ -438,6 +447,10 @@
     int           next;
     int           target_number;
     int           fill_answered;
+    int           first_number;
+    int           first_at;
+    bit           first_sent;
+    bit           first_answered;
     bit           fill_seen;
     int           after_at;
     int           accepted;
@@ -449,6 +462,7 @@
     word_t        tx_value;
     core_id_t     from_id;
     logic         from_tx;
+    level_t       from_level;
     line_data_t   original;
     string        what;
     string        seen_text;
@@ -591,9 +605,9 @@
     // Window: each step runs at the falling edge of the cycle before its
     // relative cycle, so a flit queued there is offered in that cycle
     case (plan.answer)
-      HuntNack:   begin from_id = HigherId; from_tx = 1'b1; end
-      HuntPlain:  begin from_id = HigherId; from_tx = 1'b0; end
-      default:    begin from_id = LowerId;  from_tx = 1'b1; end
+      HuntNack:   begin from_id = HigherId; from_tx = 1'b1; from_level = '0;      end
+      HuntPlain:  begin from_id = HigherId; from_tx = 1'b0; from_level = '0;      end
+      default:    begin from_id = LowerId;  from_tx = 1'b1; from_level = lvl(40); end
     endcase
     @(negedge clk);
     start         = cycle + 1 + lead_cycles;
@@ -601,15 +615,43 @@
     target_number = -1;
     fill_answered = 0;
     fill_seen     = 1'b0;
+    first_sent     = 1'b0;
+    first_answered = 1'b0;
+    first_at       = 0;
     after_at      = -1000;
     hunt_snp_held = 0;
     hunt_held_at.delete();
     hunt_watch    = 1'b1;
     for (int rel = -lead_cycles; next < plan_rel.size() || rel <= int'(HuntTail); rel++) begin
-      if (next < plan_rel.size() && plan_rel[next] <= rel && snp_q.size() <= 1) begin
+      // A Nacked snoop of the same line goes first, and the forward follows
+      // its answer, as a blocking home sends it
+      if (plan.first_msg != MsgNone && !first_sent && next < plan_rel.size() && plan_role[next] == RoleTarget
+          && plan_rel[next] <= rel && snp_q.size() <= 1) begin
+        first_number = send_snp(plan.first_msg, target, HigherId, '0, 1'b1);
+        first_sent   = 1'b1;
+      end
+      if (first_sent && !first_answered) begin
+        foreach (rsp_q[i]) begin
+          if (rsp_q[i].addr == target && !first_answered) begin
+            m = rsp_q[i];
+            rsp_q.delete(i);
+            first_answered = 1'b1;
+            first_at       = rel;
+            if (m.msg != MsgNack || m.level != lvl(HuntInitLevel)) begin
+              fail($sformatf("%s round %0d: %s of line 0x%0h from a transactional requester answered %s, expected Nack level %0d",
+                             test, round, plan.first_msg.name(), target, msg_text(m), HuntInitLevel));
+            end
+            break;
+          end
+        end
+      end
+      if (next < plan_rel.size() && plan_rel[next] <= rel && snp_q.size() <= 1
+          && (plan.first_msg == MsgNone || plan_role[next] != RoleTarget
+              || first_answered && rel >= first_at + plan.first_gap)) begin
         bit       tx     = plan_role[next] == RoleTarget ? from_tx : 1'b0;
         core_id_t id     = plan_role[next] == RoleTarget ? from_id : HigherId;
-        int       number = send_snp(plan_msg[next], plan_line[next], id, '0, tx);
+        level_t   level  = plan_role[next] == RoleTarget ? from_level : '0;
+        int       number = send_snp(plan_msg[next], plan_line[next], id, level, tx);
         plan_number.push_back(number);
         if (plan_role[next] == RoleTarget) target_number = number;
         next++;
@@ -734,6 +776,10 @@
     hunt_timed++;
     if (latency >= 0 && latency < 32) hunt_histogram[latency]++;
     if (latency > hunt_worst) hunt_worst = latency;
+    if (plan.first_msg != MsgNone) begin
+      seen_text = {seen_text, $sformatf(" first SNP of the line accepted t%0d", snp_accept_q[first_number] - accepted)};
+    end
+
     // SNP held in the cycle after the forward, as when its L2 set is busy
     if (hunt_held_at.exists(accepted + 1)) begin
       hunt_late_look++;
@@ -1116,6 +1162,57 @@
         hunt_add(plan, EvFabric, PlaceSameL1, fill);
         hunt_add(plan, EvRestore, PlaceSameL1, stores);
         hunt_round(round++, plan, test);
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Snoops of the same line and full data answer slots
+  // ===========================================================================
+
+  // A transactional requester that loses is Nacked, and the home sends the
+  // conflicting forward from 0 to 4 cycles after that Nack. A write-set line
+  // is first met by a FwdGetS, a read-set line by a FwdGetX.
+  task automatic fwdhunt_same_line(string test);
+    int round = 0;
+    hunt_start();
+    for (int write = 0; write < 2; write++) begin
+      for (int answer = 0; answer < 3; answer++) begin
+        for (int gap = 0; gap <= 4; gap++) begin
+          for (int ahead = 0; ahead <= 2; ahead += 2) begin
+            hunt_plan_t plan = hunt_plan(hunt_answer_e'(answer), write);
+            plan.first_msg = write ? MsgFwdGetS : MsgFwdGetX;
+            plan.first_gap = gap;
+            plan.ahead     = ahead;
+            hunt_round(round++, plan, test);
+          end
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // Forwards needing data answers just ahead take the data answer slots,
+  // and a fill of the L1 set or of the L2 set of the forward comes at every
+  // offset
+  task automatic fwdhunt_slots(string test);
+    int round = 0;
+    hunt_start();
+    for (int ahead = 4; ahead <= 8; ahead += 4) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        for (int offset = -16; offset <= 2; offset++) begin
+          for (int answer = 0; answer < 2; answer++) begin
+            hunt_plan_t plan = hunt_plan(answer ? HuntNack : HuntPlain, 1'b0);
+            plan.ahead = ahead;
+            case (variant)
+              0:       hunt_add(plan, EvFabric, PlaceSameL1, offset);
+              1:       hunt_add(plan, EvFabric, PlaceSameL2, offset);
+              default: hunt_add(plan, EvL2, PlaceSameL1, offset);
+            endcase
+            hunt_round(round++, plan, test);
+          end
+        end
       end
     end
     hunt_summary(test);
