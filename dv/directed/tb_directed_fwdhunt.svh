@@ -401,8 +401,8 @@
     if (plan.lead > 0) text = {text, $sformatf(", lead of %0d %s", plan.lead, hunt_lead_text(plan.lead_kind))};
     text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
     if (plan.first_msg != MsgNone) begin
-      text = {text, $sformatf(", Nacked %s of the line %0d cycles ahead of its answer", plan.first_msg.name(),
-                              plan.first_gap)};
+      text = {text, $sformatf(", sent %0d cycles after the Nack of a %s of the line", plan.first_gap,
+                              plan.first_msg.name())};
     end
     for (int e = 0; e < plan.count; e++) text = {text, ", ", hunt_event_text(plan.events[e])};
     return text;
@@ -893,20 +893,50 @@
     hunt_summary(test);
   endtask
 
-  // Two fills, or a fill and a fill of the L2 set, at random offsets
-  task automatic fwdhunt_pairs(string test);
-    int rounds = 60;
+  // Random plans: one to three events of any kind and place at random
+  // offsets, with or without a lead, forwards ahead and a full L1 set
+  function automatic hunt_event_t hunt_random_event(int lead);
+    hunt_event_e kinds [10] = '{EvFabric, EvL2, EvLoadMiss, EvPush, EvOwnMiss, EvUpgrade, EvSnoopHeld,
+                                EvSnoopAbsent, EvFabric, EvL2};
+    msg_e        msgs  [3]  = '{MsgInv, MsgFwdGetS, MsgFwdGetX};
+    hunt_event_t ev;
+    ev.kind   = kinds[hunt_pick(0, 9)];
+    ev.place  = hunt_place_e'(hunt_pick(0, 2));
+    ev.msg    = msgs[hunt_pick(0, 2)];
+    ev.offset = hunt_pick(-24 - lead, 2);
+    if (ev.kind inside {EvSnoopHeld, EvSnoopAbsent}) ev.offset = hunt_pick(-4, -1);
+    if (ev.kind == EvSnoopAbsent) ev.msg = MsgInv;
+    if (ev.kind == EvL2 && ev.place == PlaceOtherL1) ev.place = PlaceSameL1;
+    return ev;
+  endfunction
+
+  task automatic fwdhunt_random(string test);
+    int rounds = 150;
     void'($value$plusargs("rounds=%d", rounds));
     hunt_start();
     for (int round = 0; round < rounds; round++) begin
-      hunt_plan_t plan = hunt_plan(hunt_answer_e'(hunt_pick(0, 2)), hunt_pick(0, 2) == 0);
-      hunt_event_e kinds [4] = '{EvFabric, EvL2, EvLoadMiss, EvFabric};
-      plan.full      = hunt_pick(0, 1);
+      hunt_plan_t plan   = hunt_plan(hunt_answer_e'(hunt_pick(0, 2)), hunt_pick(0, 2) == 0);
+      int         events = hunt_pick(1, 3);
+      int         fills  = 0;
+      plan.full      = hunt_pick(0, 2) == 0;
       plan.dirty     = hunt_pick(0, 1);
       plan.full_same = plan.full && hunt_pick(0, 1);
-      plan.ahead     = hunt_pick(0, 2) == 0 ? 0 : 2;
-      hunt_add(plan, kinds[hunt_pick(0, 3)], PlaceSameL2, hunt_pick(-16, 2));
-      hunt_add(plan, kinds[hunt_pick(0, 3)], PlaceSameL1, hunt_pick(-16, 2));
+      plan.shared    = plan.full && hunt_pick(0, 3) == 0;
+      plan.ahead     = hunt_pick(0, 3) == 0 ? 2 * hunt_pick(1, 4) : 0;
+      plan.lead      = hunt_pick(0, 2) == 0 ? hunt_pick(20, 60) : 0;
+      plan.lead_kind = hunt_pick(0, 2);
+      for (int e = 0; e < events; e++) begin
+        hunt_event_t ev = hunt_random_event(plan.lead);
+        // Events that hold a line of the L1 set or fill it stay within its ways
+        if (!plan.full && ev.place != PlaceOtherL1) begin
+          if (fills >= 4) ev.place = PlaceOtherL1;
+          fills++;
+        end
+        hunt_add(plan, ev.kind, ev.place, ev.offset, ev.msg);
+      end
+      if (plan.full && plan.events[0].kind == EvFabric && hunt_pick(0, 1) == 0) begin
+        hunt_add(plan, hunt_pick(0, 1) ? EvReloadAfter : EvRestoreAfter, PlaceSameL1, hunt_pick(0, 4));
+      end
       hunt_round(round, plan, test);
     end
     hunt_summary(test);

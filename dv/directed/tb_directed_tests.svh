@@ -1407,7 +1407,7 @@
       "fwdhunt_fabric_fill":       fwdhunt_fill(EvFabric, "fwdhunt_fabric_fill");
       "fwdhunt_l2_fill":           fwdhunt_fill(EvL2, "fwdhunt_l2_fill");
       "fwdhunt_miss_fill":         fwdhunt_fill(EvLoadMiss, "fwdhunt_miss_fill");
-      "fwdhunt_pairs":             fwdhunt_pairs("fwdhunt_pairs");
+      "fwdhunt_random":            fwdhunt_random("fwdhunt_random");
       "fwdhunt_sweep":             fwdhunt_sweep();
       "fwdhunt_busy_fabric":       fwdhunt_busy(EvFabric, "fwdhunt_busy_fabric");
       "fwdhunt_busy_l2":           fwdhunt_busy(EvL2, "fwdhunt_busy_l2");
