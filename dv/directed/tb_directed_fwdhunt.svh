@@ -16,7 +16,8 @@
   localparam int unsigned HuntDrainLimit = 600;
 
   // Decision of the forward: Nack to a losing transactional requester, or an
-  // abort with a data answer for a plain or a winning requester
+  // abort with a data answer for a plain requester or a transactional one at
+  // level 40, which wins with or without a level of this core
   typedef enum int {
     HuntNack,
     HuntPlain,
@@ -35,6 +36,8 @@
     EvSnoopAbsent,
     EvReload,
     EvRestore,
+    EvReloadAfter,
+    EvRestoreAfter,
     EvReqRelease,
     EvPutAck
   } hunt_event_e;
@@ -60,7 +63,11 @@
     bit           full;
     bit           dirty;
     bit           full_same;
+    bit           shared;
+    msg_e         first_msg;
+    int           first_gap;
     int           lead;
+    int           lead_kind;
     int           ahead;
     int           count;
     hunt_event_t  events [HuntEvents];
@@ -116,6 +123,8 @@
   int         hunt_ld_at    [line_addr_t];
   int         hunt_st_at    [line_addr_t];
   int         hunt_snp_held;
+  bit         hunt_held_at  [int];
+  int         hunt_late_look;
 
   always @(posedge clk) begin
     if (rst_n && hunt_watch) begin
@@ -130,7 +139,10 @@
       if (st_valid && st_ready && !hunt_st_at.exists(st_req.addr[WordAddrWidth-1:WordIdxWidth])) begin
         hunt_st_at[st_req.addr[WordAddrWidth-1:WordIdxWidth]] = cycle;
       end
-      if (snp_valid && !snp_ready) hunt_snp_held++;
+      if (snp_valid && !snp_ready) begin
+        hunt_snp_held++;
+        hunt_held_at[cycle] = 1'b1;
+      end
       if (hunt_trace) hunt_trace_cycle();
     end
   end
@@ -239,6 +251,20 @@
     tick(24);
   endtask
 
+  // Stores become visible in program order, so once a committed
+  // transactional store is written every older plain store is too
+  task automatic hunt_barrier();
+    line_addr_t line  = hunt_new_line((HuntSet + 2) % L1SetsTest, 3);
+    word_t      value = hunt_word(line, 6);
+    while (st_q.size() > 0) tick();
+    hunt_mine[line]  = 1'b1;
+    hunt_value[line] = with_word(memory_of(line), 0, value);
+    command_expect(CmdBegin, CmdOk, 1, "barrier begin");
+    store(word_at(line, 0), value, 1'b1);
+    command_expect(CmdCommit, CmdOk, 0, "barrier commit");
+    tick(8);
+  endtask
+
   // Every line of the round is taken back by the home, so the next round
   // starts with empty sets
   task automatic hunt_clear(string what);
@@ -303,7 +329,11 @@
     plan.full      = 1'b0;
     plan.dirty     = 1'b0;
     plan.full_same = 1'b0;
+    plan.shared    = 1'b0;
+    plan.first_msg = MsgNone;
+    plan.first_gap = 0;
     plan.lead      = 0;
+    plan.lead_kind = 0;
     plan.ahead     = 0;
     plan.count     = 0;
     foreach (plan.events[e]) plan.events[e] = '{kind: EvNone, place: PlaceSameL1, msg: MsgInv, offset: 0};
@@ -345,6 +375,8 @@
       EvSnoopAbsent: text = "Inv of a line not held";
       EvReload:      text = "reload of the full set";
       EvRestore:     text = "stores to the full set";
+      EvReloadAfter:  text = "reload of the full set after the fill";
+      EvRestoreAfter: text = "stores to the full set after the fill";
       EvReqRelease:  text = "REQ release";
       EvPutAck:      text = "PutAck";
       default:       text = "none";
@@ -352,12 +384,26 @@
     return $sformatf("%s (%s) at %0d", text, hunt_place_text(ev.place), ev.offset);
   endfunction
 
+  // Lead of the window: Invs of lines not held take a lookup pass each, Invs
+  // of S lines and FwdGetX of E lines take a lookup and an update pass
+  function automatic string hunt_lead_text(int kind);
+    case (kind)
+      0:       return "Invs of lines not held";
+      1:       return "Invs of S lines";
+      default: return "FwdGetX of E lines";
+    endcase
+  endfunction
+
   function automatic string hunt_plan_text(hunt_plan_t plan);
     string text = $sformatf("%s %s", hunt_answer_text(plan.answer), plan.write ? "W" : "R");
-    if (plan.full) text = {text, $sformatf(", full %s set%s", plan.dirty ? "dirty" : "clean",
+    if (plan.full) text = {text, $sformatf(", full %s set%s", plan.shared ? "shared" : plan.dirty ? "dirty" : "clean",
                                            plan.full_same ? " in the L2 set" : "")};
-    if (plan.lead > 0) text = {text, $sformatf(", %0d Invs lead", plan.lead)};
+    if (plan.lead > 0) text = {text, $sformatf(", lead of %0d %s", plan.lead, hunt_lead_text(plan.lead_kind))};
     text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
+    if (plan.first_msg != MsgNone) begin
+      text = {text, $sformatf(", sent %0d cycles after the Nack of a %s of the line", plan.first_gap,
+                              plan.first_msg.name())};
+    end
     for (int e = 0; e < plan.count; e++) text = {text, ", ", hunt_event_text(plan.events[e])};
     return text;
   endfunction
@@ -388,6 +434,7 @@
     line_addr_t   ev_extra  [HuntEvents];
     line_addr_t   full_lines [$];
     line_addr_t   stream    [$];
+    line_addr_t   lead_lines [$];
     line_addr_t   keep      [$];
     line_addr_t   batch     [$];
     line_addr_t   shared    [$];
@@ -399,6 +446,13 @@
     int           start;
     int           next;
     int           target_number;
+    int           fill_answered;
+    int           first_number;
+    int           first_at;
+    bit           first_sent;
+    bit           first_answered;
+    bit           fill_seen;
+    int           after_at;
     int           accepted;
     int           latency;
     int           ld_port   [$];
@@ -408,6 +462,7 @@
     word_t        tx_value;
     core_id_t     from_id;
     logic         from_tx;
+    level_t       from_level;
     line_data_t   original;
     string        what;
     string        seen_text;
@@ -473,11 +528,20 @@
         line_addr_t line = plan.full_same ? hunt_new_line(HuntSet, 0) : hunt_new_line(HuntSet, 1 + i % 3);
         batch.push_back(line);
         full_lines.push_back(line);
+        if (plan.shared) gets_state[line] = MesiS;
       end
-      hunt_own_batch(batch, plan.dirty, "line of the full set");
+      hunt_own_batch(batch, plan.dirty && !plan.shared, "line of the full set");
     end else if (in_set + fills > int'(HuntWays)) begin
       fail($sformatf("%s round %0d: %0d lines and %0d fills for one L1 set", test, round, in_set, fills));
     end
+
+    // Lines of the lead, ahead of the lines of the forwards in the L1
+    for (int i = 0; i < plan.lead; i++) begin
+      line_addr_t line = hunt_new_line((HuntSet + 1 + i % 3) % L1SetsTest, i % 4);
+      lead_lines.push_back(line);
+      if (plan.lead_kind == 1) gets_state[line] = MesiS;
+    end
+    if (plan.lead_kind != 0) hunt_load_batch(lead_lines, "line of the lead");
 
     // Forwards ahead and after, of M lines in the other L1 sets
     for (int i = 0; i < plan.ahead + int'(HuntAfter); i++) begin
@@ -519,8 +583,7 @@
 
     // SNP flits of the window
     for (int i = 0; i < plan.lead; i++) begin
-      line_addr_t line = hunt_new_line((HuntSet + 1 + i % 3) % L1SetsTest, i % 4);
-      hunt_snp_plan(-plan.lead - plan.ahead + i, line, MsgInv, RoleLead);
+      hunt_snp_plan(-plan.lead - plan.ahead + i, lead_lines[i], plan.lead_kind == 2 ? MsgFwdGetX : MsgInv, RoleLead);
     end
     for (int i = 0; i < plan.ahead; i++) hunt_snp_plan(-plan.ahead + i, stream[i], MsgFwdGetX, RoleAhead);
     for (int e = 0; e < plan.count; e++) begin
@@ -542,29 +605,74 @@
     // Window: each step runs at the falling edge of the cycle before its
     // relative cycle, so a flit queued there is offered in that cycle
     case (plan.answer)
-      HuntNack:   begin from_id = HigherId; from_tx = 1'b1; end
-      HuntPlain:  begin from_id = HigherId; from_tx = 1'b0; end
-      default:    begin from_id = LowerId;  from_tx = 1'b1; end
+      HuntNack:   begin from_id = HigherId; from_tx = 1'b1; from_level = '0;      end
+      HuntPlain:  begin from_id = HigherId; from_tx = 1'b0; from_level = '0;      end
+      default:    begin from_id = LowerId;  from_tx = 1'b1; from_level = lvl(40); end
     endcase
     @(negedge clk);
     start         = cycle + 1 + lead_cycles;
     next          = 0;
     target_number = -1;
+    fill_answered = 0;
+    fill_seen     = 1'b0;
+    first_sent     = 1'b0;
+    first_answered = 1'b0;
+    first_at       = 0;
+    after_at      = -1000;
     hunt_snp_held = 0;
+    hunt_held_at.delete();
     hunt_watch    = 1'b1;
     for (int rel = -lead_cycles; next < plan_rel.size() || rel <= int'(HuntTail); rel++) begin
-      if (next < plan_rel.size() && plan_rel[next] <= rel && snp_q.size() <= 1) begin
+      // A Nacked snoop of the same line goes first, and the forward follows
+      // its answer, as a blocking home sends it
+      if (plan.first_msg != MsgNone && !first_sent && next < plan_rel.size() && plan_role[next] == RoleTarget
+          && plan_rel[next] <= rel && snp_q.size() <= 1) begin
+        first_number = send_snp(plan.first_msg, target, HigherId, '0, 1'b1);
+        first_sent   = 1'b1;
+      end
+      if (first_sent && !first_answered) begin
+        foreach (rsp_q[i]) begin
+          if (rsp_q[i].addr == target && !first_answered) begin
+            m = rsp_q[i];
+            rsp_q.delete(i);
+            first_answered = 1'b1;
+            first_at       = rel;
+            if (m.msg != MsgNack || m.level != lvl(HuntInitLevel)) begin
+              fail($sformatf("%s round %0d: %s of line 0x%0h from a transactional requester answered %s, expected Nack level %0d",
+                             test, round, plan.first_msg.name(), target, msg_text(m), HuntInitLevel));
+            end
+            break;
+          end
+        end
+      end
+      if (next < plan_rel.size() && plan_rel[next] <= rel && snp_q.size() <= 1
+          && (plan.first_msg == MsgNone || plan_role[next] != RoleTarget
+              || first_answered && rel >= first_at + plan.first_gap)) begin
         bit       tx     = plan_role[next] == RoleTarget ? from_tx : 1'b0;
         core_id_t id     = plan_role[next] == RoleTarget ? from_id : HigherId;
-        int       number = send_snp(plan_msg[next], plan_line[next], id, '0, tx);
+        level_t   level  = plan_role[next] == RoleTarget ? from_level : '0;
+        int       number = send_snp(plan_msg[next], plan_line[next], id, level, tx);
         plan_number.push_back(number);
         if (plan_role[next] == RoleTarget) target_number = number;
         next++;
       end
+      // The full set is touched again a given number of cycles after the
+      // load of the first fill is answered, which is when its victim leaves
+      if (!fill_seen && ld_id.size() > 0 && ld_done[ld_port[0]][ld_id[0]]) begin
+        fill_seen     = 1'b1;
+        fill_answered = rel;
+      end
       for (int e = 0; e < plan.count; e++) begin
         line_addr_t line = ev_line[e];
-        if (plan.events[e].offset != rel) continue;
-        case (plan.events[e].kind)
+        hunt_event_e kind = plan.events[e].kind;
+        if (kind inside {EvReloadAfter, EvRestoreAfter}) begin
+          if (!fill_seen || fill_answered + plan.events[e].offset != rel) continue;
+          kind = kind == EvReloadAfter ? EvReload : EvRestore;
+          after_at = start + rel;
+        end else if (plan.events[e].offset != rel) begin
+          continue;
+        end
+        case (kind)
           EvFabric: begin
             send_data(line, MesiE, memory_of(line));
             dir_owner[line] = 1'b1;
@@ -658,6 +766,7 @@
         EvSnoopHeld, EvSnoopAbsent: begin
           foreach (plan_line[i]) if (plan_line[i] == line) at = snp_accept_q[plan_number[i]];
         end
+        EvReloadAfter, EvRestoreAfter:  at = after_at;
         default:                        at = start + plan.events[e].offset;
       endcase
       seen_text = {seen_text, $sformatf(" %s t%s%0d", hunt_event_text(plan.events[e]),
@@ -667,6 +776,15 @@
     hunt_timed++;
     if (latency >= 0 && latency < 32) hunt_histogram[latency]++;
     if (latency > hunt_worst) hunt_worst = latency;
+    if (plan.first_msg != MsgNone) begin
+      seen_text = {seen_text, $sformatf(" first SNP of the line accepted t%0d", snp_accept_q[first_number] - accepted)};
+    end
+
+    // SNP held in the cycle after the forward, as when its L2 set is busy
+    if (hunt_held_at.exists(accepted + 1)) begin
+      hunt_late_look++;
+      seen_text = {seen_text, " SNP held t+1"};
+    end
     $display("%s round %0d: %s, SNP offered in %0d accepted in %0d, first RSP flit in %0d, %0d cycles (limit %0d), SNP held %0d cycles, seen:%s",
              test, round, hunt_plan_text(plan), start, accepted, latency + accepted, latency, SnoopLimit,
              hunt_snp_held, seen_text);
@@ -694,8 +812,7 @@
         note($sformatf("round %0d: line 0x%0h kept for an L2 fill was requested from the home", round, ev_line[e]));
       end
     end
-    while (st_q.size() > 0) tick();
-    tick(60);
+    hunt_barrier();
     hunt_clear(test);
     expect_no_restart($sformatf("%s round %0d", test, round), 10);
     check_quiet($sformatf("%s round %0d", test, round));
@@ -713,6 +830,7 @@
     hunt_worst  = 0;
     hunt_late   = 0;
     hunt_void   = 0;
+    hunt_late_look = 0;
     foreach (hunt_histogram[i]) hunt_histogram[i] = 0;
     hunt_late_text.delete();
     hunt_value.delete();
@@ -729,6 +847,7 @@
     end
     $display("%s: %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
              test, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
+    $display("%s: SNP held in the cycle after the forward in %0d rounds", test, hunt_late_look);
     foreach (hunt_late_text[i]) $display("%s: late %s", test, hunt_late_text[i]);
     if (hunt_void > 0) $display("%s: %0d L2 fills went to the home", test, hunt_void);
     if (hunt_timed == 0) fail("no conflicting forward was timed");
@@ -774,20 +893,50 @@
     hunt_summary(test);
   endtask
 
-  // Two fills, or a fill and a fill of the L2 set, at random offsets
-  task automatic fwdhunt_pairs(string test);
-    int rounds = 60;
+  // Random plans: one to three events of any kind and place at random
+  // offsets, with or without a lead, forwards ahead and a full L1 set
+  function automatic hunt_event_t hunt_random_event(int lead);
+    hunt_event_e kinds [10] = '{EvFabric, EvL2, EvLoadMiss, EvPush, EvOwnMiss, EvUpgrade, EvSnoopHeld,
+                                EvSnoopAbsent, EvFabric, EvL2};
+    msg_e        msgs  [3]  = '{MsgInv, MsgFwdGetS, MsgFwdGetX};
+    hunt_event_t ev;
+    ev.kind   = kinds[hunt_pick(0, 9)];
+    ev.place  = hunt_place_e'(hunt_pick(0, 2));
+    ev.msg    = msgs[hunt_pick(0, 2)];
+    ev.offset = hunt_pick(-24 - lead, 2);
+    if (ev.kind inside {EvSnoopHeld, EvSnoopAbsent}) ev.offset = hunt_pick(-4, -1);
+    if (ev.kind == EvSnoopAbsent) ev.msg = MsgInv;
+    if (ev.kind == EvL2 && ev.place == PlaceOtherL1) ev.place = PlaceSameL1;
+    return ev;
+  endfunction
+
+  task automatic fwdhunt_random(string test);
+    int rounds = 150;
     void'($value$plusargs("rounds=%d", rounds));
     hunt_start();
     for (int round = 0; round < rounds; round++) begin
-      hunt_plan_t plan = hunt_plan(hunt_answer_e'(hunt_pick(0, 2)), hunt_pick(0, 2) == 0);
-      hunt_event_e kinds [4] = '{EvFabric, EvL2, EvLoadMiss, EvFabric};
-      plan.full      = hunt_pick(0, 1);
+      hunt_plan_t plan   = hunt_plan(hunt_answer_e'(hunt_pick(0, 2)), hunt_pick(0, 2) == 0);
+      int         events = hunt_pick(1, 3);
+      int         fills  = 0;
+      plan.full      = hunt_pick(0, 2) == 0;
       plan.dirty     = hunt_pick(0, 1);
       plan.full_same = plan.full && hunt_pick(0, 1);
-      plan.ahead     = hunt_pick(0, 2) == 0 ? 0 : 2;
-      hunt_add(plan, kinds[hunt_pick(0, 3)], PlaceSameL2, hunt_pick(-16, 2));
-      hunt_add(plan, kinds[hunt_pick(0, 3)], PlaceSameL1, hunt_pick(-16, 2));
+      plan.shared    = plan.full && hunt_pick(0, 3) == 0;
+      plan.ahead     = hunt_pick(0, 3) == 0 ? 2 * hunt_pick(1, 4) : 0;
+      plan.lead      = hunt_pick(0, 2) == 0 ? hunt_pick(20, 60) : 0;
+      plan.lead_kind = hunt_pick(0, 2);
+      for (int e = 0; e < events; e++) begin
+        hunt_event_t ev = hunt_random_event(plan.lead);
+        // Events that hold a line of the L1 set or fill it stay within its ways
+        if (!plan.full && ev.place != PlaceOtherL1) begin
+          if (fills >= 4) ev.place = PlaceOtherL1;
+          fills++;
+        end
+        hunt_add(plan, ev.kind, ev.place, ev.offset, ev.msg);
+      end
+      if (plan.full && plan.events[0].kind == EvFabric && hunt_pick(0, 1) == 0) begin
+        hunt_add(plan, hunt_pick(0, 1) ? EvReloadAfter : EvRestoreAfter, PlaceSameL1, hunt_pick(0, 4));
+      end
       hunt_round(round, plan, test);
     end
     hunt_summary(test);
@@ -808,6 +957,292 @@
         hunt_add(plan, kind_a, place_a, a);
         hunt_add(plan, kind_b, place_b, b);
         hunt_round(round++, plan, test);
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Sweeps set by plusargs
+  // ===========================================================================
+
+  function automatic hunt_event_e hunt_kind_arg(string name);
+    case (name)
+      "fabric":       return EvFabric;
+      "l2":           return EvL2;
+      "miss":         return EvLoadMiss;
+      "push":         return EvPush;
+      "own":          return EvOwnMiss;
+      "upgrade":      return EvUpgrade;
+      "snoop_held":   return EvSnoopHeld;
+      "snoop_absent": return EvSnoopAbsent;
+      "reload":       return EvReload;
+      "restore":      return EvRestore;
+      "reload_after": return EvReloadAfter;
+      "restore_after": return EvRestoreAfter;
+      "none":         return EvNone;
+      default: begin
+        fail($sformatf("unknown event %s", name));
+        return EvNone;
+      end
+    endcase
+  endfunction
+
+  function automatic hunt_place_e hunt_place_arg(string name);
+    case (name)
+      "same_l2":  return PlaceSameL2;
+      "same_l1":  return PlaceSameL1;
+      "other_l1": return PlaceOtherL1;
+      default: begin
+        fail($sformatf("unknown place %s", name));
+        return PlaceSameL1;
+      end
+    endcase
+  endfunction
+
+  function automatic msg_e hunt_msg_arg(string name);
+    case (name)
+      "fwdgets": return MsgFwdGetS;
+      "fwdgetx": return MsgFwdGetX;
+      default:   return MsgInv;
+    endcase
+  endfunction
+
+  typedef struct {
+    hunt_event_e kind;
+    hunt_place_e place;
+    msg_e        msg;
+    int          first;
+    int          last;
+  } hunt_axis_t;
+
+  function automatic hunt_axis_t hunt_axis_arg(string prefix);
+    hunt_axis_t axis;
+    string      text;
+    axis.kind  = EvNone;
+    axis.place = PlaceSameL1;
+    axis.msg   = MsgInv;
+    axis.first = 0;
+    axis.last  = 0;
+    if ($value$plusargs({prefix, "=%s"}, text)) axis.kind = hunt_kind_arg(text);
+    if ($value$plusargs({prefix, "_place=%s"}, text)) axis.place = hunt_place_arg(text);
+    if ($value$plusargs({prefix, "_msg=%s"}, text)) axis.msg = hunt_msg_arg(text);
+    void'($value$plusargs({prefix, "_first=%d"}, axis.first));
+    void'($value$plusargs({prefix, "_last=%d"}, axis.last));
+    return axis;
+  endfunction
+
+  // One or two events over every pair of offsets. +answer picks the
+  // decision (plain, nack, txwins, or both: plain and then one of the others).
+  task automatic fwdhunt_sweep();
+    hunt_axis_t a = hunt_axis_arg("a");
+    hunt_axis_t b = hunt_axis_arg("b");
+    hunt_axis_t c = hunt_axis_arg("c");
+    int         spread = 1000;
+    string      answer = "plain";
+    string      test   = "fwdhunt_sweep";
+    int         round  = 0;
+    int         turn   = 0;
+    int         ahead  = 0;
+    int         lead   = 0;
+    int         passes;
+    void'($value$plusargs("answer=%s", answer));
+    void'($value$plusargs("name=%s", test));
+    void'($value$plusargs("ahead=%d", ahead));
+    void'($value$plusargs("lead=%d", lead));
+    void'($value$plusargs("spread=%d", spread));
+    passes = answer == "both" ? 2 : 1;
+    if (b.kind == EvNone) begin
+      b.first = 0;
+      b.last  = 0;
+    end
+    hunt_start();
+    for (int oa = a.first; oa <= a.last; oa++) begin
+      for (int ob = b.first; ob <= b.last; ob++) begin
+        if (b.kind != EvNone && (ob < oa || ob > oa + spread) && spread < 1000) continue;
+        for (int pass = 0; pass < passes; pass++) begin
+          hunt_plan_t plan;
+          case (answer)
+            "nack":   plan = hunt_plan(HuntNack, 1'b0);
+            "txwins": plan = hunt_plan(HuntTxWins, 1'b0);
+            "both":   plan = pass == 0 ? hunt_plan(HuntPlain, 1'b0) : hunt_rotate(round, turn++);
+            default:  plan = hunt_plan(HuntPlain, 1'b0);
+          endcase
+          if ($test$plusargs("write")) plan.write = 1'b1;
+          plan.full      = $test$plusargs("full");
+          plan.dirty     = $test$plusargs("dirty");
+          plan.full_same = $test$plusargs("full_same");
+          plan.shared    = $test$plusargs("shared");
+          plan.ahead     = ahead;
+          plan.lead      = lead;
+          void'($value$plusargs("lead_kind=%d", plan.lead_kind));
+          if (a.kind != EvNone) hunt_add(plan, a.kind, a.place, oa, a.msg);
+          if (b.kind != EvNone) hunt_add(plan, b.kind, b.place, ob, b.msg);
+          if (c.kind != EvNone) hunt_add(plan, c.kind, c.place, c.first, c.msg);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Busy L2 set and an install into the L1 set
+  // ===========================================================================
+
+  // Each own operation of the L2 set of the forward is placed over a window
+  // of offsets around those that hold SNP in the cycle after the forward,
+  // which are the cycles in which it keeps the lookup of the forward a cycle
+  // late, and the fill of another L2 set of the L1 set is swept around the
+  // offsets at which its install meets the L1 look of the forward.
+  typedef struct {
+    hunt_event_e kind;
+    msg_e        msg;
+    int          first;
+    int          last;
+  } hunt_window_t;
+
+  task automatic fwdhunt_busy(hunt_event_e fill, string test);
+    hunt_window_t windows [$];
+    int           fill_first;
+    int           round = 0;
+    case (fill)
+      EvFabric: fill_first = -11;
+      EvL2:     fill_first = -13;
+      default:  fill_first = -23;
+    endcase
+    windows.push_back('{kind: EvFabric,      msg: MsgInv,     first: -6,  last: -2});
+    windows.push_back('{kind: EvL2,          msg: MsgInv,     first: -7,  last: -3});
+    windows.push_back('{kind: EvLoadMiss,    msg: MsgInv,     first: -18, last: -14});
+    windows.push_back('{kind: EvLoadMiss,    msg: MsgInv,     first: -7,  last: -3});
+    windows.push_back('{kind: EvOwnMiss,     msg: MsgInv,     first: -15, last: -11});
+    windows.push_back('{kind: EvOwnMiss,     msg: MsgInv,     first: -4,  last: 0});
+    windows.push_back('{kind: EvUpgrade,     msg: MsgInv,     first: -14, last: -10});
+    windows.push_back('{kind: EvUpgrade,     msg: MsgInv,     first: -4,  last: 0});
+    windows.push_back('{kind: EvPush,        msg: MsgInv,     first: -9,  last: -5});
+    windows.push_back('{kind: EvPush,        msg: MsgInv,     first: -4,  last: 0});
+    windows.push_back('{kind: EvSnoopAbsent, msg: MsgInv,     first: -3,  last: -1});
+    windows.push_back('{kind: EvSnoopHeld,   msg: MsgInv,     first: -3,  last: -1});
+    windows.push_back('{kind: EvSnoopHeld,   msg: MsgFwdGetS, first: -3,  last: -1});
+    windows.push_back('{kind: EvSnoopHeld,   msg: MsgFwdGetX, first: -3,  last: -1});
+    hunt_start();
+    foreach (windows[w]) begin
+      for (int busy = windows[w].first; busy <= windows[w].last; busy++) begin
+        for (int offset = fill_first; offset <= fill_first + 6; offset++) begin
+          hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+          hunt_add(plan, windows[w].kind, PlaceSameL2, busy, windows[w].msg);
+          hunt_add(plan, fill, PlaceSameL1, offset);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Own work passed by a snoop stream
+  // ===========================================================================
+
+  // The forward closes a lead of snoops, one offered per cycle, and one own
+  // operation of its L2 set starts at every offset of the lead, so that it
+  // has been passed by 15, 16 or up to 25 snoop passes when the forward is
+  // accepted. The lead is made of Invs of lines not held (a lookup pass
+  // each) or of plain FwdGetX of E lines (a lookup and an update pass each,
+  // with data answers). Each offset runs once more behind an Inv of another
+  // line of the L2 set just ahead of the forward, which holds its lookup a
+  // cycle.
+  localparam int unsigned HuntPassLead = 40;
+
+  task automatic fwdhunt_pass(hunt_event_e kind, bit full, bit dirty, hunt_event_e after, string test);
+    int round = 0;
+    hunt_start();
+    for (int lead_kind = 0; lead_kind <= 2; lead_kind += 2) begin
+      for (int ahead = 0; ahead < 2; ahead++) begin
+        for (int offset = -int'(HuntPassLead) - 4; offset <= 0; offset++) begin
+          hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+          plan.lead      = HuntPassLead;
+          plan.lead_kind = lead_kind;
+          plan.full      = full;
+          plan.dirty     = dirty;
+          plan.full_same = full;
+          hunt_add(plan, kind, full ? PlaceSameL1 : PlaceSameL2, offset);
+          if (after != EvNone) hunt_add(plan, after, PlaceSameL1, round % 3);
+          if (ahead) hunt_add(plan, EvSnoopAbsent, PlaceSameL2, -1);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // Plain stores to the seven S lines of the L2 set of the forward drain
+  // one Upgrade at a time under a lead of Invs of S lines, while a fill of
+  // the L1 set takes one of them as its victim
+  task automatic fwdhunt_upgrades(string test);
+    int round = 0;
+    hunt_start();
+    for (int stores = -68; stores <= -66; stores++) begin
+      for (int fill = -64; fill <= -46; fill++) begin
+        hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+        plan.lead      = 70;
+        plan.lead_kind = 1;
+        plan.full      = 1'b1;
+        plan.full_same = 1'b1;
+        plan.shared    = 1'b1;
+        hunt_add(plan, EvFabric, PlaceSameL1, fill);
+        hunt_add(plan, EvRestore, PlaceSameL1, stores);
+        hunt_round(round++, plan, test);
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // Snoops of the same line and full data answer slots
+  // ===========================================================================
+
+  // A transactional requester that loses is Nacked, and the home sends the
+  // conflicting forward from 0 to 4 cycles after that Nack. A write-set line
+  // is first met by a FwdGetS, a read-set line by a FwdGetX.
+  task automatic fwdhunt_same_line(string test);
+    int round = 0;
+    hunt_start();
+    for (int write = 0; write < 2; write++) begin
+      for (int answer = 0; answer < 3; answer++) begin
+        for (int gap = 0; gap <= 4; gap++) begin
+          for (int ahead = 0; ahead <= 2; ahead += 2) begin
+            hunt_plan_t plan = hunt_plan(hunt_answer_e'(answer), write);
+            plan.first_msg = write ? MsgFwdGetS : MsgFwdGetX;
+            plan.first_gap = gap;
+            plan.ahead     = ahead;
+            hunt_round(round++, plan, test);
+          end
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // Forwards needing data answers just ahead take the data answer slots,
+  // and a fill of the L1 set or of the L2 set of the forward comes at every
+  // offset
+  task automatic fwdhunt_slots(string test);
+    int round = 0;
+    hunt_start();
+    for (int ahead = 4; ahead <= 8; ahead += 4) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        for (int offset = -16; offset <= 2; offset++) begin
+          for (int answer = 0; answer < 2; answer++) begin
+            hunt_plan_t plan = hunt_plan(answer ? HuntNack : HuntPlain, 1'b0);
+            plan.ahead = ahead;
+            case (variant)
+              0:       hunt_add(plan, EvFabric, PlaceSameL1, offset);
+              1:       hunt_add(plan, EvFabric, PlaceSameL2, offset);
+              default: hunt_add(plan, EvL2, PlaceSameL1, offset);
+            endcase
+            hunt_round(round++, plan, test);
+          end
+        end
       end
     end
     hunt_summary(test);
