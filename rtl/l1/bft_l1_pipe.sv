@@ -638,8 +638,10 @@ module bft_l1_pipe
   // ===========================================================================
 
   // A look takes the shared tag copy ahead of the fill's tag read and ahead of
-  // an install of its set, whose tag write would change the set under the read
-  assign install_look = look_fire && (snp_l1_look_i.line[SetWidth-1:0] == fill_set);
+  // an install of its set, whose tag write would change the set under the read.
+  // An offered look always finds a free lock, so its valid stands for the fire
+  // and keeps the ready off the install path.
+  assign install_look = snp_l1_look_valid_i && (snp_l1_look_i.line[SetWidth-1:0] == fill_set);
 
   // The snoop handler holds SNP while a fill waits for the tag copy or for a
   // look of its set, so the looks run out within a few cycles
