@@ -38,6 +38,9 @@
     EvRestore,
     EvReloadAfter,
     EvRestoreAfter,
+    EvHotLoads,
+    EvTargetTx,
+    EvTargetPlain,
     EvReqRelease,
     EvPutAck
   } hunt_event_e;
@@ -147,6 +150,45 @@
     end
   end
 
+  // Load hits of the window are checked as they are answered, because
+  // their IDs are reused within the window
+  bit         hunt_hot_valid [NumLoadPorts][16];
+  word_t      hunt_hot_data  [NumLoadPorts][16];
+  line_addr_t hunt_hot_line  [NumLoadPorts][16];
+  int         hunt_hot_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumLoadPorts; p++) begin
+        if (ld_rsp_valid[p] && hunt_hot_valid[p][ld_rsp[p].id]) begin
+          hunt_hot_valid[p][ld_rsp[p].id] = 1'b0;
+          hunt_hot_count++;
+          if (!hunt_hot_at.exists(hunt_hot_line[p][ld_rsp[p].id])) hunt_hot_at[hunt_hot_line[p][ld_rsp[p].id]] = cycle;
+          if (ld_rsp[p].status != LdOk || ld_rsp[p].data != hunt_hot_data[p][ld_rsp[p].id]) begin
+            fail($sformatf("load hit of line 0x%0h on port %0d answered %s 0x%0h, expected 0x%0h",
+                           hunt_hot_line[p][ld_rsp[p].id], p, ld_rsp[p].status.name(), ld_rsp[p].data,
+                           hunt_hot_data[p][ld_rsp[p].id]));
+          end
+        end
+      end
+    end
+  end
+
+  // Load of the window, checked by the monitor above
+  int         hunt_hot_at    [line_addr_t];
+
+  function automatic void hunt_watch_load(int port, line_addr_t line, int word);
+    int id = hunt_issue(port, line, 1'b0, word);
+    hunt_hot_valid[port][id] = 1'b1;
+    hunt_hot_data[port][id]  = word_of(hunt_value[line], word);
+    hunt_hot_line[port][id]  = line;
+  endfunction
+
+  function automatic bit hunt_hot_open();
+    foreach (hunt_hot_valid[p, i]) if (hunt_hot_valid[p][i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Port activity of each cycle of the window, with +hunt_trace
   bit hunt_trace;
 
@@ -193,14 +235,14 @@
   endfunction
 
   // Loads without waiting for acceptance, so a batch fills both queues
-  function automatic int hunt_issue(int port, line_addr_t line, logic tx);
+  function automatic int hunt_issue(int port, line_addr_t line, logic tx, int word = 0);
     int id = ld_next[port];
     while (ld_busy[port][id]) id = (id + 1) % 16;
     ld_next[port] = (id + 1) % 16;
     ld_busy[port][id] = 1'b1;
     ld_done[port][id] = 1'b0;
     ld_pushed[port]++;
-    ld_q[port].push_back('{addr: word_at(line, 0), id: load_id_t'(id), tx: tx});
+    ld_q[port].push_back('{addr: word_at(line, word), id: load_id_t'(id), tx: tx});
     return id;
   endfunction
 
@@ -209,13 +251,13 @@
     st_q.push_back('{addr: word_at(line, word), mask: '1, data: value, tx: tx});
   endfunction
 
-  task automatic hunt_check_load(int port, int id, line_addr_t line, string what);
+  task automatic hunt_check_load(int port, int id, line_addr_t line, string what, int word = 0);
     word_t      data;
     ld_status_e status;
     wait_load(port, id, data, status);
-    if (status != LdOk || data != word_of(hunt_value[line], 0)) begin
-      fail($sformatf("%s: load of line 0x%0h answered %s 0x%0h, expected 0x%0h", what, line,
-                     status.name(), data, word_of(hunt_value[line], 0)));
+    if (status != LdOk || data != word_of(hunt_value[line], word)) begin
+      fail($sformatf("%s: load of word %0d of line 0x%0h answered %s 0x%0h, expected 0x%0h", what, word, line,
+                     status.name(), data, word_of(hunt_value[line], word)));
     end
   endtask
 
@@ -377,6 +419,9 @@
       EvRestore:     text = "stores to the full set";
       EvReloadAfter:  text = "reload of the full set after the fill";
       EvRestoreAfter: text = "stores to the full set after the fill";
+      EvHotLoads:    text = "two load hits a cycle for 20 cycles";
+      EvTargetTx:    text = "transactional store to the forwarded line";
+      EvTargetPlain: text = "plain store to the forwarded line";
       EvReqRelease:  text = "REQ release";
       EvPutAck:      text = "PutAck";
       default:       text = "none";
@@ -428,6 +473,26 @@
     plan_role.insert(at, role);
   endfunction
 
+  // Answers are taken from the RSP queue as they arrive and applied to the
+  // home at once, so a request that follows an answer finds the home
+  // already changed
+  msg_e       hunt_open [line_addr_t];
+  message_t   hunt_got  [line_addr_t];
+
+  function automatic void hunt_collect();
+    for (int i = 0; i < rsp_q.size(); ) begin
+      message_t m = rsp_q[i];
+      if (!hunt_open.exists(m.addr) || hunt_got.exists(m.addr)) begin
+        i++;
+        continue;
+      end
+      rsp_q.delete(i);
+      hunt_got[m.addr] = m;
+      home_after_snoop(m, hunt_open[m.addr]);
+      if (hunt_open[m.addr] == MsgFwdGetS && m.msg == MsgAckData) dir_sharer[m.addr] = 1'b1;
+    end
+  endfunction
+
   task automatic hunt_round(int round, hunt_plan_t plan, string test);
     line_addr_t   target;
     line_addr_t   ev_line   [HuntEvents];
@@ -435,6 +500,11 @@
     line_addr_t   full_lines [$];
     line_addr_t   stream    [$];
     line_addr_t   lead_lines [$];
+    line_addr_t   hot_lines  [$];
+    line_addr_t   first_fill;
+    bit           plain_target;
+    bit           tx_target;
+    word_t        plain_value;
     line_addr_t   keep      [$];
     line_addr_t   batch     [$];
     line_addr_t   shared    [$];
@@ -455,9 +525,6 @@
     int           after_at;
     int           accepted;
     int           latency;
-    int           ld_port   [$];
-    int           ld_id     [$];
-    line_addr_t   ld_line   [$];
     message_t     m;
     word_t        tx_value;
     core_id_t     from_id;
@@ -476,6 +543,7 @@
     plan_role.delete();
     plan_number.delete();
     hunt_dat_at.delete();
+    hunt_hot_at.delete();
     hunt_ld_at.delete();
     hunt_st_at.delete();
 
@@ -517,6 +585,7 @@
           in_set += here;
         end
         EvFabric, EvL2, EvLoadMiss: fills += here;
+        EvHotLoads: in_set += 2 * here;
         default: ;
       endcase
     end
@@ -549,6 +618,21 @@
     end
     hunt_own_batch(stream, 1'b1, "stream line");
 
+    // Lines read by the load hits, two of the L1 set of the forward or of
+    // another L1 set
+    for (int e = 0; e < plan.count; e++) begin
+      if (plan.events[e].kind == EvHotLoads) begin
+        batch.delete();
+        for (int i = 0; i < 2; i++) begin
+          line_addr_t line = plan.events[e].place == PlaceOtherL1 ? hunt_new_line((HuntSet + 2) % L1SetsTest, i)
+                                                                 : hunt_new_line(HuntSet, 2 + i);
+          batch.push_back(line);
+          hot_lines.push_back(line);
+        end
+        hunt_own_batch(batch, 1'b1, "line of the load hits");
+      end
+    end
+
     // Transaction, with the forwarded line accessed last in its set
     command_expect(CmdBegin, CmdOk, 1, "begin");
     if (plan.write) begin
@@ -566,14 +650,11 @@
     for (int e = 0; e < plan.count; e++) begin
       if (plan.events[e].kind == EvFabric) begin
         line_addr_t line = ev_line[e];
-        int         id;
         scripted[line]   = 1'b1;
         hunt_mine[line]  = 1'b1;
         hunt_value[line] = memory_of(line);
-        id = hunt_issue(e % 2, line, 1'b0);
-        ld_port.push_back(e % 2);
-        ld_id.push_back(id);
-        ld_line.push_back(line);
+        hunt_watch_load(e % 2, line, 0);
+        if (fabric.size() == 0) first_fill = line;
         expect_req(line, m);
         if (m.msg != MsgGetS) fail($sformatf("%s round %0d: %s for a load miss", test, round, msg_text(m)));
         fabric.push_back(line);
@@ -616,6 +697,9 @@
     fill_answered = 0;
     fill_seen     = 1'b0;
     first_sent     = 1'b0;
+    plain_target   = 1'b0;
+    tx_target      = 1'b0;
+    plain_value    = '0;
     first_answered = 1'b0;
     first_at       = 0;
     after_at      = -1000;
@@ -652,13 +736,14 @@
         core_id_t id     = plan_role[next] == RoleTarget ? from_id : HigherId;
         level_t   level  = plan_role[next] == RoleTarget ? from_level : '0;
         int       number = send_snp(plan_msg[next], plan_line[next], id, level, tx);
+        hunt_open[plan_line[next]] = plan_msg[next];
         plan_number.push_back(number);
         if (plan_role[next] == RoleTarget) target_number = number;
         next++;
       end
       // The full set is touched again a given number of cycles after the
       // load of the first fill is answered, which is when its victim leaves
-      if (!fill_seen && ld_id.size() > 0 && ld_done[ld_port[0]][ld_id[0]]) begin
+      if (!fill_seen && fabric.size() > 0 && hunt_hot_at.exists(first_fill)) begin
         fill_seen     = 1'b1;
         fill_answered = rel;
       end
@@ -682,9 +767,7 @@
             int port = e % 2;
             hunt_mine[line] = 1'b1;
             if (!hunt_value.exists(line)) hunt_value[line] = memory_of(line);
-            ld_port.push_back(port);
-            ld_id.push_back(hunt_issue(port, line, 1'b0));
-            ld_line.push_back(line);
+            hunt_watch_load(port, line, 0);
           end
           EvPush: begin
             word_t value = hunt_word(line, 3);
@@ -700,9 +783,7 @@
           end
           EvReload: begin
             foreach (full_lines[i]) begin
-              ld_port.push_back(i % 2);
-              ld_id.push_back(hunt_issue(i % 2, full_lines[i], 1'b0));
-              ld_line.push_back(full_lines[i]);
+              hunt_watch_load(i % 2, full_lines[i], 0);
             end
           end
           EvRestore: begin
@@ -712,18 +793,47 @@
               hunt_value[full_lines[i]] = with_word(hunt_value[full_lines[i]], 0, value);
             end
           end
+          EvTargetTx: begin
+            hunt_store_now(target, 4, hunt_word(target, 7), 1'b1);
+            tx_target = 1'b1;
+          end
+          EvTargetPlain: begin
+            plain_value = hunt_word(target, 8);
+            hunt_store_now(target, 5, plain_value, 1'b0);
+            plain_target = 1'b1;
+          end
           EvReqRelease: req_hold = 1'b0;
           default: ;
         endcase
       end
+      for (int e = 0; e < plan.count; e++) begin
+        if (plan.events[e].kind == EvHotLoads && rel >= plan.events[e].offset && rel < plan.events[e].offset + 20) begin
+          for (int p = 0; p < NumLoadPorts; p++) begin
+            int busy = 0;
+            foreach (ld_busy[p][i]) busy += ld_busy[p][i];
+            if (busy < 8) begin
+              line_addr_t line = hot_lines[((rel + p) % 2 + 2) % 2];
+              int         word = ((2 * rel + p) % 8 + 8) % 8;
+              hunt_watch_load(p, line, word);
+            end
+          end
+        end
+      end
+      hunt_collect();
       @(negedge clk);
     end
 
     // Answers of the window
     wait_snp_accepted(target_number, accepted);
     for (int i = 0; i < plan_rel.size(); i++) begin
-      line_addr_t line = plan_line[i];
-      expect_rsp(line, m);
+      line_addr_t line   = plan_line[i];
+      int         waited = 0;
+      while (!hunt_got.exists(line)) begin
+        tick();
+        hunt_collect();
+        if (++waited > int'(ReqTimeout)) hang($sformatf("%s round %0d: no answer for line 0x%0h", test, round, line));
+      end
+      m = hunt_got[line];
       if (plan_role[i] == RoleTarget) begin
         latency = m.cycle - accepted;
         what    = $sformatf("%s round %0d: FwdGetX of line 0x%0h (%s), SNP accepted in %0d",
@@ -734,6 +844,8 @@
           end
         end else begin
           line_data_t expected = plan.write ? original : hunt_value[line];
+          line_data_t stored   = with_word(expected, 5, plain_value);
+          if (plain_target && m.data == stored) expected = stored;
           if (m.msg != MsgAckData || m.data != expected) begin
             fail($sformatf("%s: answered %s, word 0 0x%0h, expected AckData word 0 0x%0h", what,
                            msg_text(m), word_of(m.data, 0), word_of(expected, 0)));
@@ -749,9 +861,9 @@
                          word_of(hunt_value[line], 0)));
         end
       end
-      home_after_snoop(m, plan_msg[i]);
-      if (plan_msg[i] == MsgFwdGetS) dir_sharer[line] = 1'b1;
     end
+    hunt_open.delete();
+    hunt_got.delete();
     hunt_watch = 1'b0;
 
     // Actual offsets of the events against the acceptance of the forward
@@ -799,19 +911,33 @@
     if (plan.answer == HuntNack) begin
       command_expect(CmdCommit, CmdOk, 0, "commit");
       if (plan.write) hunt_value[target] = with_word(hunt_value[target], 2, tx_value);
+      if (tx_target) hunt_value[target] = with_word(hunt_value[target], 4, hunt_word(target, 7));
       foreach (written[line]) hunt_value[line] = with_word(hunt_value[line], 1, hunt_word(line, 3));
     end else begin
       expect_restart(plan.answer == HuntPlain ? CauseConflictNtx : CauseConflictTx, what);
     end
 
     // Loads of the window, then the stores
-    foreach (ld_id[i]) hunt_check_load(ld_port[i], ld_id[i], ld_line[i], test);
+    begin
+      int waited = 0;
+      while (hunt_hot_open()) begin
+        tick();
+        if (++waited > int'(ReqTimeout)) begin
+          foreach (hunt_hot_valid[p, i]) begin
+            if (hunt_hot_valid[p][i]) fail($sformatf("load hit of line 0x%0h on port %0d ID %0d never answered",
+                                                     hunt_hot_line[p][i], p, i));
+          end
+          hang("load hits not answered");
+        end
+      end
+    end
     for (int e = 0; e < plan.count; e++) begin
       if (plan.events[e].kind == EvL2 && request_sent(ev_line[e], MsgGetS, start - lead_cycles)) begin
         hunt_void++;
         note($sformatf("round %0d: line 0x%0h kept for an L2 fill was requested from the home", round, ev_line[e]));
       end
     end
+    if (plain_target) hunt_value[target] = with_word(hunt_value[target], 5, plain_value);
     hunt_barrier();
     hunt_clear(test);
     expect_no_restart($sformatf("%s round %0d", test, round), 10);
@@ -896,11 +1022,11 @@
   // Random plans: one to three events of any kind and place at random
   // offsets, with or without a lead, forwards ahead and a full L1 set
   function automatic hunt_event_t hunt_random_event(int lead);
-    hunt_event_e kinds [10] = '{EvFabric, EvL2, EvLoadMiss, EvPush, EvOwnMiss, EvUpgrade, EvSnoopHeld,
-                                EvSnoopAbsent, EvFabric, EvL2};
+    hunt_event_e kinds [13] = '{EvFabric, EvL2, EvLoadMiss, EvPush, EvOwnMiss, EvUpgrade, EvSnoopHeld,
+                                EvSnoopAbsent, EvFabric, EvL2, EvHotLoads, EvTargetTx, EvTargetPlain};
     msg_e        msgs  [3]  = '{MsgInv, MsgFwdGetS, MsgFwdGetX};
     hunt_event_t ev;
-    ev.kind   = kinds[hunt_pick(0, 9)];
+    ev.kind   = kinds[hunt_pick(0, 12)];
     ev.place  = hunt_place_e'(hunt_pick(0, 2));
     ev.msg    = msgs[hunt_pick(0, 2)];
     ev.offset = hunt_pick(-24 - lead, 2);
@@ -944,21 +1070,42 @@
 
   // Two events over a grid of offsets, with a plain requester on a
   // read-set line and no forward ahead
-  task automatic fwdhunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
-                              hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
-                              bit full, bit dirty, string test);
-    int round = 0;
-    hunt_start();
+  task automatic hunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
+                           hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
+                           string test, ref int round);
     for (int a = first_a; a <= last_a; a++) begin
       for (int b = first_b; b <= last_b; b++) begin
         hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
-        plan.full  = full;
-        plan.dirty = dirty;
         hunt_add(plan, kind_a, place_a, a);
-        hunt_add(plan, kind_b, place_b, b);
+        if (kind_b != EvNone) hunt_add(plan, kind_b, place_b, b);
         hunt_round(round++, plan, test);
       end
     end
+  endtask
+
+  task automatic fwdhunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
+                              hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
+                              string test);
+    int round = 0;
+    hunt_start();
+    hunt_grid(kind_a, place_a, first_a, last_a, kind_b, place_b, first_b, last_b, test, round);
+    hunt_summary(test);
+  endtask
+
+  // Stores of the core to the forwarded line and load hits in every cycle,
+  // alone and with a fill of the L1 set or of the L2 set of the forward
+  task automatic fwdhunt_core(string test);
+    int round = 0;
+    hunt_start();
+    hunt_grid(EvTargetPlain, PlaceSameL2, -12, 4, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvTargetTx, PlaceSameL2, -12, 4, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvHotLoads, PlaceSameL1, -22, 2, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvHotLoads, PlaceOtherL1, -22, 2, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvTargetPlain, PlaceSameL2, -6, 2, EvFabric, PlaceSameL1, -11, -6, test, round);
+    hunt_grid(EvTargetTx, PlaceSameL2, -6, 2, EvFabric, PlaceSameL1, -11, -6, test, round);
+    hunt_grid(EvTargetPlain, PlaceSameL2, -6, 2, EvFabric, PlaceSameL2, -6, -2, test, round);
+    hunt_grid(EvTargetTx, PlaceSameL2, -6, 2, EvFabric, PlaceSameL2, -6, -2, test, round);
+    hunt_grid(EvHotLoads, PlaceSameL1, -14, 2, EvFabric, PlaceSameL2, -6, -2, test, round);
     hunt_summary(test);
   endtask
 
@@ -980,6 +1127,9 @@
       "restore":      return EvRestore;
       "reload_after": return EvReloadAfter;
       "restore_after": return EvRestoreAfter;
+      "hot":          return EvHotLoads;
+      "target_tx":    return EvTargetTx;
+      "target_plain": return EvTargetPlain;
       "none":         return EvNone;
       default: begin
         fail($sformatf("unknown event %s", name));
