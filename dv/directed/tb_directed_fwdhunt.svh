@@ -307,6 +307,16 @@
     tick(8);
   endtask
 
+  function automatic string hunt_word_diff(line_data_t seen, line_data_t expected);
+    string text = "";
+    for (int w = 0; w < WordsPerLine; w++) begin
+      if (word_of(seen, w) != word_of(expected, w)) begin
+        text = {text, $sformatf(" word %0d 0x%0h expected 0x%0h", w, word_of(seen, w), word_of(expected, w))};
+      end
+    end
+    return text;
+  endfunction
+
   // Every line of the round is taken back by the home, so the next round
   // starts with empty sets
   task automatic hunt_clear(string what);
@@ -326,8 +336,8 @@
       bit         owner = dir_owner[line];
       expect_rsp(line, answer);
       if (owner && (answer.msg != MsgAckData || answer.data != hunt_value[line])) begin
-        fail($sformatf("%s: FwdGetX of line 0x%0h answered %s, word 0 0x%0h, expected AckData word 0 0x%0h",
-                       what, line, msg_text(answer), word_of(answer.data, 0), word_of(hunt_value[line], 0)));
+        fail($sformatf("%s: FwdGetX of line 0x%0h answered %s, expected AckData,%s", what, line, msg_text(answer),
+                       hunt_word_diff(answer.data, hunt_value[line])));
       end
       if (!owner && answer.msg != MsgAck) fail($sformatf("%s: Inv of S line 0x%0h answered %s", what, line, msg_text(answer)));
       home_after_snoop(answer, owner ? MsgFwdGetX : MsgInv);
@@ -847,8 +857,8 @@
           line_data_t stored   = with_word(expected, 5, plain_value);
           if (plain_target && m.data == stored) expected = stored;
           if (m.msg != MsgAckData || m.data != expected) begin
-            fail($sformatf("%s: answered %s, word 0 0x%0h, expected AckData word 0 0x%0h", what,
-                           msg_text(m), word_of(m.data, 0), word_of(expected, 0)));
+            fail($sformatf("%s: answered %s, expected AckData,%s", what, msg_text(m),
+                           hunt_word_diff(m.data, expected)));
           end
           hunt_value[line] = expected;
         end
@@ -856,9 +866,8 @@
         if (m.msg != MsgAck) fail($sformatf("%s round %0d: Inv of line 0x%0h answered %s", test, round, line, msg_text(m)));
       end else begin
         if (m.msg != MsgAckData || m.data != hunt_value[line]) begin
-          fail($sformatf("%s round %0d: %s of line 0x%0h answered %s, word 0 0x%0h, expected AckData word 0 0x%0h",
-                         test, round, plan_msg[i].name(), line, msg_text(m), word_of(m.data, 0),
-                         word_of(hunt_value[line], 0)));
+          fail($sformatf("%s round %0d: %s of line 0x%0h answered %s, expected AckData,%s", test, round,
+                         plan_msg[i].name(), line, msg_text(m), hunt_word_diff(m.data, hunt_value[line])));
         end
       end
     end
