@@ -109,6 +109,7 @@
 
   int         hunt_tag;
   line_data_t hunt_value    [line_addr_t];
+  line_data_t hunt_alt      [line_addr_t];
   bit         hunt_mine     [line_addr_t];
 
   // Results of a test
@@ -335,6 +336,7 @@
       line_addr_t line  = lines[i];
       bit         owner = dir_owner[line];
       expect_rsp(line, answer);
+      if (owner && hunt_alt.exists(line) && answer.data == hunt_alt[line]) hunt_value[line] = hunt_alt[line];
       if (owner && (answer.msg != MsgAckData || answer.data != hunt_value[line])) begin
         fail($sformatf("%s: FwdGetX of line 0x%0h answered %s, expected AckData,%s", what, line, msg_text(answer),
                        hunt_word_diff(answer.data, hunt_value[line])));
@@ -344,6 +346,7 @@
     end
     hunt_mine.delete();
     hunt_value.delete();
+    hunt_alt.delete();
   endtask
 
   // Lines left only in the L2: sixteen fresh lines of the L1 set after them
@@ -946,7 +949,12 @@
         note($sformatf("round %0d: line 0x%0h kept for an L2 fill was requested from the home", round, ev_line[e]));
       end
     end
-    if (plain_target) hunt_value[target] = with_word(hunt_value[target], 5, plain_value);
+    // A plain store written into a line with W set is discarded with the
+    // transaction, so it is lost or kept as it meets the abort
+    if (plain_target) begin
+      if ((plan.write || tx_target) && plan.answer != HuntNack) hunt_alt[target] = hunt_value[target];
+      hunt_value[target] = with_word(hunt_value[target], 5, plain_value);
+    end
     hunt_barrier();
     hunt_clear(test);
     expect_no_restart($sformatf("%s round %0d", test, round), 10);
