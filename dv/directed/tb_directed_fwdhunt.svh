@@ -1414,3 +1414,28 @@
     end
     hunt_summary(test);
   endtask
+
+  // The busy L2 set and the install into the L1 set of the busy tests, for
+  // every decision and for a read-set and a write-set line
+  task automatic fwdhunt_answers(string test);
+    int round = 0;
+    hunt_start();
+    for (int variant = 0; variant < 5; variant++) begin
+      for (int busy = -6; busy <= -2; busy++) begin
+        for (int offset = -12; offset <= -4; offset++) begin
+          hunt_plan_t plan;
+          case (variant)
+            0:       plan = hunt_plan(HuntNack, 1'b0);
+            1:       plan = hunt_plan(HuntNack, 1'b1);
+            2:       plan = hunt_plan(HuntPlain, 1'b1);
+            3:       plan = hunt_plan(HuntTxWins, 1'b0);
+            default: plan = hunt_plan(HuntTxWins, 1'b1);
+          endcase
+          hunt_add(plan, EvFabric, PlaceSameL2, busy);
+          hunt_add(plan, EvFabric, PlaceSameL1, offset);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
