@@ -8,12 +8,11 @@
 
   localparam int unsigned HuntSet        = 1;
   localparam int unsigned HuntWays       = 8;
-  localparam int unsigned HuntEvents     = 3;
+  localparam int unsigned HuntEvents     = 4;
   localparam int unsigned HuntAfter      = 10;
   localparam int unsigned HuntTail       = 12;
   localparam int unsigned HuntTagBase    = 30000;
   localparam int unsigned HuntInitLevel  = 32;
-  localparam int unsigned HuntDrainLimit = 600;
 
   // Decision of the forward: Nack to a losing transactional requester, or an
   // abort with a data answer for a plain requester or a transactional one at
@@ -40,9 +39,7 @@
     EvRestoreAfter,
     EvHotLoads,
     EvTargetTx,
-    EvTargetPlain,
-    EvReqRelease,
-    EvPutAck
+    EvTargetPlain
   } hunt_event_e;
 
   // Line of an event: in the L2 set of the forward, in another L2 set of its
@@ -435,8 +432,6 @@
       EvHotLoads:    text = "two load hits a cycle for 20 cycles";
       EvTargetTx:    text = "transactional store to the forwarded line";
       EvTargetPlain: text = "plain store to the forwarded line";
-      EvReqRelease:  text = "REQ release";
-      EvPutAck:      text = "PutAck";
       default:       text = "none";
     endcase
     return $sformatf("%s (%s) at %0d", text, hunt_place_text(ev.place), ev.offset);
@@ -509,7 +504,6 @@
   task automatic hunt_round(int round, hunt_plan_t plan, string test);
     line_addr_t   target;
     line_addr_t   ev_line   [HuntEvents];
-    line_addr_t   ev_extra  [HuntEvents];
     line_addr_t   full_lines [$];
     line_addr_t   stream    [$];
     line_addr_t   lead_lines [$];
@@ -520,7 +514,6 @@
     word_t        plain_value;
     line_addr_t   keep      [$];
     line_addr_t   batch     [$];
-    line_addr_t   shared    [$];
     line_addr_t   fabric    [$];
     line_addr_t   written   [line_addr_t];
     int           in_set;
@@ -563,7 +556,6 @@
     // Lines kept only in the L2 come first, while the L1 set is empty
     for (int e = 0; e < plan.count; e++) begin
       ev_line[e]  = hunt_place_line(plan.events[e].place);
-      ev_extra[e] = '0;
       if (plan.events[e].kind == EvL2) keep.push_back(ev_line[e]);
     end
     hunt_l2_only(keep);
@@ -815,7 +807,6 @@
             hunt_store_now(target, 5, plain_value, 1'b0);
             plain_target = 1'b1;
           end
-          EvReqRelease: req_hold = 1'b0;
           default: ;
         endcase
       end
@@ -974,6 +965,7 @@
     hunt_late   = 0;
     hunt_void   = 0;
     hunt_late_look = 0;
+    hunt_hot_count = 0;
     foreach (hunt_histogram[i]) hunt_histogram[i] = 0;
     hunt_late_text.delete();
     hunt_value.delete();
@@ -992,6 +984,7 @@
              test, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
     $display("%s: SNP held in the cycle after the forward in %0d rounds", test, hunt_late_look);
     foreach (hunt_late_text[i]) $display("%s: late %s", test, hunt_late_text[i]);
+    if (hunt_hot_count > 0) $display("%s: %0d loads of the windows checked", test, hunt_hot_count);
     if (hunt_void > 0) $display("%s: %0d L2 fills went to the home", test, hunt_void);
     if (hunt_timed == 0) fail("no conflicting forward was timed");
   endtask
