@@ -1432,3 +1432,27 @@
     end
     hunt_summary(test);
   endtask
+
+  // Two snoops of held lines just ahead of the forward, one of its L1 set
+  // and a FwdGetX of its L2 set in the cycle before it, with a fill of the
+  // L1 set swept around them
+  task automatic fwdhunt_ahead_set(string test);
+    msg_e        msgs  [3] = '{MsgFwdGetS, MsgFwdGetX, MsgInv};
+    hunt_event_e fills [2] = '{EvL2, EvFabric};
+    int          round = 0;
+    hunt_start();
+    foreach (msgs[m]) begin
+      for (int ahead = -3; ahead <= -2; ahead++) begin
+        foreach (fills[f]) begin
+          for (int offset = fills[f] == EvL2 ? -16 : -14; offset <= 2; offset++) begin
+            hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+            hunt_add(plan, EvSnoopHeld, PlaceSameL1, ahead, msgs[m]);
+            hunt_add(plan, EvSnoopHeld, PlaceSameL2, -1, MsgFwdGetX);
+            hunt_add(plan, fills[f], PlaceSameL1, offset);
+            hunt_round(round++, plan, test);
+          end
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
