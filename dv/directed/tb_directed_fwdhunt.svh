@@ -1307,8 +1307,9 @@
   // operation of its L2 set starts at every offset of the lead, so that it
   // has been passed by 15, 16 or up to 25 snoop passes when the forward is
   // accepted. The lead is made of Invs of lines not held (a lookup pass
-  // each) or of plain FwdGetX of E lines (a lookup and an update pass each,
-  // with data answers). Each offset runs once more behind an Inv of another
+  // each), Invs of S lines (a lookup and an update pass each) or plain
+  // FwdGetX of E lines (the same two passes and a data answer each). Each
+  // offset runs once more behind an Inv of another
   // line of the L2 set just ahead of the forward, which holds its lookup a
   // cycle.
   localparam int unsigned HuntPassLead = 40;
@@ -1316,7 +1317,7 @@
   task automatic fwdhunt_pass(hunt_event_e kind, bit full, bit dirty, hunt_event_e after, string test);
     int round = 0;
     hunt_start();
-    for (int lead_kind = 0; lead_kind <= 2; lead_kind += 2) begin
+    for (int lead_kind = 0; lead_kind <= 2; lead_kind++) begin
       for (int ahead = 0; ahead < 2; ahead++) begin
         for (int offset = -int'(HuntPassLead) - 4; offset <= 0; offset++) begin
           hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
