@@ -23,6 +23,7 @@
     HuntTxWins
   } hunt_answer_e;
 
+  // Own work and snoops placed around the forward
   typedef enum int {
     EvNone,
     EvFabric,
@@ -502,45 +503,43 @@
   endfunction
 
   task automatic hunt_round(int round, hunt_plan_t plan, string test);
-    line_addr_t   target;
-    line_addr_t   ev_line   [HuntEvents];
-    line_addr_t   full_lines [$];
-    line_addr_t   stream    [$];
-    line_addr_t   lead_lines [$];
-    line_addr_t   hot_lines  [$];
-    line_addr_t   first_fill;
-    bit           plain_target;
-    bit           tx_target;
-    word_t        plain_value;
-    line_addr_t   keep      [$];
-    line_addr_t   batch     [$];
-    line_addr_t   fabric    [$];
-    line_addr_t   written   [line_addr_t];
-    int           in_set;
-    int           fills;
-    int           lead_cycles;
-    int           start;
-    int           next;
-    int           target_number;
-    int           fill_answered;
-    int           first_number;
-    int           first_at;
-    bit           first_sent;
-    bit           first_answered;
-    bit           fill_seen;
-    int           after_at;
-    int           accepted;
-    int           latency;
-    message_t     m;
-    word_t        tx_value;
-    core_id_t     from_id;
-    logic         from_tx;
-    level_t       from_level;
-    line_data_t   original;
-    string        what;
-    string        seen_text;
-    bit           seen;
-    abort_cause_e cause;
+    line_addr_t target;
+    line_addr_t ev_line    [HuntEvents];
+    line_addr_t full_lines [$];
+    line_addr_t stream     [$];
+    line_addr_t lead_lines [$];
+    line_addr_t hot_lines  [$];
+    line_addr_t first_fill;
+    bit         plain_target;
+    bit         tx_target;
+    word_t      plain_value;
+    line_addr_t keep       [$];
+    line_addr_t batch      [$];
+    line_addr_t fabric     [$];
+    line_addr_t written    [line_addr_t];
+    int         in_set;
+    int         fills;
+    int         lead_cycles;
+    int         start;
+    int         next;
+    int         target_number;
+    int         fill_answered;
+    int         first_number;
+    int         first_at;
+    bit         first_sent;
+    bit         first_answered;
+    bit         fill_seen;
+    int         after_at;
+    int         accepted;
+    int         latency;
+    message_t   m;
+    word_t      tx_value;
+    core_id_t   from_id;
+    logic       from_tx;
+    level_t     from_level;
+    line_data_t original;
+    string      what;
+    string      seen_text;
 
     hunt_rounds++;
     plan_rel.delete();
@@ -980,8 +979,8 @@
     for (int i = 0; i < 32; i++) begin
       if (hunt_histogram[i] > 0) spread = {spread, $sformatf(" %0d:%0d", i, hunt_histogram[i])};
     end
-    $display("%s: %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
-             test, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
+    $display("%s: %0d rounds, %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
+             test, hunt_rounds, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
     $display("%s: SNP held in the cycle after the forward in %0d rounds", test, hunt_late_look);
     foreach (hunt_late_text[i]) $display("%s: late %s", test, hunt_late_text[i]);
     if (hunt_hot_count > 0) $display("%s: %0d loads of the windows checked", test, hunt_hot_count);
