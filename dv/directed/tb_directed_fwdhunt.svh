@@ -65,6 +65,7 @@
     bit           dirty;
     bit           full_same;
     bit           shared;
+    int           l2_only;
     msg_e         first_msg;
     int           first_gap;
     int           lead;
@@ -383,6 +384,7 @@
     plan.dirty     = 1'b0;
     plan.full_same = 1'b0;
     plan.shared    = 1'b0;
+    plan.l2_only   = 0;
     plan.first_msg = MsgNone;
     plan.first_gap = 0;
     plan.lead      = 0;
@@ -452,6 +454,7 @@
     string text = $sformatf("%s %s", hunt_answer_text(plan.answer), plan.write ? "W" : "R");
     if (plan.full) text = {text, $sformatf(", full %s set%s", plan.shared ? "shared" : plan.dirty ? "dirty" : "clean",
                                            plan.full_same ? " in the L2 set" : "")};
+    if (plan.l2_only > 0) text = {text, $sformatf(", %0d lines of the L2 set only in the L2", plan.l2_only)};
     if (plan.lead > 0) text = {text, $sformatf(", lead of %0d %s", plan.lead, hunt_lead_text(plan.lead_kind))};
     text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
     if (plan.first_msg != MsgNone) begin
@@ -557,6 +560,7 @@
       ev_line[e]  = hunt_place_line(plan.events[e].place);
       if (plan.events[e].kind == EvL2) keep.push_back(ev_line[e]);
     end
+    for (int i = 0; i < plan.l2_only; i++) keep.push_back(hunt_new_line(HuntSet, 0));
     hunt_l2_only(keep);
 
     // The forwarded line, held M
@@ -1232,6 +1236,7 @@
           plan.dirty     = $test$plusargs("dirty");
           plan.full_same = $test$plusargs("full_same");
           plan.shared    = $test$plusargs("shared");
+          void'($value$plusargs("l2_only=%d", plan.l2_only));
           plan.ahead     = ahead;
           plan.lead      = lead;
           void'($value$plusargs("lead_kind=%d", plan.lead_kind));
