@@ -1461,3 +1461,42 @@
     end
     hunt_summary(test);
   endtask
+
+  // ===========================================================================
+  // L2 evictions
+  // ===========================================================================
+
+  // The L2 set of the forward holds sixteen lines: the forward, seven lines
+  // of its full L1 set and eight lines left only in the L2. A fill or a miss
+  // of one more line of that L2 set needs an L2 victim, whose eviction takes
+  // the snoop path. It is swept alone behind an Inv of the L2 set just ahead
+  // of the forward, with a fill of the L1 set, and under a lead of Invs.
+  task automatic hunt_evict_sweep(hunt_event_e kind, int first, int last, bit dirty, int lead,
+                                  hunt_event_e second, int second_first, int second_last, bit inv,
+                                  string test, ref int round);
+    for (int offset = first; offset <= last; offset++) begin
+      for (int other = second_first; other <= second_last; other++) begin
+        hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+        plan.l2_only   = 8;
+        plan.full      = 1'b1;
+        plan.full_same = 1'b1;
+        plan.dirty     = dirty;
+        plan.lead      = lead;
+        plan.lead_kind = 1;
+        hunt_add(plan, kind, PlaceSameL2, offset);
+        if (second != EvNone) hunt_add(plan, second, PlaceSameL1, other);
+        if (inv) hunt_add(plan, EvSnoopAbsent, PlaceSameL2, -1);
+        hunt_round(round++, plan, test);
+      end
+    end
+  endtask
+
+  task automatic fwdhunt_l2_evict(string test);
+    int round = 0;
+    hunt_start();
+    hunt_evict_sweep(EvFabric, -20, 4, 1'b1, 0, EvNone, 0, 0, 1'b1, test, round);
+    hunt_evict_sweep(EvFabric, -20, 4, 1'b1, 0, EvFabric, -12, -6, 1'b0, test, round);
+    hunt_evict_sweep(EvFabric, -50, 0, 1'b0, 40, EvNone, 0, 0, 1'b1, test, round);
+    hunt_evict_sweep(EvLoadMiss, -30, 2, 1'b0, 0, EvNone, 0, 0, 1'b1, test, round);
+    hunt_summary(test);
+  endtask

@@ -1426,6 +1426,7 @@
       "fwdhunt_core":              fwdhunt_core("fwdhunt_core");
       "fwdhunt_answers":           fwdhunt_answers("fwdhunt_answers");
       "fwdhunt_ahead_set":         fwdhunt_ahead_set("fwdhunt_ahead_set");
+      "fwdhunt_l2_evict":          fwdhunt_l2_evict("fwdhunt_l2_evict");
       "fwdhunt_pair_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -5, -3, EvL2, PlaceSameL1, -12, -8, "fwdhunt_pair_l2_fabric");
       "fwdhunt_grid_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -10, 2, EvL2, PlaceSameL1, -24, 0, "fwdhunt_grid_l2_fabric");
       "fwdhunt_grid_fabric_l2":    fwdhunt_grid(EvL2, PlaceSameL2, -24, 0, EvFabric, PlaceSameL1, -12, 2, "fwdhunt_grid_fabric_l2");
