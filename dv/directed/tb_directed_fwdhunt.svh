@@ -959,24 +959,30 @@
   // Tests
   // ===========================================================================
 
-  function automatic void hunt_start();
+  // With +sig the transactions begin with CTRL.sig_enable set, under which
+  // the limit holds as well
+  task automatic hunt_start();
     hunt_seed();
-    hunt_tag    = 0;
-    hunt_rounds = 0;
-    hunt_timed  = 0;
-    hunt_worst  = 0;
-    hunt_late   = 0;
-    hunt_void   = 0;
-    hunt_late_look = 0;
-    hunt_hot_count = 0;
+    if ($test$plusargs("sig")) begin
+      apb_write(12'h000, 32'h3);
+      note("CTRL.sig_enable set");
+    end
+    hunt_tag          = 0;
+    hunt_rounds       = 0;
+    hunt_timed        = 0;
+    hunt_worst        = 0;
+    hunt_late         = 0;
+    hunt_void         = 0;
+    hunt_late_look    = 0;
+    hunt_hot_count    = 0;
+    hunt_trace        = $test$plusargs("hunt_trace");
+    rsp_stall_percent = 0;
+    rsp_hold          = 1'b0;
     foreach (hunt_histogram[i]) hunt_histogram[i] = 0;
     hunt_late_text.delete();
     hunt_value.delete();
     hunt_mine.delete();
-    hunt_trace        = $test$plusargs("hunt_trace");
-    rsp_stall_percent = 0;
-    rsp_hold          = 1'b0;
-  endfunction
+  endtask
 
   task automatic hunt_summary(string test);
     string spread = "";
