@@ -8,12 +8,11 @@
 
   localparam int unsigned HuntSet        = 1;
   localparam int unsigned HuntWays       = 8;
-  localparam int unsigned HuntEvents     = 3;
+  localparam int unsigned HuntEvents     = 4;
   localparam int unsigned HuntAfter      = 10;
   localparam int unsigned HuntTail       = 12;
   localparam int unsigned HuntTagBase    = 30000;
   localparam int unsigned HuntInitLevel  = 32;
-  localparam int unsigned HuntDrainLimit = 600;
 
   // Decision of the forward: Nack to a losing transactional requester, or an
   // abort with a data answer for a plain requester or a transactional one at
@@ -24,6 +23,7 @@
     HuntTxWins
   } hunt_answer_e;
 
+  // Own work and snoops placed around the forward
   typedef enum int {
     EvNone,
     EvFabric,
@@ -38,8 +38,9 @@
     EvRestore,
     EvReloadAfter,
     EvRestoreAfter,
-    EvReqRelease,
-    EvPutAck
+    EvHotLoads,
+    EvTargetTx,
+    EvTargetPlain
   } hunt_event_e;
 
   // Line of an event: in the L2 set of the forward, in another L2 set of its
@@ -64,6 +65,7 @@
     bit           dirty;
     bit           full_same;
     bit           shared;
+    int           l2_only;
     msg_e         first_msg;
     int           first_gap;
     int           lead;
@@ -106,6 +108,7 @@
 
   int         hunt_tag;
   line_data_t hunt_value    [line_addr_t];
+  line_data_t hunt_alt      [line_addr_t];
   bit         hunt_mine     [line_addr_t];
 
   // Results of a test
@@ -146,6 +149,45 @@
       if (hunt_trace) hunt_trace_cycle();
     end
   end
+
+  // Load hits of the window are checked as they are answered, because
+  // their IDs are reused within the window
+  bit         hunt_hot_valid [NumLoadPorts][16];
+  word_t      hunt_hot_data  [NumLoadPorts][16];
+  line_addr_t hunt_hot_line  [NumLoadPorts][16];
+  int         hunt_hot_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumLoadPorts; p++) begin
+        if (ld_rsp_valid[p] && hunt_hot_valid[p][ld_rsp[p].id]) begin
+          hunt_hot_valid[p][ld_rsp[p].id] = 1'b0;
+          hunt_hot_count++;
+          if (!hunt_hot_at.exists(hunt_hot_line[p][ld_rsp[p].id])) hunt_hot_at[hunt_hot_line[p][ld_rsp[p].id]] = cycle;
+          if (ld_rsp[p].status != LdOk || ld_rsp[p].data != hunt_hot_data[p][ld_rsp[p].id]) begin
+            fail($sformatf("load hit of line 0x%0h on port %0d answered %s 0x%0h, expected 0x%0h",
+                           hunt_hot_line[p][ld_rsp[p].id], p, ld_rsp[p].status.name(), ld_rsp[p].data,
+                           hunt_hot_data[p][ld_rsp[p].id]));
+          end
+        end
+      end
+    end
+  end
+
+  // Load of the window, checked by the monitor above
+  int         hunt_hot_at    [line_addr_t];
+
+  function automatic void hunt_watch_load(int port, line_addr_t line, int word);
+    int id = hunt_issue(port, line, 1'b0, word);
+    hunt_hot_valid[port][id] = 1'b1;
+    hunt_hot_data[port][id]  = word_of(hunt_value[line], word);
+    hunt_hot_line[port][id]  = line;
+  endfunction
+
+  function automatic bit hunt_hot_open();
+    foreach (hunt_hot_valid[p, i]) if (hunt_hot_valid[p][i]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Port activity of each cycle of the window, with +hunt_trace
   bit hunt_trace;
@@ -193,14 +235,14 @@
   endfunction
 
   // Loads without waiting for acceptance, so a batch fills both queues
-  function automatic int hunt_issue(int port, line_addr_t line, logic tx);
+  function automatic int hunt_issue(int port, line_addr_t line, logic tx, int word = 0);
     int id = ld_next[port];
     while (ld_busy[port][id]) id = (id + 1) % 16;
     ld_next[port] = (id + 1) % 16;
     ld_busy[port][id] = 1'b1;
     ld_done[port][id] = 1'b0;
     ld_pushed[port]++;
-    ld_q[port].push_back('{addr: word_at(line, 0), id: load_id_t'(id), tx: tx});
+    ld_q[port].push_back('{addr: word_at(line, word), id: load_id_t'(id), tx: tx});
     return id;
   endfunction
 
@@ -209,13 +251,13 @@
     st_q.push_back('{addr: word_at(line, word), mask: '1, data: value, tx: tx});
   endfunction
 
-  task automatic hunt_check_load(int port, int id, line_addr_t line, string what);
+  task automatic hunt_check_load(int port, int id, line_addr_t line, string what, int word = 0);
     word_t      data;
     ld_status_e status;
     wait_load(port, id, data, status);
-    if (status != LdOk || data != word_of(hunt_value[line], 0)) begin
-      fail($sformatf("%s: load of line 0x%0h answered %s 0x%0h, expected 0x%0h", what, line,
-                     status.name(), data, word_of(hunt_value[line], 0)));
+    if (status != LdOk || data != word_of(hunt_value[line], word)) begin
+      fail($sformatf("%s: load of word %0d of line 0x%0h answered %s 0x%0h, expected 0x%0h", what, word, line,
+                     status.name(), data, word_of(hunt_value[line], word)));
     end
   endtask
 
@@ -265,6 +307,16 @@
     tick(8);
   endtask
 
+  function automatic string hunt_word_diff(line_data_t seen, line_data_t expected);
+    string text = "";
+    for (int w = 0; w < WordsPerLine; w++) begin
+      if (word_of(seen, w) != word_of(expected, w)) begin
+        text = {text, $sformatf(" word %0d 0x%0h expected 0x%0h", w, word_of(seen, w), word_of(expected, w))};
+      end
+    end
+    return text;
+  endfunction
+
   // Every line of the round is taken back by the home, so the next round
   // starts with empty sets
   task automatic hunt_clear(string what);
@@ -283,15 +335,17 @@
       line_addr_t line  = lines[i];
       bit         owner = dir_owner[line];
       expect_rsp(line, answer);
+      if (owner && hunt_alt.exists(line) && answer.data == hunt_alt[line]) hunt_value[line] = hunt_alt[line];
       if (owner && (answer.msg != MsgAckData || answer.data != hunt_value[line])) begin
-        fail($sformatf("%s: FwdGetX of line 0x%0h answered %s, word 0 0x%0h, expected AckData word 0 0x%0h",
-                       what, line, msg_text(answer), word_of(answer.data, 0), word_of(hunt_value[line], 0)));
+        fail($sformatf("%s: FwdGetX of line 0x%0h answered %s, expected AckData,%s", what, line, msg_text(answer),
+                       hunt_word_diff(answer.data, hunt_value[line])));
       end
       if (!owner && answer.msg != MsgAck) fail($sformatf("%s: Inv of S line 0x%0h answered %s", what, line, msg_text(answer)));
       home_after_snoop(answer, owner ? MsgFwdGetX : MsgInv);
     end
     hunt_mine.delete();
     hunt_value.delete();
+    hunt_alt.delete();
   endtask
 
   // Lines left only in the L2: sixteen fresh lines of the L1 set after them
@@ -330,6 +384,7 @@
     plan.dirty     = 1'b0;
     plan.full_same = 1'b0;
     plan.shared    = 1'b0;
+    plan.l2_only   = 0;
     plan.first_msg = MsgNone;
     plan.first_gap = 0;
     plan.lead      = 0;
@@ -377,8 +432,9 @@
       EvRestore:     text = "stores to the full set";
       EvReloadAfter:  text = "reload of the full set after the fill";
       EvRestoreAfter: text = "stores to the full set after the fill";
-      EvReqRelease:  text = "REQ release";
-      EvPutAck:      text = "PutAck";
+      EvHotLoads:    text = "two load hits a cycle for 20 cycles";
+      EvTargetTx:    text = "transactional store to the forwarded line";
+      EvTargetPlain: text = "plain store to the forwarded line";
       default:       text = "none";
     endcase
     return $sformatf("%s (%s) at %0d", text, hunt_place_text(ev.place), ev.offset);
@@ -398,6 +454,7 @@
     string text = $sformatf("%s %s", hunt_answer_text(plan.answer), plan.write ? "W" : "R");
     if (plan.full) text = {text, $sformatf(", full %s set%s", plan.shared ? "shared" : plan.dirty ? "dirty" : "clean",
                                            plan.full_same ? " in the L2 set" : "")};
+    if (plan.l2_only > 0) text = {text, $sformatf(", %0d lines of the L2 set only in the L2", plan.l2_only)};
     if (plan.lead > 0) text = {text, $sformatf(", lead of %0d %s", plan.lead, hunt_lead_text(plan.lead_kind))};
     text = {text, $sformatf(", %0d forwards ahead", plan.ahead)};
     if (plan.first_msg != MsgNone) begin
@@ -428,46 +485,64 @@
     plan_role.insert(at, role);
   endfunction
 
+  // Answers are taken from the RSP queue as they arrive and applied to the
+  // home at once, so a request that follows an answer finds the home
+  // already changed
+  msg_e       hunt_open [line_addr_t];
+  message_t   hunt_got  [line_addr_t];
+
+  function automatic void hunt_collect();
+    for (int i = 0; i < rsp_q.size(); ) begin
+      message_t m = rsp_q[i];
+      if (!hunt_open.exists(m.addr) || hunt_got.exists(m.addr)) begin
+        i++;
+        continue;
+      end
+      rsp_q.delete(i);
+      hunt_got[m.addr] = m;
+      home_after_snoop(m, hunt_open[m.addr]);
+      if (hunt_open[m.addr] == MsgFwdGetS && m.msg == MsgAckData) dir_sharer[m.addr] = 1'b1;
+    end
+  endfunction
+
   task automatic hunt_round(int round, hunt_plan_t plan, string test);
-    line_addr_t   target;
-    line_addr_t   ev_line   [HuntEvents];
-    line_addr_t   ev_extra  [HuntEvents];
-    line_addr_t   full_lines [$];
-    line_addr_t   stream    [$];
-    line_addr_t   lead_lines [$];
-    line_addr_t   keep      [$];
-    line_addr_t   batch     [$];
-    line_addr_t   shared    [$];
-    line_addr_t   fabric    [$];
-    line_addr_t   written   [line_addr_t];
-    int           in_set;
-    int           fills;
-    int           lead_cycles;
-    int           start;
-    int           next;
-    int           target_number;
-    int           fill_answered;
-    int           first_number;
-    int           first_at;
-    bit           first_sent;
-    bit           first_answered;
-    bit           fill_seen;
-    int           after_at;
-    int           accepted;
-    int           latency;
-    int           ld_port   [$];
-    int           ld_id     [$];
-    line_addr_t   ld_line   [$];
-    message_t     m;
-    word_t        tx_value;
-    core_id_t     from_id;
-    logic         from_tx;
-    level_t       from_level;
-    line_data_t   original;
-    string        what;
-    string        seen_text;
-    bit           seen;
-    abort_cause_e cause;
+    line_addr_t target;
+    line_addr_t ev_line    [HuntEvents];
+    line_addr_t full_lines [$];
+    line_addr_t stream     [$];
+    line_addr_t lead_lines [$];
+    line_addr_t hot_lines  [$];
+    line_addr_t first_fill;
+    bit         plain_target;
+    bit         tx_target;
+    word_t      plain_value;
+    line_addr_t keep       [$];
+    line_addr_t batch      [$];
+    line_addr_t fabric     [$];
+    line_addr_t written    [line_addr_t];
+    int         in_set;
+    int         fills;
+    int         lead_cycles;
+    int         start;
+    int         next;
+    int         target_number;
+    int         fill_answered;
+    int         first_number;
+    int         first_at;
+    bit         first_sent;
+    bit         first_answered;
+    bit         fill_seen;
+    int         after_at;
+    int         accepted;
+    int         latency;
+    message_t   m;
+    word_t      tx_value;
+    core_id_t   from_id;
+    logic       from_tx;
+    level_t     from_level;
+    line_data_t original;
+    string      what;
+    string      seen_text;
 
     hunt_rounds++;
     plan_rel.delete();
@@ -476,15 +551,16 @@
     plan_role.delete();
     plan_number.delete();
     hunt_dat_at.delete();
+    hunt_hot_at.delete();
     hunt_ld_at.delete();
     hunt_st_at.delete();
 
     // Lines kept only in the L2 come first, while the L1 set is empty
     for (int e = 0; e < plan.count; e++) begin
       ev_line[e]  = hunt_place_line(plan.events[e].place);
-      ev_extra[e] = '0;
       if (plan.events[e].kind == EvL2) keep.push_back(ev_line[e]);
     end
+    for (int i = 0; i < plan.l2_only; i++) keep.push_back(hunt_new_line(HuntSet, 0));
     hunt_l2_only(keep);
 
     // The forwarded line, held M
@@ -517,6 +593,7 @@
           in_set += here;
         end
         EvFabric, EvL2, EvLoadMiss: fills += here;
+        EvHotLoads: in_set += 2 * here;
         default: ;
       endcase
     end
@@ -549,6 +626,21 @@
     end
     hunt_own_batch(stream, 1'b1, "stream line");
 
+    // Lines read by the load hits, two of the L1 set of the forward or of
+    // another L1 set
+    for (int e = 0; e < plan.count; e++) begin
+      if (plan.events[e].kind == EvHotLoads) begin
+        batch.delete();
+        for (int i = 0; i < 2; i++) begin
+          line_addr_t line = plan.events[e].place == PlaceOtherL1 ? hunt_new_line((HuntSet + 2) % L1SetsTest, i)
+                                                                 : hunt_new_line(HuntSet, 2 + i);
+          batch.push_back(line);
+          hot_lines.push_back(line);
+        end
+        hunt_own_batch(batch, 1'b1, "line of the load hits");
+      end
+    end
+
     // Transaction, with the forwarded line accessed last in its set
     command_expect(CmdBegin, CmdOk, 1, "begin");
     if (plan.write) begin
@@ -566,14 +658,11 @@
     for (int e = 0; e < plan.count; e++) begin
       if (plan.events[e].kind == EvFabric) begin
         line_addr_t line = ev_line[e];
-        int         id;
         scripted[line]   = 1'b1;
         hunt_mine[line]  = 1'b1;
         hunt_value[line] = memory_of(line);
-        id = hunt_issue(e % 2, line, 1'b0);
-        ld_port.push_back(e % 2);
-        ld_id.push_back(id);
-        ld_line.push_back(line);
+        hunt_watch_load(e % 2, line, 0);
+        if (fabric.size() == 0) first_fill = line;
         expect_req(line, m);
         if (m.msg != MsgGetS) fail($sformatf("%s round %0d: %s for a load miss", test, round, msg_text(m)));
         fabric.push_back(line);
@@ -616,6 +705,9 @@
     fill_answered = 0;
     fill_seen     = 1'b0;
     first_sent     = 1'b0;
+    plain_target   = 1'b0;
+    tx_target      = 1'b0;
+    plain_value    = '0;
     first_answered = 1'b0;
     first_at       = 0;
     after_at      = -1000;
@@ -652,13 +744,14 @@
         core_id_t id     = plan_role[next] == RoleTarget ? from_id : HigherId;
         level_t   level  = plan_role[next] == RoleTarget ? from_level : '0;
         int       number = send_snp(plan_msg[next], plan_line[next], id, level, tx);
+        hunt_open[plan_line[next]] = plan_msg[next];
         plan_number.push_back(number);
         if (plan_role[next] == RoleTarget) target_number = number;
         next++;
       end
       // The full set is touched again a given number of cycles after the
       // load of the first fill is answered, which is when its victim leaves
-      if (!fill_seen && ld_id.size() > 0 && ld_done[ld_port[0]][ld_id[0]]) begin
+      if (!fill_seen && fabric.size() > 0 && hunt_hot_at.exists(first_fill)) begin
         fill_seen     = 1'b1;
         fill_answered = rel;
       end
@@ -682,9 +775,7 @@
             int port = e % 2;
             hunt_mine[line] = 1'b1;
             if (!hunt_value.exists(line)) hunt_value[line] = memory_of(line);
-            ld_port.push_back(port);
-            ld_id.push_back(hunt_issue(port, line, 1'b0));
-            ld_line.push_back(line);
+            hunt_watch_load(port, line, 0);
           end
           EvPush: begin
             word_t value = hunt_word(line, 3);
@@ -700,9 +791,7 @@
           end
           EvReload: begin
             foreach (full_lines[i]) begin
-              ld_port.push_back(i % 2);
-              ld_id.push_back(hunt_issue(i % 2, full_lines[i], 1'b0));
-              ld_line.push_back(full_lines[i]);
+              hunt_watch_load(i % 2, full_lines[i], 0);
             end
           end
           EvRestore: begin
@@ -712,18 +801,46 @@
               hunt_value[full_lines[i]] = with_word(hunt_value[full_lines[i]], 0, value);
             end
           end
-          EvReqRelease: req_hold = 1'b0;
+          EvTargetTx: begin
+            hunt_store_now(target, 4, hunt_word(target, 7), 1'b1);
+            tx_target = 1'b1;
+          end
+          EvTargetPlain: begin
+            plain_value = hunt_word(target, 8);
+            hunt_store_now(target, 5, plain_value, 1'b0);
+            plain_target = 1'b1;
+          end
           default: ;
         endcase
       end
+      for (int e = 0; e < plan.count; e++) begin
+        if (plan.events[e].kind == EvHotLoads && rel >= plan.events[e].offset && rel < plan.events[e].offset + 20) begin
+          for (int p = 0; p < NumLoadPorts; p++) begin
+            int busy = 0;
+            foreach (ld_busy[p][i]) busy += ld_busy[p][i];
+            if (busy < 8) begin
+              line_addr_t line = hot_lines[((rel + p) % 2 + 2) % 2];
+              int         word = ((2 * rel + p) % 8 + 8) % 8;
+              hunt_watch_load(p, line, word);
+            end
+          end
+        end
+      end
+      hunt_collect();
       @(negedge clk);
     end
 
     // Answers of the window
     wait_snp_accepted(target_number, accepted);
     for (int i = 0; i < plan_rel.size(); i++) begin
-      line_addr_t line = plan_line[i];
-      expect_rsp(line, m);
+      line_addr_t line   = plan_line[i];
+      int         waited = 0;
+      while (!hunt_got.exists(line)) begin
+        tick();
+        hunt_collect();
+        if (++waited > int'(ReqTimeout)) hang($sformatf("%s round %0d: no answer for line 0x%0h", test, round, line));
+      end
+      m = hunt_got[line];
       if (plan_role[i] == RoleTarget) begin
         latency = m.cycle - accepted;
         what    = $sformatf("%s round %0d: FwdGetX of line 0x%0h (%s), SNP accepted in %0d",
@@ -734,9 +851,11 @@
           end
         end else begin
           line_data_t expected = plan.write ? original : hunt_value[line];
+          line_data_t stored   = with_word(expected, 5, plain_value);
+          if (plain_target && m.data == stored) expected = stored;
           if (m.msg != MsgAckData || m.data != expected) begin
-            fail($sformatf("%s: answered %s, word 0 0x%0h, expected AckData word 0 0x%0h", what,
-                           msg_text(m), word_of(m.data, 0), word_of(expected, 0)));
+            fail($sformatf("%s: answered %s, expected AckData,%s", what, msg_text(m),
+                           hunt_word_diff(m.data, expected)));
           end
           hunt_value[line] = expected;
         end
@@ -744,14 +863,13 @@
         if (m.msg != MsgAck) fail($sformatf("%s round %0d: Inv of line 0x%0h answered %s", test, round, line, msg_text(m)));
       end else begin
         if (m.msg != MsgAckData || m.data != hunt_value[line]) begin
-          fail($sformatf("%s round %0d: %s of line 0x%0h answered %s, word 0 0x%0h, expected AckData word 0 0x%0h",
-                         test, round, plan_msg[i].name(), line, msg_text(m), word_of(m.data, 0),
-                         word_of(hunt_value[line], 0)));
+          fail($sformatf("%s round %0d: %s of line 0x%0h answered %s, expected AckData,%s", test, round,
+                         plan_msg[i].name(), line, msg_text(m), hunt_word_diff(m.data, hunt_value[line])));
         end
       end
-      home_after_snoop(m, plan_msg[i]);
-      if (plan_msg[i] == MsgFwdGetS) dir_sharer[line] = 1'b1;
     end
+    hunt_open.delete();
+    hunt_got.delete();
     hunt_watch = 1'b0;
 
     // Actual offsets of the events against the acceptance of the forward
@@ -799,18 +917,37 @@
     if (plan.answer == HuntNack) begin
       command_expect(CmdCommit, CmdOk, 0, "commit");
       if (plan.write) hunt_value[target] = with_word(hunt_value[target], 2, tx_value);
+      if (tx_target) hunt_value[target] = with_word(hunt_value[target], 4, hunt_word(target, 7));
       foreach (written[line]) hunt_value[line] = with_word(hunt_value[line], 1, hunt_word(line, 3));
     end else begin
       expect_restart(plan.answer == HuntPlain ? CauseConflictNtx : CauseConflictTx, what);
     end
 
     // Loads of the window, then the stores
-    foreach (ld_id[i]) hunt_check_load(ld_port[i], ld_id[i], ld_line[i], test);
+    begin
+      int waited = 0;
+      while (hunt_hot_open()) begin
+        tick();
+        if (++waited > int'(ReqTimeout)) begin
+          foreach (hunt_hot_valid[p, i]) begin
+            if (hunt_hot_valid[p][i]) fail($sformatf("load hit of line 0x%0h on port %0d ID %0d never answered",
+                                                     hunt_hot_line[p][i], p, i));
+          end
+          hang("load hits not answered");
+        end
+      end
+    end
     for (int e = 0; e < plan.count; e++) begin
       if (plan.events[e].kind == EvL2 && request_sent(ev_line[e], MsgGetS, start - lead_cycles)) begin
         hunt_void++;
         note($sformatf("round %0d: line 0x%0h kept for an L2 fill was requested from the home", round, ev_line[e]));
       end
+    end
+    // A plain store written into a line with W set is discarded with the
+    // transaction, so it is lost or kept as it meets the abort
+    if (plain_target) begin
+      if ((plan.write || tx_target) && plan.answer != HuntNack) hunt_alt[target] = hunt_value[target];
+      hunt_value[target] = with_word(hunt_value[target], 5, plain_value);
     end
     hunt_barrier();
     hunt_clear(test);
@@ -822,33 +959,41 @@
   // Tests
   // ===========================================================================
 
-  function automatic void hunt_start();
+  // With +sig the transactions begin with CTRL.sig_enable set, under which
+  // the limit holds as well
+  task automatic hunt_start();
     hunt_seed();
-    hunt_tag    = 0;
-    hunt_rounds = 0;
-    hunt_timed  = 0;
-    hunt_worst  = 0;
-    hunt_late   = 0;
-    hunt_void   = 0;
-    hunt_late_look = 0;
+    if ($test$plusargs("sig")) begin
+      apb_write(12'h000, 32'h3);
+      note("CTRL.sig_enable set");
+    end
+    hunt_tag          = 0;
+    hunt_rounds       = 0;
+    hunt_timed        = 0;
+    hunt_worst        = 0;
+    hunt_late         = 0;
+    hunt_void         = 0;
+    hunt_late_look    = 0;
+    hunt_hot_count    = 0;
+    hunt_trace        = $test$plusargs("hunt_trace");
+    rsp_stall_percent = 0;
+    rsp_hold          = 1'b0;
     foreach (hunt_histogram[i]) hunt_histogram[i] = 0;
     hunt_late_text.delete();
     hunt_value.delete();
     hunt_mine.delete();
-    hunt_trace        = $test$plusargs("hunt_trace");
-    rsp_stall_percent = 0;
-    rsp_hold          = 1'b0;
-  endfunction
+  endtask
 
   task automatic hunt_summary(string test);
     string spread = "";
     for (int i = 0; i < 32; i++) begin
       if (hunt_histogram[i] > 0) spread = {spread, $sformatf(" %0d:%0d", i, hunt_histogram[i])};
     end
-    $display("%s: %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
-             test, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
+    $display("%s: %0d rounds, %0d conflicting forwards timed, worst %0d cycles (limit %0d), %0d late, latencies%s",
+             test, hunt_rounds, hunt_timed, hunt_worst, SnoopLimit, hunt_late, spread);
     $display("%s: SNP held in the cycle after the forward in %0d rounds", test, hunt_late_look);
     foreach (hunt_late_text[i]) $display("%s: late %s", test, hunt_late_text[i]);
+    if (hunt_hot_count > 0) $display("%s: %0d loads of the windows checked", test, hunt_hot_count);
     if (hunt_void > 0) $display("%s: %0d L2 fills went to the home", test, hunt_void);
     if (hunt_timed == 0) fail("no conflicting forward was timed");
   endtask
@@ -896,11 +1041,11 @@
   // Random plans: one to three events of any kind and place at random
   // offsets, with or without a lead, forwards ahead and a full L1 set
   function automatic hunt_event_t hunt_random_event(int lead);
-    hunt_event_e kinds [10] = '{EvFabric, EvL2, EvLoadMiss, EvPush, EvOwnMiss, EvUpgrade, EvSnoopHeld,
-                                EvSnoopAbsent, EvFabric, EvL2};
+    hunt_event_e kinds [13] = '{EvFabric, EvL2, EvLoadMiss, EvPush, EvOwnMiss, EvUpgrade, EvSnoopHeld,
+                                EvSnoopAbsent, EvFabric, EvL2, EvHotLoads, EvTargetTx, EvTargetPlain};
     msg_e        msgs  [3]  = '{MsgInv, MsgFwdGetS, MsgFwdGetX};
     hunt_event_t ev;
-    ev.kind   = kinds[hunt_pick(0, 9)];
+    ev.kind   = kinds[hunt_pick(0, 12)];
     ev.place  = hunt_place_e'(hunt_pick(0, 2));
     ev.msg    = msgs[hunt_pick(0, 2)];
     ev.offset = hunt_pick(-24 - lead, 2);
@@ -944,21 +1089,42 @@
 
   // Two events over a grid of offsets, with a plain requester on a
   // read-set line and no forward ahead
-  task automatic fwdhunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
-                              hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
-                              bit full, bit dirty, string test);
-    int round = 0;
-    hunt_start();
+  task automatic hunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
+                           hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
+                           string test, ref int round);
     for (int a = first_a; a <= last_a; a++) begin
       for (int b = first_b; b <= last_b; b++) begin
         hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
-        plan.full  = full;
-        plan.dirty = dirty;
         hunt_add(plan, kind_a, place_a, a);
-        hunt_add(plan, kind_b, place_b, b);
+        if (kind_b != EvNone) hunt_add(plan, kind_b, place_b, b);
         hunt_round(round++, plan, test);
       end
     end
+  endtask
+
+  task automatic fwdhunt_grid(hunt_event_e kind_a, hunt_place_e place_a, int first_a, int last_a,
+                              hunt_event_e kind_b, hunt_place_e place_b, int first_b, int last_b,
+                              string test);
+    int round = 0;
+    hunt_start();
+    hunt_grid(kind_a, place_a, first_a, last_a, kind_b, place_b, first_b, last_b, test, round);
+    hunt_summary(test);
+  endtask
+
+  // Stores of the core to the forwarded line and load hits in every cycle,
+  // alone and with a fill of the L1 set or of the L2 set of the forward
+  task automatic fwdhunt_core(string test);
+    int round = 0;
+    hunt_start();
+    hunt_grid(EvTargetPlain, PlaceSameL2, -12, 4, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvTargetTx, PlaceSameL2, -12, 4, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvHotLoads, PlaceSameL1, -22, 2, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvHotLoads, PlaceOtherL1, -22, 2, EvNone, PlaceSameL1, 0, 0, test, round);
+    hunt_grid(EvTargetPlain, PlaceSameL2, -6, 2, EvFabric, PlaceSameL1, -11, -6, test, round);
+    hunt_grid(EvTargetTx, PlaceSameL2, -6, 2, EvFabric, PlaceSameL1, -11, -6, test, round);
+    hunt_grid(EvTargetPlain, PlaceSameL2, -6, 2, EvFabric, PlaceSameL2, -6, -2, test, round);
+    hunt_grid(EvTargetTx, PlaceSameL2, -6, 2, EvFabric, PlaceSameL2, -6, -2, test, round);
+    hunt_grid(EvHotLoads, PlaceSameL1, -14, 2, EvFabric, PlaceSameL2, -6, -2, test, round);
     hunt_summary(test);
   endtask
 
@@ -980,6 +1146,9 @@
       "restore":      return EvRestore;
       "reload_after": return EvReloadAfter;
       "restore_after": return EvRestoreAfter;
+      "hot":          return EvHotLoads;
+      "target_tx":    return EvTargetTx;
+      "target_plain": return EvTargetPlain;
       "none":         return EvNone;
       default: begin
         fail($sformatf("unknown event %s", name));
@@ -1073,6 +1242,7 @@
           plan.dirty     = $test$plusargs("dirty");
           plan.full_same = $test$plusargs("full_same");
           plan.shared    = $test$plusargs("shared");
+          void'($value$plusargs("l2_only=%d", plan.l2_only));
           plan.ahead     = ahead;
           plan.lead      = lead;
           void'($value$plusargs("lead_kind=%d", plan.lead_kind));
@@ -1147,8 +1317,9 @@
   // operation of its L2 set starts at every offset of the lead, so that it
   // has been passed by 15, 16 or up to 25 snoop passes when the forward is
   // accepted. The lead is made of Invs of lines not held (a lookup pass
-  // each) or of plain FwdGetX of E lines (a lookup and an update pass each,
-  // with data answers). Each offset runs once more behind an Inv of another
+  // each), Invs of S lines (a lookup and an update pass each) or plain
+  // FwdGetX of E lines (the same two passes and a data answer each). Each
+  // offset runs once more behind an Inv of another
   // line of the L2 set just ahead of the forward, which holds its lookup a
   // cycle.
   localparam int unsigned HuntPassLead = 40;
@@ -1156,7 +1327,7 @@
   task automatic fwdhunt_pass(hunt_event_e kind, bit full, bit dirty, hunt_event_e after, string test);
     int round = 0;
     hunt_start();
-    for (int lead_kind = 0; lead_kind <= 2; lead_kind += 2) begin
+    for (int lead_kind = 0; lead_kind <= 2; lead_kind++) begin
       for (int ahead = 0; ahead < 2; ahead++) begin
         for (int offset = -int'(HuntPassLead) - 4; offset <= 0; offset++) begin
           hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
@@ -1245,5 +1416,93 @@
         end
       end
     end
+    hunt_summary(test);
+  endtask
+
+  // The busy L2 set and the install into the L1 set of the busy tests, for
+  // every decision and for a read-set and a write-set line
+  task automatic fwdhunt_answers(string test);
+    int round = 0;
+    hunt_start();
+    for (int variant = 0; variant < 5; variant++) begin
+      for (int busy = -6; busy <= -2; busy++) begin
+        for (int offset = -12; offset <= -4; offset++) begin
+          hunt_plan_t plan;
+          case (variant)
+            0:       plan = hunt_plan(HuntNack, 1'b0);
+            1:       plan = hunt_plan(HuntNack, 1'b1);
+            2:       plan = hunt_plan(HuntPlain, 1'b1);
+            3:       plan = hunt_plan(HuntTxWins, 1'b0);
+            default: plan = hunt_plan(HuntTxWins, 1'b1);
+          endcase
+          hunt_add(plan, EvFabric, PlaceSameL2, busy);
+          hunt_add(plan, EvFabric, PlaceSameL1, offset);
+          hunt_round(round++, plan, test);
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // Two snoops of held lines just ahead of the forward, one of its L1 set
+  // and a FwdGetX of its L2 set in the cycle before it, with a fill of the
+  // L1 set swept around them
+  task automatic fwdhunt_ahead_set(string test);
+    msg_e        msgs  [3] = '{MsgFwdGetS, MsgFwdGetX, MsgInv};
+    hunt_event_e fills [2] = '{EvL2, EvFabric};
+    int          round = 0;
+    hunt_start();
+    foreach (msgs[m]) begin
+      for (int ahead = -3; ahead <= -2; ahead++) begin
+        foreach (fills[f]) begin
+          for (int offset = fills[f] == EvL2 ? -16 : -14; offset <= 2; offset++) begin
+            hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+            hunt_add(plan, EvSnoopHeld, PlaceSameL1, ahead, msgs[m]);
+            hunt_add(plan, EvSnoopHeld, PlaceSameL2, -1, MsgFwdGetX);
+            hunt_add(plan, fills[f], PlaceSameL1, offset);
+            hunt_round(round++, plan, test);
+          end
+        end
+      end
+    end
+    hunt_summary(test);
+  endtask
+
+  // ===========================================================================
+  // L2 evictions
+  // ===========================================================================
+
+  // The L2 set of the forward holds sixteen lines: the forward, seven lines
+  // of its full L1 set and eight lines left only in the L2. A fill or a miss
+  // of one more line of that L2 set needs an L2 victim, whose eviction takes
+  // the snoop path. It is swept alone behind an Inv of the L2 set just ahead
+  // of the forward, with a fill of the L1 set, and under a lead of Invs.
+  task automatic hunt_evict_sweep(hunt_event_e kind, int first, int last, bit dirty, int lead,
+                                  hunt_event_e second, int second_first, int second_last, bit inv,
+                                  string test, ref int round);
+    for (int offset = first; offset <= last; offset++) begin
+      for (int other = second_first; other <= second_last; other++) begin
+        hunt_plan_t plan = hunt_plan(HuntPlain, 1'b0);
+        plan.l2_only   = 8;
+        plan.full      = 1'b1;
+        plan.full_same = 1'b1;
+        plan.dirty     = dirty;
+        plan.lead      = lead;
+        plan.lead_kind = 1;
+        hunt_add(plan, kind, PlaceSameL2, offset);
+        if (second != EvNone) hunt_add(plan, second, PlaceSameL1, other);
+        if (inv) hunt_add(plan, EvSnoopAbsent, PlaceSameL2, -1);
+        hunt_round(round++, plan, test);
+      end
+    end
+  endtask
+
+  task automatic fwdhunt_l2_evict(string test);
+    int round = 0;
+    hunt_start();
+    hunt_evict_sweep(EvFabric, -20, 4, 1'b1, 0, EvNone, 0, 0, 1'b1, test, round);
+    hunt_evict_sweep(EvFabric, -20, 4, 1'b1, 0, EvFabric, -12, -6, 1'b0, test, round);
+    hunt_evict_sweep(EvFabric, -50, 0, 1'b0, 40, EvNone, 0, 0, 1'b1, test, round);
+    hunt_evict_sweep(EvLoadMiss, -30, 2, 1'b0, 0, EvNone, 0, 0, 1'b1, test, round);
     hunt_summary(test);
   endtask
