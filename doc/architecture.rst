@@ -802,15 +802,16 @@ the backlog flag holds SNP for that cycle, so no snoop accepted behind it
 competes for the pass. P0 keeps other operations off the set meanwhile, so the
 lookup is not refused a second time. Such a late snoop has no cycle to spare,
 so it is marked for the cycle between its acceptance and its lookup. In that
-cycle it is picked, no other lookup starts, and no update pass goes while the
-early hold flag below is up. A pass in that cycle could otherwise force an
-update pass or raise the lookup hold in the late snoop's lookup cycle, because
-the flags that hold SNP look only one pass ahead. The snoop or eviction due in
-a cycle, accepted in the cycle before or late as above, is picked ahead of
-every other waiting lookup, so a snoop freed by the end of an earlier snoop of
-its line or of a fill never takes its pass. Otherwise a lookup pick that did
-not pass stays picked in the next cycle, so the older snoop goes ahead of the
-one accepted behind it.
+cycle it is picked and no snoop pass starts. A pass in that cycle could
+otherwise force an update pass or raise the lookup hold in the late snoop's
+lookup cycle, because the flags that hold SNP look only one pass ahead, or
+take its set again when only a pass of its own line held it. The snoop or
+eviction due in a cycle, accepted in the cycle before or late as above, is
+picked ahead of every other waiting lookup, so a snoop freed by the end of an
+earlier snoop of its line or of a fill never takes its pass. Otherwise a
+lookup pick that did not pass stays picked in the next cycle, so the older
+snoop goes ahead of the one accepted behind it, and a due snoop goes ahead of
+it for that one cycle only.
 
 The early hold flag leaves out the fill-queue credit and the inclusion probe
 wait, so it is high in every cycle before the lookup hold rises. The count of

@@ -274,7 +274,6 @@ module bft_snoop
     .snp_l2p_pass_valid_o (snp_l2p_pass_valid_o),
     .l2p_snp_pass_ready_i (l2p_snp_pass_ready_i),
     .l2p_snp_hold_i       (l2p_snp_hold_i),
-    .l2p_snp_hold_soon_i  (l2p_snp_hold_soon_i),
     .snp_l2p_pass_o       (snp_l2p_pass_o),
     .snp_l2p_lock_o       (snp_l2p_lock_o),
     .l2p_snp_busy_i       (l2p_snp_busy_i)

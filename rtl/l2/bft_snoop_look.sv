@@ -53,7 +53,6 @@ module bft_snoop_look
   input  logic                                       l2p_snp_pass_ready_i,
   output snp_pass_t                                  snp_l2p_pass_o,
   input  logic                                       l2p_snp_hold_i,
-  input  logic                                       l2p_snp_hold_soon_i,
   output line_mark_t [SnpEntries-1:0]                snp_l2p_lock_o,
   input  busy_mark_t [BusyLines-1:0]                 l2p_snp_busy_i
 );
@@ -120,7 +119,14 @@ module bft_snoop_look
 
   // A pick that did not pass stays picked in the next cycle, ahead of a snoop
   // that was taken behind it with a lower entry number. Otherwise one lost
-  // pass can delay the older snoop by two.
+  // pass can delay the older snoop by two. A due snoop goes ahead of it for
+  // one cycle, and the older pick stays.
+  logic                  stay_held;
+  logic [SnpEntries-1:0] stay_next;
+
+  assign stay_held = stay_q && ((stay_pick_q & lookup_ready) != '0);
+  assign stay_next = stay_held ? stay_pick_q : lookup_pick;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_refused_q <= 1'b0;
@@ -128,9 +134,9 @@ module bft_snoop_look
       stay_pick_q    <= '0;
     end else begin
       look_refused_q <= look_refused;
-      stay_q         <= (lookup_ready != '0) && (lookup_fire == '0)
+      stay_q         <= ((stay_next & lookup_ready & ~lookup_fire) != '0)
                      && !(look_refused && look_refused_q);
-      stay_pick_q    <= lookup_pick;
+      stay_pick_q    <= stay_next;
     end
   end
 
@@ -139,7 +145,7 @@ module bft_snoop_look
       lookup_pick = late_q;
     end else if ((due_q & lookup_ready) != '0) begin
       lookup_pick = due_q;
-    end else if (stay_q && ((stay_pick_q & lookup_ready) != '0)) begin
+    end else if (stay_held) begin
       lookup_pick = stay_pick_q;
     end else begin
       lookup_pick = turn_pick;
@@ -196,13 +202,13 @@ module bft_snoop_look
   assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i && !update_first_q
                   && !l2p_snp_hold_i && (late_q == '0);
 
-  // A snoop taken while its set was busy starts its lookup two cycles later,
-  // and a pass in between would count towards a forced update or the lookup
-  // hold. No lookup takes that pass, and no update either once a fill or L1
-  // request is one pass short of the hold.
+  // A snoop taken while its set was busy starts its lookup two cycles later.
+  // No snoop pass goes in between, because a pass then would count towards a
+  // forced update or the lookup hold, or could take the set once more when
+  // only a pass of the snoop's own line held it.
   logic update_held;
 
-  assign update_held = (late_q != '0) && l2p_snp_hold_soon_i;
+  assign update_held = late_q != '0;
 
   always_comb begin
     snp_l2p_pass_o = '0;
