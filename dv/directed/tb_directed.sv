@@ -1160,6 +1160,8 @@ module tb_directed;
   `include "tb_directed_ownlate.svh"
   `include "tb_directed_stallend.svh"
   `include "tb_directed_stallstream.svh"
+  `include "tb_directed_fwdfill.svh"
+  `include "tb_directed_fwdhunt.svh"
 
   // ===========================================================================
   // Main

@@ -1412,6 +1412,38 @@
       "stall_end_futile_after":    stall_end_test("load", "after");
       "stall_end_snoop_stream":    stall_end_snoop_stream();
       "stall_random":              stall_random();
+      "fwd_fill_l1_install":       fwd_fill_l1_install();
+      "fwd_fill_sweep_plain":      fwd_fill_sweep_plain();
+      "fwd_fill_sweep_ahead_one":  fwd_fill_sweep_ahead_one();
+      "fwd_fill_sweep_ahead_two":  fwd_fill_sweep_ahead_two();
+      "fwd_fill_sweep_nack":       fwd_fill_sweep_nack();
+      "fwd_fill_sweep_inv":        fwd_fill_sweep_inv();
+      "fwdhunt_fabric_fill":       fwdhunt_fill(EvFabric, "fwdhunt_fabric_fill");
+      "fwdhunt_l2_fill":           fwdhunt_fill(EvL2, "fwdhunt_l2_fill");
+      "fwdhunt_miss_fill":         fwdhunt_fill(EvLoadMiss, "fwdhunt_miss_fill");
+      "fwdhunt_random":            fwdhunt_random("fwdhunt_random");
+      "fwdhunt_sweep":             fwdhunt_sweep();
+      "fwdhunt_busy_fabric":       fwdhunt_busy(EvFabric, "fwdhunt_busy_fabric");
+      "fwdhunt_busy_l2":           fwdhunt_busy(EvL2, "fwdhunt_busy_l2");
+      "fwdhunt_busy_miss":         fwdhunt_busy(EvLoadMiss, "fwdhunt_busy_miss");
+      "fwdhunt_pass_miss":         fwdhunt_pass(EvLoadMiss, 1'b0, 1'b0, EvNone, "fwdhunt_pass_miss");
+      "fwdhunt_pass_store_miss":   fwdhunt_pass(EvOwnMiss, 1'b0, 1'b0, EvNone, "fwdhunt_pass_store_miss");
+      "fwdhunt_pass_upgrade":      fwdhunt_pass(EvUpgrade, 1'b0, 1'b0, EvNone, "fwdhunt_pass_upgrade");
+      "fwdhunt_pass_push":         fwdhunt_pass(EvPush, 1'b0, 1'b0, EvNone, "fwdhunt_pass_push");
+      "fwdhunt_pass_victim_clean": fwdhunt_pass(EvFabric, 1'b1, 1'b0, EvNone, "fwdhunt_pass_victim_clean");
+      "fwdhunt_pass_victim_dirty": fwdhunt_pass(EvFabric, 1'b1, 1'b1, EvNone, "fwdhunt_pass_victim_dirty");
+      "fwdhunt_pass_victim_miss":  fwdhunt_pass(EvFabric, 1'b1, 1'b0, EvReloadAfter, "fwdhunt_pass_victim_miss");
+      "fwdhunt_pass_victim_store": fwdhunt_pass(EvFabric, 1'b1, 1'b1, EvRestoreAfter, "fwdhunt_pass_victim_store");
+      "fwdhunt_upgrades":          fwdhunt_upgrades("fwdhunt_upgrades");
+      "fwdhunt_same_line":         fwdhunt_same_line("fwdhunt_same_line");
+      "fwdhunt_slots":             fwdhunt_slots("fwdhunt_slots");
+      "fwdhunt_core":              fwdhunt_core("fwdhunt_core");
+      "fwdhunt_answers":           fwdhunt_answers("fwdhunt_answers");
+      "fwdhunt_ahead_set":         fwdhunt_ahead_set("fwdhunt_ahead_set");
+      "fwdhunt_l2_evict":          fwdhunt_l2_evict("fwdhunt_l2_evict");
+      "fwdhunt_pair_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -5, -3, EvL2, PlaceSameL1, -12, -8, "fwdhunt_pair_l2_fabric");
+      "fwdhunt_grid_l2_fabric":    fwdhunt_grid(EvFabric, PlaceSameL2, -10, 2, EvL2, PlaceSameL1, -24, 0, "fwdhunt_grid_l2_fabric");
+      "fwdhunt_grid_fabric_l2":    fwdhunt_grid(EvL2, PlaceSameL2, -24, 0, EvFabric, PlaceSameL1, -12, 2, "fwdhunt_grid_fabric_l2");
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

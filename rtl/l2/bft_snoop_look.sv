@@ -28,6 +28,8 @@ module bft_snoop_look
   input  logic [SnpEntries-1:0]                      l1_hit_q,
   input  logic [SnpEntries-1:0]                      upgrade_q,
   input  logic [SnpEntries-1:0]                      fill_wait_q,
+  input  logic [SnpEntries-1:0]                      late_q,
+  input  logic [SnpEntries-1:0]                      due_q,
   /* verilator lint_off UNUSEDSIGNAL */
   // An update pass needs only the L2 state
   input  snp_l2_result_t [SnpEntries-1:0]            l2_q,
@@ -117,7 +119,14 @@ module bft_snoop_look
 
   // A pick that did not pass stays picked in the next cycle, ahead of a snoop
   // that was taken behind it with a lower entry number. Otherwise one lost
-  // pass can delay the older snoop by two.
+  // pass can delay the older snoop by two. A due snoop goes ahead of it for
+  // one cycle, and the older pick stays.
+  logic                  stay_held;
+  logic [SnpEntries-1:0] stay_next;
+
+  assign stay_held = stay_q && ((stay_pick_q & lookup_ready) != '0);
+  assign stay_next = stay_held ? stay_pick_q : lookup_pick;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_refused_q <= 1'b0;
@@ -125,13 +134,23 @@ module bft_snoop_look
       stay_pick_q    <= '0;
     end else begin
       look_refused_q <= look_refused;
-      stay_q         <= (lookup_ready != '0) && (lookup_fire == '0)
+      stay_q         <= ((stay_next & lookup_ready & ~lookup_fire) != '0)
                      && !(look_refused && look_refused_q);
-      stay_pick_q    <= lookup_pick;
+      stay_pick_q    <= stay_next;
     end
   end
 
-  assign lookup_pick = (stay_q && ((stay_pick_q & lookup_ready) != '0)) ? stay_pick_q : turn_pick;
+  always_comb begin
+    if ((late_q & lookup_ready) != '0) begin
+      lookup_pick = late_q;
+    end else if ((due_q & lookup_ready) != '0) begin
+      lookup_pick = due_q;
+    end else if (stay_held) begin
+      lookup_pick = stay_pick_q;
+    end else begin
+      lookup_pick = turn_pick;
+    end
+  end
 
   bft_rr_arb #(
     .Num (SnpEntries)
@@ -181,7 +200,15 @@ module bft_snoop_look
   // The pipeline holds every lookup while a fill or L1 request it has passed
   // over too often waits, and updates then take the passes
   assign lookup_go = (lookup_ready != '0) && l1_snp_look_ready_i && !update_first_q
-                  && !l2p_snp_hold_i;
+                  && !l2p_snp_hold_i && (late_q == '0);
+
+  // A snoop taken while its set was busy starts its lookup two cycles later.
+  // No snoop pass goes in between, because a pass then would count towards a
+  // forced update or the lookup hold, or could take the set once more when
+  // only a pass of the snoop's own line held it.
+  logic update_held;
+
+  assign update_held = late_q != '0;
 
   always_comb begin
     snp_l2p_pass_o = '0;
@@ -224,7 +251,7 @@ module bft_snoop_look
 
   // The lookup pass and the L1 look go together, so both are offered only in a
   // cycle in which both sides are ready; neither ready depends on these valids
-  assign snp_l2p_pass_valid_o = lookup_go || (update_ready != '0);
+  assign snp_l2p_pass_valid_o = lookup_go || ((update_ready != '0) && !update_held);
   assign snp_l1_look_valid_o  = lookup_go && l2p_snp_pass_ready_i;
   assign snp_l1_look_o        = '{tag: lookup_idx, line: req_q[lookup_idx].line};
   assign pass_fire            = snp_l2p_pass_valid_o && l2p_snp_pass_ready_i;
