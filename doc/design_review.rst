@@ -292,6 +292,32 @@ Issues.
      - The snoop handler holds a CompAck while an L1 fill of its line is queued or on its way, so
        the next snoop of the line comes after the install has written the store.
      - ``l1_drain_after_grant``
+   * - WR-17
+     - A Nacked transactional load is retried while plain load misses of full L1 sets are
+       answered just ahead of it. The L1 installs one fill at a time, each with its victim, and
+       the stall ends only when the first beat of the retry's fill reaches its L1 miss entry, so
+       ``STALL_CYCLES`` grows by about 12 cycles for each fill ahead and passes the bound of 32
+       cycles after the last DAT flit. A snoop stream that keeps the fill out of the L2 does the
+       same.
+     - medium
+     - The L2 MSHRs report whether the answer of an L1 request is Data, Grant or a Nack, and the
+       L1 miss entry ends its stall in the cycle after the last DAT flit of a Data or Grant.
+     - ``stall_end_fills_ahead_0`` to ``stall_end_fills_ahead_8`` and the other ``stall_end_*``
+       tests, ``stall_random_seed1`` to ``stall_random_seed4``, the L1 MSHR checker and proof
+       (``l1_mshr_retry``)
+   * - WR-18
+     - A conflicting FwdGetX of a line held M in the L1 arrives while its L2 set is in the
+       pipeline with another operation, so its lookup starts a cycle late, and an L1 fill of
+       another line of its L1 set installs in the cycle of its look. The look is refused for a
+       cycle and the answer leaves after 9 cycles. A request that left the writeback wait with
+       16 passes counted could meet such a snoop with the lookup hold in the same way.
+     - medium
+     - An L1 install waits in a cycle in which a look of its set is offered, and SNP is held after
+       it. The pass count of a request restarts while its line is in the writeback register, and a
+       late snoop keeps the cycle before its lookup free of snoop passes.
+     - ``fwd_fill_l1_install``, ``fwd_fill_sweep_plain``, ``fwd_fill_sweep_ahead_two``, the
+       ``fwdhunt_*`` tests, the L1 pipeline checker (``no_install_in_look_set``), the snoop
+       checker (``lookup_on_time``)
    * - FR-1
      - A plain drain miss of line X, held S with R set, is answered from the M copy of the L2. A
        winning FwdGetX aborts the transaction and is answered from the L2 copy, and the queued fill
@@ -365,10 +391,14 @@ Issues.
      - Snoop passes go first at P0, so the same stream keeps every L1 miss and fill of that L2 set
        out of the pipeline.
      - high
-     - Once 16 snoop passes have gone past a waiting fill or L1 request, the snoop handler holds
-       its lookups until that operation is granted.
-     - ``snoop_update_behind_stream``, the L2 pipeline checker (``fill_starve_bounded``,
-       ``req_starve_bounded``)
+     - Once 16 snoop passes have gone past a waiting fill, L1 miss, L1 victim, clean-copy push or
+       ownership request, the snoop handler holds its lookups until that operation is granted, so
+       each waits for at most 25 passes. The count of an L1 miss or ownership request starts again
+       while its line is in the writeback register.
+     - ``snoop_update_behind_stream``, ``snoop_stream_victim_dirty``, ``snoop_stream_victim_stored``,
+       ``snoop_stream_victim_clean``, ``snoop_stream_push``, ``snoop_stream_ownership``, the L2
+       pipeline checker (``fill_starve_bounded``, ``req_starve_bounded``,
+       ``victim_starve_bounded``, ``push_starve_bounded``, ``own_starve_bounded``)
    * - PR-5
      - An L2 eviction probe keeps one of the four data answer slots from its entry to its end, so
        SNP is held with three forwards in the slots.
@@ -382,11 +412,13 @@ Issues.
        lookup, the wait lasts as long as the stream, and forwards are answered after up to 12
        cycles.
      - medium
-     - SNP is held in every cycle in which an accepted snoop could not start its lookup in the
-       next one, from the 15th snoop pass past a waiting fill or L1 miss, before a forced update
-       pass and while two snoops wait, so every accepted snoop starts its lookup on time.
+     - SNP is held in every cycle in which an accepted snoop could not start its lookup in time:
+       from the 15th snoop pass past a waiting operation, before a forced update pass, while two
+       snoops wait and after an L1 fill waited for a look. The snoop due in a cycle is picked
+       first, so every accepted snoop starts its lookup in the next cycle, or in the one after
+       when its L2 set or line was still in the pipeline.
      - ``fwd_hold_latency_chain``, ``fwd_hold_latency_wins``, the snoop checker
-       (``snp_hold_allowed``, ``lookup_start_bounded``)
+       (``snp_hold_allowed``, ``lookup_start_bounded``, ``lookup_on_time``)
    * - PR-7
      - A GetS or GetX of a set pins a free way while a fill of that set waits in the L2 MSHRs
        behind the fill held for the pipeline, where the Interface Specification asks for a
