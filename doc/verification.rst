@@ -449,155 +449,162 @@ at one level, so the home ranks the Nackers once by level and once by core ID.
 -------------------
 
 The top-level tests run ``tb_top`` with the plusarg ``+test=<name>`` and a
-fixed ``+seed``. The 72 lines of ``dv/top/tests.list`` are the 54 listed below
+fixed ``+seed``. The 77 lines of ``dv/top/tests.list`` are the 59 listed below
 and 18 lines that repeat a random or workload test at a fixed seed. The five
 tests from ``contention`` to ``snoop_latency`` measure the targets of Section
 12 of the Interface Specification.
 
-========================= ========================================================================
-Test                      Checks
-========================= ========================================================================
-``smoke``                 non-transactional loads and stores end to end on one core
-``random_seed1``          random plain traffic on 16 cores, with short transactions on word 7 of
-                          the shared lines, which plain traffic leaves alone, and their
-                          serializability
-``random_seed2``          ``random_seed1`` at seed 2
-``random_seed3``          ``random_seed1`` at seed 3
-``randinit``              the random test from a random initial state of every flop
-``reset_seed1``           reset in mid-traffic after the configuration registers are written, with
-                          both load ports, the store port and an APB read waiting from the first
-                          cycle after it, then the registers and the serializability of the
-                          transactions that follow
-``reset_seed2``           ``reset_seed1`` at seed 2
-``reset_one_sharer``      subsystem 5 holds four lines in S beside cores 1 to 3 and four in E, and
-                          is reset alone while the home holds an Inv or a FwdGetS of each line for
-                          it with requests queued behind, then again at a random point of an
-                          unheld burst. Checks that every waiting request completes, the data of
-                          every store on every core, and the first access of the reset core
-                          (Section 11 of the Interface Specification).
-``reset_one_owner``       subsystem 5 holds four lines in M and is reset while a forward of each
-                          waits on it, with loads, stores and a transaction of other cores queued
-                          behind, its own GetS queued behind another core and its own GetX in
-                          service. Checks that all of them complete, the lost-order rule on the M
-                          lines, that its buffered store is gone, and the data of every store made
-                          after the reset.
-``reset_one_random``      a short random test on 16 cores in which subsystem 5 is reset alone two
-                          or three times, then serializability, the final memory and the counters
-``registers``             register map, reset values, errors and a clearing write
-``restart_window``        commands and transactional accesses between abort and restart
-``unused_op``             command op value 3 inside and outside a transaction
-``store_forwarding``      own stores seen by the next load on every core, each value taken from a
-                          single load: a store behind a miss, two masked stores merged, a store
-                          waiting for its Upgrade, a transaction's own stores, and the plain data
-                          of a dirty line kept across the abort of a transaction that wrote it
-``store_forwarding_sim2`` ``store_forwarding`` with ``+seed=2`` and the simulator's seed 2
-``bank_transfer``         bank transfer workload, conserved total, serializability
-``hot_counter``           hot counter workload, final count
-``hot_counter_rw``        hot counter workload under the requester-wins policy (``+policy=0``)
-``zipf_mix``              Zipf-skewed key mix, serializability
-``contention``            hot counter on 16 cores, a commit in every 4,000-cycle window
-``throughput``            load throughput target on a resident hit stream, half transactional,
-                          counting only loads answered ``LdOk`` and with the COMMIT answered OK
-``commit_latency``        commit response latency for write sets from 0 lines to the whole L1
-``abort_latency``         restart latency after explicit aborts with a read and write set and no
-                          fill outstanding
-``snoop_latency``         first RSP flit of a conflicting forward answered with a Nack within 8
-                          cycles in mixed streams
-``level_saturate``        case 4 at the top of the range with ``INIT_LEVEL`` at 63, where a
-                          receiver at 63 Nacks a requester at 63 and stays at 63, and a receiver
-                          at 62 with ``INIT_LEVEL`` 62 rises to 63. Checks the level of every Nack
-                          and request on the ports, ``STATUS`` of six cores inside their
-                          transactions, ``NACKS_RECEIVED`` and ``RETRIES`` exactly, and every
-                          commit.
-``level_underflow``       both underflow rows of the requester rules, a requester with
-                          ``INIT_LEVEL`` 0 Nacked at 32 and one with 32 Nacked at level 0. Checks
-                          the Nack levels, one request without a level and no retry, the restart
-                          cause, ``LAST_ABORT``, ``ABORTS_5`` and a commit after the abort.
-``ownership_nack``        a transactional store whose ownership request is Nacked at level 0,
-                          which the requester rules would turn into an abort, and a younger store
-                          to a line no other core holds. The home holds every DAT flit to the core
-                          until the Nacker has committed, so the stores may drain in either order.
-                          Checks that the core does not abort, that the drain of the line asks
-                          once, within ``BACKOFF_MIN`` (200) of the Nack and so before any retry,
-                          and is granted, that no other request of the line follows, the commit,
-                          and ``NACKS_RECEIVED`` at 0.
-``random_levels``         a short random test on eight lines, half of its operations transactions,
-                          with ``INIT_LEVEL`` at 1 on every core (``+init_level=1``)
-``put_fwdgets_m``         core 2 writes 16 lines of one L2 set and a 17th load evicts one with a
-                          PutM, which the home holds. A FwdGetS from core 6 and then an Inv from
-                          core 11 must be answered before the PutAck, with AckData M of the
-                          evicted line and with Ack. Then a single Put carrying the line, its
-                          PutAck, the line loaded on two cores, and the final memory.
-``put_fwdgetx_m``         the same with a FwdGetX from a store of core 6 in place of both
-``put_fwdgets_e``         ``put_fwdgets_m`` with 16 loaded lines, a PutE and AckData E
-``put_fwdgetx_e``         ``put_fwdgetx_m`` with 16 loaded lines, a PutE and AckData E
-``put_offer_gets_m``      ``put_fwdgets_m`` with REQ of core 2 held, so the PutM has not left the
-                          port when the forward arrives
-``put_offer_getx_e``      ``put_fwdgetx_e`` with REQ of core 2 held in the same way
-``put_several``           core 2 writes 16 lines of one L2 set, begins a transaction on three of
-                          its lines in other sets and loads three more lines of the set, whose
-                          fills the home holds on DAT until all three GetS have left. The three
-                          Puts are held as in ``put_fwdgets_m``. A FwdGetS from core 6 and then an
-                          Inv from core 11, a FwdGetX from core 7 and a FwdGetS from core 8 must
-                          each be answered from the buffered line before its PutAck, and the
-                          transaction must commit while the Puts wait. Then a single Put of each
-                          line, its PutAck, the lines loaded on two cores, and the final memory.
-``backoff_narrow``        the requesters' reads of the write set of core 0 Nacked until its
-                          commit, with ``BACKOFF_MIN`` 48, ``BACKOFF_MAX`` 52 and REQ always
-                          ready, and every GetS retry timed against both bounds
-``backoff_reversed``      the same with ``BACKOFF_MIN`` 40 and ``BACKOFF_MAX`` 12, taken as 40
-``backoff_wide``          the same with ``BACKOFF_MIN`` 3 and ``BACKOFF_MAX`` 400, and at least
-                          one quiet retry later than the 96 cycles that the reset bounds allow
-``backoff_random``        one round of those Nacks, then short random traffic, with the bounds of
-                          ``+backoff_min=16`` and ``+backoff_max=160``
-``apb_edges``             reads and writes at offsets 1 to 3 of every register and at 20 unmapped
-                          or aliased addresses on 4 cores with counters away from zero, each
-                          answered in its first access cycle with an error and zero data, then
-                          every register and counter read back unchanged
-``layout_smoke``          ``smoke`` at the layout size (``tb_top_layout.f``)
-``layout_random``         ``random`` at the layout size
-``full_smoke``            ``smoke`` at the full size (``tb_top_full.f``), under the simulator only
-``full_random``           ``random`` at the full size, under the simulator only, on a pool that
-                          puts lines of every L2 set of one L1 set beside the victims of one L2
-                          set (Section 3.2.1)
-``capacity_l1``           one core commits transactional stores to eight lines of one L1 set, then
-                          stores to those and a ninth line of the set and must abort with
-                          ``CauseL1Capacity``. Checks the COMMIT answered ABORTED, one restart of
-                          that cause, ``LAST_ABORT`` inside the restart window and after it,
-                          ``ABORTS_3`` and ``COMMITS``, and plain loads of two cores that see none
-                          of the aborted stores. ``ABORTS_3``, read back to back, bounds the abort
-                          point, and the restart must follow within 24 cycles of the later of that
-                          bound and the last DAT flit. A third transaction commits again.
-``capacity_l2``           the same for ``CauseL2Capacity`` and ``ABORTS_4``, with transactional
-                          loads of sixteen lines of one L2 set that commit, then those loads and a
-                          transactional store to a seventeenth line of the set. Its third
-                          transaction has no access.
-``capacity_l2_sure``      transactional loads of twelve lines of one L2 set, each answered
-                          ``LdOk``, then stores to four more lines and a seventeenth, so the
-                          conflict model must predict the ``CauseL2Capacity`` abort. Checks that
-                          prediction and the rest as ``capacity_l2``, then a commit of the sixteen
-                          lines after the restart and the final memory.
-``capacity_l1_busy``      ``capacity_l1`` on core 0 while cores 3 to 5 run plain loads and stores
-                          of 16 pool lines, with the prediction of the conflict model, at least
-                          one REQ or DAT flit of those cores between the aborted BEGIN and its
-                          restart, a commit after the restart of eight lines of the set (one of
-                          them the ninth) and two reads of another set, and the final memory
-``status_fields``         ``STATUS`` of core 2, at the initial level after it Nacks a FwdGetS, and
-                          of core 3, one level below and stalled by those Nacks, before and after
-                          the commits of both
-``case_levels``           cases 1 (Nack), 2, 3, 3b and 6 (both outcomes) of Section 8.3 of the
-                          Interface Specification in one chain of levels on five cores
-``case_ties``             case 1 with the receiver aborting, and case 4 both ways by core ID, also
-                          with a stalled receiver that Nacks without rising
-``case_low_ties``         case 5 both ways at level 31, with the requester's ``CauseNackOrder``
-                          abort and the receiver's abort
-``policy_rules``          ``INIT_LEVEL`` and ``CTRL.policy`` written inside a transaction taking
-                          effect at the next BEGIN, and a requester-wins core Nacked by a
-                          chain-level core (no level, stall, ``NACKS_RECEIVED``, retry after
-                          ``BACKOFF_MIN``)
-``counter_clear``         a clearing write to ``STALL_CYCLES`` inside a stall, read there as r -
-                          w, and writes of any value clearing counters that are not zero
-========================= ========================================================================
+============================= ========================================================================
+Test                          Checks
+============================= ========================================================================
+``smoke``                     non-transactional loads and stores end to end on one core
+``random_seed1``              random plain traffic on 16 cores, with short transactions on word 7 of
+                              the shared lines, which plain traffic leaves alone, and their
+                              serializability
+``random_seed2``              ``random_seed1`` at seed 2
+``random_seed3``              ``random_seed1`` at seed 3
+``randinit``                  the random test from a random initial state of every flop
+``reset_seed1``               reset in mid-traffic after the configuration registers are written, with
+                              both load ports, the store port and an APB read waiting from the first
+                              cycle after it, then the registers and the serializability of the
+                              transactions that follow
+``reset_seed2``               ``reset_seed1`` at seed 2
+``reset_one_sharer``          subsystem 5 holds four lines in S beside cores 1 to 3 and four in E, and
+                              is reset alone while the home holds an Inv or a FwdGetS of each line for
+                              it with requests queued behind, then again at a random point of an
+                              unheld burst. Checks that every waiting request completes, the data of
+                              every store on every core, and the first access of the reset core
+                              (Section 11 of the Interface Specification).
+``reset_one_owner``           subsystem 5 holds four lines in M and is reset while a forward of each
+                              waits on it, with loads, stores and a transaction of other cores queued
+                              behind, its own GetS queued behind another core and its own GetX in
+                              service. Checks that all of them complete, the lost-order rule on the M
+                              lines, that its buffered store is gone, and the data of every store made
+                              after the reset.
+``reset_one_random``          a short random test on 16 cores in which subsystem 5 is reset alone two
+                              or three times, then serializability, the final memory and the counters
+``registers``                 register map, reset values, errors and a clearing write
+``restart_window``            commands and transactional accesses between abort and restart
+``unused_op``                 command op value 3 inside and outside a transaction
+``store_forwarding``          own stores seen by the next load on every core, each value taken from a
+                              single load: a store behind a miss, two masked stores merged, a store
+                              waiting for its Upgrade, a transaction's own stores, and the plain data
+                              of a dirty line kept across the abort of a transaction that wrote it
+``store_forwarding_sim2``     ``store_forwarding`` with ``+seed=2`` and the simulator's seed 2
+``bank_transfer``             bank transfer workload, conserved total, serializability
+``hot_counter``               hot counter workload, final count
+``hot_counter_rw``            hot counter workload under the requester-wins policy (``+policy=0``)
+``zipf_mix``                  Zipf-skewed key mix, serializability
+``random_stall_reads_seed1``  ``random_seed1`` with ``+stall_reads``, under which every core reads
+                              ``STALL_CYCLES`` and ``FUTILE_STALL_CYCLES`` after each attempt of a
+                              transaction, described below
+``random_stall_reads_seed2``  the same at seed 2
+``bank_transfer_stall_reads`` ``bank_transfer`` at seed 1 with ``+stall_reads``
+``hot_counter_stall_reads``   ``hot_counter`` at seed 1 with ``+stall_reads``
+``zipf_mix_stall_reads``      ``zipf_mix`` at seed 1 with ``+stall_reads``
+``contention``                hot counter on 16 cores, a commit in every 4,000-cycle window
+``throughput``                load throughput target on a resident hit stream, half transactional,
+                              counting only loads answered ``LdOk`` and with the COMMIT answered OK
+``commit_latency``            commit response latency for write sets from 0 lines to the whole L1
+``abort_latency``             restart latency after explicit aborts with a read and write set and no
+                              fill outstanding
+``snoop_latency``             first RSP flit of a conflicting forward answered with a Nack within 8
+                              cycles in mixed streams
+``level_saturate``            case 4 at the top of the range with ``INIT_LEVEL`` at 63, where a
+                              receiver at 63 Nacks a requester at 63 and stays at 63, and a receiver
+                              at 62 with ``INIT_LEVEL`` 62 rises to 63. Checks the level of every Nack
+                              and request on the ports, ``STATUS`` of six cores inside their
+                              transactions, ``NACKS_RECEIVED`` and ``RETRIES`` exactly, and every
+                              commit.
+``level_underflow``           both underflow rows of the requester rules, a requester with
+                              ``INIT_LEVEL`` 0 Nacked at 32 and one with 32 Nacked at level 0. Checks
+                              the Nack levels, one request without a level and no retry, the restart
+                              cause, ``LAST_ABORT``, ``ABORTS_5`` and a commit after the abort.
+``ownership_nack``            a transactional store whose ownership request is Nacked at level 0,
+                              which the requester rules would turn into an abort, and a younger store
+                              to a line no other core holds. The home holds every DAT flit to the core
+                              until the Nacker has committed, so the stores may drain in either order.
+                              Checks that the core does not abort, that the drain of the line asks
+                              once, within ``BACKOFF_MIN`` (200) of the Nack and so before any retry,
+                              and is granted, that no other request of the line follows, the commit,
+                              and ``NACKS_RECEIVED`` at 0.
+``random_levels``             a short random test on eight lines, half of its operations transactions,
+                              with ``INIT_LEVEL`` at 1 on every core (``+init_level=1``)
+``put_fwdgets_m``             core 2 writes 16 lines of one L2 set and a 17th load evicts one with a
+                              PutM, which the home holds. A FwdGetS from core 6 and then an Inv from
+                              core 11 must be answered before the PutAck, with AckData M of the
+                              evicted line and with Ack. Then a single Put carrying the line, its
+                              PutAck, the line loaded on two cores, and the final memory.
+``put_fwdgetx_m``             the same with a FwdGetX from a store of core 6 in place of both
+``put_fwdgets_e``             ``put_fwdgets_m`` with 16 loaded lines, a PutE and AckData E
+``put_fwdgetx_e``             ``put_fwdgetx_m`` with 16 loaded lines, a PutE and AckData E
+``put_offer_gets_m``          ``put_fwdgets_m`` with REQ of core 2 held, so the PutM has not left the
+                              port when the forward arrives
+``put_offer_getx_e``          ``put_fwdgetx_e`` with REQ of core 2 held in the same way
+``put_several``               core 2 writes 16 lines of one L2 set, begins a transaction on three of
+                              its lines in other sets and loads three more lines of the set, whose
+                              fills the home holds on DAT until all three GetS have left. The three
+                              Puts are held as in ``put_fwdgets_m``. A FwdGetS from core 6 and then an
+                              Inv from core 11, a FwdGetX from core 7 and a FwdGetS from core 8 must
+                              each be answered from the buffered line before its PutAck, and the
+                              transaction must commit while the Puts wait. Then a single Put of each
+                              line, its PutAck, the lines loaded on two cores, and the final memory.
+``backoff_narrow``            the requesters' reads of the write set of core 0 Nacked until its
+                              commit, with ``BACKOFF_MIN`` 48, ``BACKOFF_MAX`` 52 and REQ always
+                              ready, and every GetS retry timed against both bounds
+``backoff_reversed``          the same with ``BACKOFF_MIN`` 40 and ``BACKOFF_MAX`` 12, taken as 40
+``backoff_wide``              the same with ``BACKOFF_MIN`` 3 and ``BACKOFF_MAX`` 400, and at least
+                              one quiet retry later than the 96 cycles that the reset bounds allow
+``backoff_random``            one round of those Nacks, then short random traffic, with the bounds of
+                              ``+backoff_min=16`` and ``+backoff_max=160``
+``apb_edges``                 reads and writes at offsets 1 to 3 of every register and at 20 unmapped
+                              or aliased addresses on 4 cores with counters away from zero, each
+                              answered in its first access cycle with an error and zero data, then
+                              every register and counter read back unchanged
+``layout_smoke``              ``smoke`` at the layout size (``tb_top_layout.f``)
+``layout_random``             ``random`` at the layout size
+``full_smoke``                ``smoke`` at the full size (``tb_top_full.f``), under the simulator only
+``full_random``               ``random`` at the full size, under the simulator only, on a pool that
+                              puts lines of every L2 set of one L1 set beside the victims of one L2
+                              set (Section 3.2.1)
+``capacity_l1``               one core commits transactional stores to eight lines of one L1 set, then
+                              stores to those and a ninth line of the set and must abort with
+                              ``CauseL1Capacity``. Checks the COMMIT answered ABORTED, one restart of
+                              that cause, ``LAST_ABORT`` inside the restart window and after it,
+                              ``ABORTS_3`` and ``COMMITS``, and plain loads of two cores that see none
+                              of the aborted stores. ``ABORTS_3``, read back to back, bounds the abort
+                              point, and the restart must follow within 24 cycles of the later of that
+                              bound and the last DAT flit. A third transaction commits again.
+``capacity_l2``               the same for ``CauseL2Capacity`` and ``ABORTS_4``, with transactional
+                              loads of sixteen lines of one L2 set that commit, then those loads and a
+                              transactional store to a seventeenth line of the set. Its third
+                              transaction has no access.
+``capacity_l2_sure``          transactional loads of twelve lines of one L2 set, each answered
+                              ``LdOk``, then stores to four more lines and a seventeenth, so the
+                              conflict model must predict the ``CauseL2Capacity`` abort. Checks that
+                              prediction and the rest as ``capacity_l2``, then a commit of the sixteen
+                              lines after the restart and the final memory.
+``capacity_l1_busy``          ``capacity_l1`` on core 0 while cores 3 to 5 run plain loads and stores
+                              of 16 pool lines, with the prediction of the conflict model, at least
+                              one REQ or DAT flit of those cores between the aborted BEGIN and its
+                              restart, a commit after the restart of eight lines of the set (one of
+                              them the ninth) and two reads of another set, and the final memory
+``status_fields``             ``STATUS`` of core 2, at the initial level after it Nacks a FwdGetS, and
+                              of core 3, one level below and stalled by those Nacks, before and after
+                              the commits of both
+``case_levels``               cases 1 (Nack), 2, 3, 3b and 6 (both outcomes) of Section 8.3 of the
+                              Interface Specification in one chain of levels on five cores
+``case_ties``                 case 1 with the receiver aborting, and case 4 both ways by core ID, also
+                              with a stalled receiver that Nacks without rising
+``case_low_ties``             case 5 both ways at level 31, with the requester's ``CauseNackOrder``
+                              abort and the receiver's abort
+``policy_rules``              ``INIT_LEVEL`` and ``CTRL.policy`` written inside a transaction taking
+                              effect at the next BEGIN, and a requester-wins core Nacked by a
+                              chain-level core (no level, stall, ``NACKS_RECEIVED``, retry after
+                              ``BACKOFF_MIN``)
+``counter_clear``             a clearing write to ``STALL_CYCLES`` inside a stall, read there as r -
+                              w, and writes of any value clearing counters that are not zero
+============================= ========================================================================
 
 The 18 fixed-seed lines each keep a test and seed of a sweep (Section 3.2.2)
 with the simulator's seed of the same number (``sim_seed=N``). They are
@@ -607,6 +614,19 @@ with the simulator's seed of the same number (``sim_seed=N``). They are
 ``bank_transfer_seed3``, ``bank_transfer_seed5``, ``bank_transfer_seed6``,
 ``bank_transfer_seed12``, ``bank_transfer_seed13``, ``zipf_mix_seed2``,
 ``zipf_mix_seed3``, ``zipf_mix_seed17`` and ``layout_random_seed13``.
+
+With ``+stall_reads`` the core model reads ``STALL_CYCLES`` and
+``FUTILE_STALL_CYCLES`` over APB after every attempt of a transaction, whether
+it commits or aborts, including the attempts that take the fallback lock. Each
+value must lie in the range that the conflict model predicts (Section 2.3).
+For a miss Nacked in cycle n and granted in cycle d, its low end counts cycles
+n+8 to d when the Nack certainly applies, and its high end counts cycles n+1
+to d+32. A stall ends at the latest with its transaction (Sections 8.2 and
+10.3 of the Interface Specification). A read taken while the core has no
+transaction and no stall open becomes the exact base of the next read, so each
+read holds the stalls of one attempt. Every run prints for each core the
+number of reads, those in which the model allows a stall, and the least margin
+to the upper end of the range.
 
 Every top-level test makes the checks listed below, in every subsystem.
 
@@ -805,7 +825,7 @@ The directed testbench ``tb_directed`` drives one subsystem through a scripted
 fabric agent and core and APB drivers, so a race can be set up cycle by cycle.
 Each Design Review case has a scenario there, named after its row (for
 instance ``dr1_committed_increment`` for DR-1). Most scenarios sweep the
-offset between the two racing events over several cycles. The 129 tests of
+offset between the two racing events over several cycles. The 212 tests of
 ``dv/directed/tests.list`` are listed below.
 
 ============================================ ======================================================
@@ -1016,6 +1036,189 @@ Test                                         Case or stimulus
                                              in flight and one fill of the L2 set of the forward
                                              ahead arrives with it. The first AckData flit of the
                                              aborting answer must leave within 8 cycles
+``stall_end_fills_ahead_0`` to               a transactional load miss Nacked once under the
+``stall_end_fills_ahead_8``                  requester-wins policy, whose retry is answered
+                                             behind 0 to 8 plain fills into full L1 sets. The
+                                             stall must keep to the window of Section 10.3 of
+                                             the Interface Specification, as described below
+``stall_end_fills_ahead_backpressure``       the same with 8 fills and REQ and RSP held in 40 %
+                                             of the cycles
+``stall_end_backpressure_seed2``             the same with 3 fills and REQ and RSP held in 50 %
+                                             of the cycles, at seed 2
+``stall_end_backpressure_seed3``             the same with 6 fills, REQ held in 30 % and RSP in
+                                             60 % of the cycles, at seed 3
+``stall_end_chain_0``                        ``stall_end_fills_ahead_0`` under the chain-level
+                                             policy, whose retry must carry level 31
+``stall_end_chain_4``                        the same with 4 fills
+``stall_end_chain_8``                        the same with 8 fills
+``stall_end_renack_0``                       ``stall_end_fills_ahead_0`` with the miss Nacked
+                                             three times, the stall timed from the first Nack
+``stall_end_renack_4``                       the same with 4 fills
+``stall_end_renack_chain_4``                 the same under the chain-level policy
+``stall_end_two_misses_0``                   ``stall_end_fills_ahead_0`` with a second
+                                             transactional load miss, Nacked once and answered
+                                             while the first retry is held
+``stall_end_two_misses_4``                   the same with 4 fills
+``stall_end_two_backpressure_seed4``         the same with 5 fills and REQ and RSP held in 40 %
+                                             of the cycles, at seed 4
+``stall_end_drain_0``                        the GetX of a transactional store's drain miss,
+                                             Nacked once and answered with Data M, then the
+                                             COMMIT and a load of the stored word
+``stall_end_drain_4``                        the same with 4 fills
+``stall_end_drain_chain_4``                  the same under the chain-level policy
+``stall_end_upgrade_0``                      ``stall_end_drain_0`` with the Upgrade of a line
+                                             held S, answered with Grant
+``stall_end_upgrade_4``                      the same with 4 fills
+``stall_end_upgrade_chain_4``                the same under the chain-level policy
+``stall_end_futile_during_0``                ``stall_end_fills_ahead_0`` with an ABORT while the
+                                             retry is held, after which ``FUTILE_STALL_CYCLES``
+                                             must equal ``STALL_CYCLES``
+``stall_end_futile_during_4``                the same with 4 fills
+``stall_end_futile_after_0``                 ``stall_end_futile_during_0`` with the ABORT once
+                                             the stall has ended
+``stall_end_futile_after_4``                 the same with 4 fills
+``stall_end_fill_gap_4``                     ``stall_end_fills_ahead_4`` with 40 idle cycles on
+                                             DAT between the fills and the retry's Data
+``stall_end_beat_gap_0``                     ``stall_end_fills_ahead_0`` with 40 idle cycles
+                                             between the two beats of the retry's Data
+``stall_end_beat_gap_4``                     ``stall_end_fills_ahead_4`` with 20 idle cycles
+                                             between the two beats
+``stall_end_snoop_stream``                   eight rounds of a transactional load miss Nacked
+                                             once in an L1 set full of M lines, whose retry is
+                                             held under a stream of one Inv per cycle, as
+                                             described below
+``stall_end_snoop_stream_gap``               the same with an Inv in nine cycles of ten
+``stall_end_snoop_stream_fresh``             the same with Invs of lines not held only
+``stall_end_snoop_stream_chain``             the same under the chain-level policy
+``stall_end_snoop_stream_all_sets``          the same with Invs to every L1 set
+``stall_end_snoop_stream_no_victim``         the same with no L1 set filled with M lines first
+``stall_end_snoop_stream_ahead4``            the same with all four L1 sets full and the Data of
+                                             a ninth line of each sent ahead of the retry's
+``stall_random_seed1``                       random stalls at seed 1, described below, with REQ
+                                             and RSP held in 30 % of the cycles
+``stall_random_seed2``                       the same at seed 2, with REQ held in 50 % and RSP
+                                             in 20 % of the cycles
+``stall_random_seed3``                       the same at seed 3, with REQ held in 20 % and RSP
+                                             in 50 % of the cycles
+``stall_random_seed4``                       the same at seed 4, with REQ and RSP held in 30 %
+                                             of the cycles, under the chain-level policy
+``fwd_fill_l1_install``                      a plain FwdGetX of a read-set line held M, with the
+                                             Data of two plain load misses of its L1 set 4 and
+                                             8 cycles before its acceptance. The first RSP flit
+                                             must be valid within 8 cycles (Section 12 of the
+                                             Interface Specification), as described below
+``fwd_fill_sweep_plain``                     the same over every alignment of the two Data that
+                                             DAT can carry
+``fwd_fill_sweep_ahead_one``                 the same with a plain FwdGetX of an M line accepted
+                                             in the cycle before the forward
+``fwd_fill_sweep_ahead_two``                 the same with two such forwards
+``fwd_fill_sweep_nack``                      ``fwd_fill_sweep_plain`` with a transactional
+                                             FwdGetX, which must be Nacked within 8 cycles
+``fwd_fill_sweep_inv``                       ``fwd_fill_sweep_plain`` with a plain Inv, whose
+                                             Ack is checked and its latency printed but not
+                                             held to the limit
+``fwdhunt_fabric_fill``                      the Data of a load miss of the L1 set or L2 set of
+                                             the conflicting forward at every offset from 14
+                                             cycles before to 6 after it, in five layouts of
+                                             the L1 set, 210 rounds as described below
+``fwdhunt_l2_fill``                          the same with the load of a line kept only in the
+                                             L2, from 24 cycles before to 6 after, 310 rounds
+``fwdhunt_miss_fill``                        the same with a load miss served by the home
+``fwdhunt_random_seed1`` to                  150 random rounds at seeds 1 to 3
+``fwdhunt_random_seed3``
+``fwdhunt_random_seed13``                    300 random rounds at seed 13
+``fwdhunt_random_seed4_sig``                 150 random rounds at seed 4 with
+                                             ``CTRL.sig_enable`` set
+``fwdhunt_pair_l2_fabric``                   the Data of a load miss of the forward's L2 set 3
+                                             to 5 cycles before it and the load of a line kept
+                                             only in the L2 in another L2 set of its L1 set 8
+                                             to 12 cycles before, every pair, 15 rounds
+``fwdhunt_grid_l2_fabric``                   the same with the Data from 10 cycles before to 2
+                                             after and the load from 24 cycles before to the
+                                             forward's cycle, 325 rounds
+``fwdhunt_grid_fabric_l2``                   the load of a line of the forward's L2 set kept
+                                             only in the L2, from 24 cycles before to the
+                                             forward's cycle, and the Data of a load miss of
+                                             another L2 set of its L1 set from 12 cycles
+                                             before to 2 after, 375 rounds
+``fwdhunt_busy_fabric``                      each own operation of the forward's L2 set over
+                                             five offsets, three for a snoop, around those at
+                                             which it holds SNP in the cycle after the forward,
+                                             with the Data of a load miss of another L2 set of
+                                             the L1 set at 7 offsets from 11 cycles before, 434
+                                             rounds as described below
+``fwdhunt_busy_fabric_sig``                  the same with ``CTRL.sig_enable`` set
+``fwdhunt_busy_l2``                          the same with the load of a line kept only in the
+                                             L2 at 7 offsets from 13 cycles before
+``fwdhunt_busy_miss``                        the same with a load miss at 7 offsets from 23
+                                             cycles before
+``fwdhunt_answers``                          the Data of load misses of the forward's L2 set 2
+                                             to 6 cycles before it and of another L2 set of its
+                                             L1 set 4 to 12 cycles before, with a Nack and a
+                                             winning transactional requester on a read-set and
+                                             a write-set line and a plain requester on a
+                                             write-set line, 225 rounds
+``fwdhunt_ahead_set``                        a FwdGetS, FwdGetX or Inv of a held line of the
+                                             forward's L1 set 2 or 3 cycles before it and a
+                                             FwdGetX of a held line of its L2 set in the cycle
+                                             before, with a fill of the L1 set from the L2 or
+                                             the fabric swept from 16 or 14 cycles before to 2
+                                             after, 216 rounds
+``fwdhunt_same_line``                        the forward sent 0 to 4 cycles after the Nack at
+                                             level 32 of an earlier transactional forward of
+                                             its line, a FwdGetX for a read-set line and a
+                                             FwdGetS for a write-set line, for every decision,
+                                             with no or two forwards ahead, 60 rounds
+``fwdhunt_slots``                            four or eight plain FwdGetX of M lines just ahead
+                                             of the forward, with the Data of a load miss of its
+                                             L1 set or L2 set or the load of a line of its L1
+                                             set kept only in the L2, from 16 cycles before to
+                                             2 after, Nacked or plain, 228 rounds
+``fwdhunt_core``                             plain and transactional stores to the forwarded
+                                             line from 12 cycles before to 4 after, and two
+                                             load hits per cycle for 20 cycles from 22 cycles
+                                             before to 2 after, alone and with the Data of a
+                                             load miss of the L1 set or L2 set, 367 rounds
+``fwdhunt_pass_miss``                        a load miss of the forward's L2 set at every
+                                             offset of a lead of 40 snoops, from 44 cycles
+                                             before the forward to its cycle, for each kind of
+                                             lead, alone and behind an Inv of a line of that
+                                             L2 set not held in the cycle before the forward,
+                                             270 rounds
+``fwdhunt_pass_store_miss``                  the same with a plain store to a line not held
+``fwdhunt_pass_upgrade``                     the same with a plain store to a line held S
+``fwdhunt_pass_push``                        the same with a transactional store to a line held
+                                             M with W clear, which pushes the clean copy
+``fwdhunt_pass_victim_clean``                the same with the Data of a load miss of another
+                                             L2 set of the L1 set, which is full of clean lines
+                                             of the forward's L2 set, so its victim is one of
+                                             them
+``fwdhunt_pass_victim_dirty``                the same with a full set of dirty lines
+``fwdhunt_pass_victim_miss``                 ``fwdhunt_pass_victim_clean`` with loads of the
+                                             full set 0 to 2 cycles after the load of the fill
+                                             is answered
+``fwdhunt_pass_victim_store``                ``fwdhunt_pass_victim_dirty`` with plain stores to
+                                             the full set 0 to 2 cycles after the load of the
+                                             fill is answered
+``fwdhunt_upgrades``                         plain stores to the seven S lines of the forward's
+                                             L2 set that fill its L1 set, 66 to 68 cycles
+                                             before it under a lead of 70 Invs of S lines, and
+                                             the Data of a load miss of the L1 set 46 to 64
+                                             cycles before, whose fill takes one of them as its
+                                             victim, 57 rounds
+``fwdhunt_l2_evict``                         the forward's L2 set holding sixteen lines, the
+                                             forward, seven lines of its full L1 set and eight
+                                             lines kept only in the L2, so the Data or the load
+                                             miss of one more line of that set takes an L2
+                                             eviction, 284 rounds as described below
+``fwdhunt_sweep_victim_reload``              a lead of 60 Invs of S lines, an L1 set full of
+                                             clean lines of the forward's L2 set, the Data of a
+                                             load miss of the L1 set from 64 to 2 cycles before
+                                             the forward and loads of the full set 0 to 3
+                                             cycles after the load of the fill is answered,
+                                             252 rounds
+``fwdhunt_sweep_victim_reload_inv``          the same behind an Inv of a line of the forward's
+                                             L2 set not held in the cycle before the forward
 ============================================ ======================================================
 
 The WR-1 tests fill one L2 set with sixteen owned lines and hold the PutAck
@@ -1068,6 +1271,143 @@ home's data and the ``CTRL`` read with 0x1. Every other register must read its
 reset value, and an unmapped read, a misaligned read and an unmapped write
 must end with ``apb_pslverr_o`` high. A transaction after the reset must
 commit, and the write-set line must be read without the speculative store.
+
+The ``stall_end_`` tests hold the stall of a Nacked miss (Section 8.2 of the
+Interface Specification) to its window while the retry waits behind other work
+of the block. Plain stores first fill every way of L1 sets 0 to 3 with a line
+in M, so each fill into those sets takes a dirty victim. ``BACKOFF_MIN`` and
+``BACKOFF_MAX`` are both 4, and core 12 Nacks at level 40. The retry must
+leave no earlier than ``BACKOFF_MIN`` cycles after the Nack (Section 6.5 of
+the Interface Specification) and carry level 31 under the chain-level policy
+and no level under requester-wins. The home holds it, collects the GetS of the
+plain load misses, and sends their Data back to back with the retry's answer
+last. With the Nack accepted on DAT in cycle n and the last DAT flit of the
+retry's Data or Grant in cycle d, Section 10.3 of the Interface Specification
+places the start of the stall in n+1 to n+8 and its end in d to d+32, so
+``STALL_CYCLES`` must lie between d-n-8 and d+32-n. An ABORT accepted in cycle
+a ends the stall at the abort point, at most 6 cycles later (Section 4.5 of
+the Interface Specification), and the bounds become a-n-8 and a+6-n.
+``STATUS`` is polled over APB from the retry on, and with two cycles of margin
+for the read its ``stalled`` bit must be set in every read from n+10 to d-2
+(a-2 with an ABORT) and clear from d+34 (a+8) on. The tests also check
+``NACKS_RECEIVED`` exactly, every load answer, ``STATUS`` active and not
+stalled once the stall has ended, and then the COMMIT, or after an ABORT the
+restart cause and a ``FUTILE_STALL_CYCLES`` equal to ``STALL_CYCLES`` and
+within the same bounds. A store may first send an ownership request, whose
+Nack drops it without a stall, so the drain and Upgrade tests Nack each
+request of the line until ``NACKS_RECEIVED`` shows that one was the drain
+miss, and time the stall from that Nack.
+
+In each round of ``stall_end_snoop_stream`` the home starts a stream of Invs
+at the Nack, sent to the L1 sets other than that of the Nacked line. The Invs
+first take 120 lines that the core holds S, each of which makes a lookup and
+an update pass, and then lines not held. Round r holds the retry for 5r to
+5r+4 cycles before the home answers it under the stream, which goes on until
+well after d+32. The bounds of ``STALL_CYCLES`` are those of the other
+``stall_end_`` tests, and the counter is read 40 cycles after d.
+``STATUS.stalled`` must be set in every read from n+10 to d-1 and clear from
+d+35 on. ``NACKS_RECEIVED`` and ``RETRIES`` must each grow by one, and the
+transaction must commit.
+
+``stall_random`` runs 10 transactions under a policy drawn from the seed,
+unless ``+policy`` gives it, with ``BACKOFF_MIN`` drawn from 4 to 8 and
+``BACKOFF_MAX`` from 8 to 64. Each transaction runs one to three episodes of
+one to three transactional load misses, each Nacked by core 12 at level 40
+either not at all (one in four) or one to three times. An episode adds up to
+four plain load misses, whose Data the home holds until the next grant of a
+transactional miss, or for at most 80 cycles, so that their fills queue ahead
+of it, up to three plain stores to new lines, and in two episodes of three an
+Inv stream in nine or ten cycles of ten. The home answers each transactional
+GetS 0 to 24 cycles after it arrives. A miss first Nacked in cycle n and
+granted in cycle d must be stalled in cycles n+8 to d-1 and may be stalled in
+n+1 to d+32. ``STALL_CYCLES`` is read 40 cycles after the last grant of each
+episode. Of the cycles that two successive reads cover, those that must be
+stalled and those that may be give the lower and upper bound of its growth
+between them. ``STATUS`` is read at intervals of one to four cycles, and its
+``stalled`` bit must be set when the three cycles up to the read must all be
+stalled and clear when none of them may be. Each miss must see exactly its
+planned Nacks, ``NACKS_RECEIVED`` and ``RETRIES`` must each grow by the Nacks
+of the transaction, every transaction must commit without an abort, and the
+test fails when no window holds a stall.
+
+The ``fwd_fill_`` tests reset the block before every round. The read-set line
+is held M in L1 set 1, twelve other lines are held M in one L2 set each
+outside that L1 set, and two plain load misses of L1 set 1 wait at the home,
+line A in the L2 set of the read-set line and line B in another L2 set. The
+snoop of the read-set line is accepted in cycle t. Plain FwdGetX of the twelve
+M lines follow it at one per cycle, one or two of them ahead of it in
+``fwd_fill_sweep_ahead_one`` and ``fwd_fill_sweep_ahead_two``, and must each
+be answered AckData M with the line's data. The Data of A starts in cycle t+a
+and that of B in t+b. The sweeps run every a from -8 to 0 and every b from -12
+to 0 at least two cycles apart, because DAT carries the two beats of a message
+back to back, which gives 91 alignments. A round whose snoop or Data were
+accepted later than planned is run again with the Data or the forwards ahead
+moved, for up to four attempts, and a sweep fails when an alignment was never
+met. A plain FwdGetX must be answered AckData M and a plain Inv Ack, and both
+must abort the transaction with ``CauseConflictNtx``. A transactional FwdGetX
+from core 51 must be Nacked at level 32, as the conflict model gives, without
+an abort. The Inv sweep prints the latency of each answer without holding it
+to the limit, because Section 12 of the Interface Specification holds an Inv
+to it only when the signature alone reports the conflict. Both loads must
+return the home's data. RSP is always ready.
+
+A ``fwdhunt_`` round times one conflicting forward, a FwdGetX of line X, which
+is held M in L1 set 1 and L2 set 1 and is read (R) or written by a
+transactional store (W) in the transaction. Its requester sets the expected
+answer, listed below.
+
+================================ ===========================================================
+Requester                        Expected answer and outcome
+================================ ===========================================================
+core 9, transactional, no level  Nack at level 32, then the COMMIT answered OK
+core 9, plain                    AckData, restart with ``CauseConflictNtx``
+core 2, transactional, level 40  AckData, restart with ``CauseConflictTx``
+================================ ===========================================================
+
+The data of an AckData is the line before the transaction for a W line and the
+current line for an R line. The round places the events of its plan at offsets
+from the cycle in which the forward is offered. The events are the Data of a
+load miss, the load of a line kept only in the L2, a load miss served by the
+home, a plain store to a line not held or held S, a transactional store to a
+line held M with W clear, an Inv, FwdGetS or FwdGetX of a held line, an Inv of
+a line not held, loads of or stores to a full L1 set, two load hits per cycle
+for 20 cycles, and a plain or transactional store to X. The line of an event
+lies in L2 set 1, in another L2 set of L1 set 1, or in another L1 set. A plan
+may also fill L1 set 1 with clean, dirty or S lines, in L2 set 1 or not, keep
+lines of L2 set 1 only in the L2, and put a lead of 20 to 70 snoops of lines
+in other L1 sets ahead of the forward (Invs of lines not held, Invs of S
+lines, or plain FwdGetX of E lines), followed by plain FwdGetX of M lines. One
+SNP is offered per cycle, ten plain FwdGetX of M lines follow the forward, and
+RSP is always ready. Every round checks that the first RSP flit of the
+forward's answer is valid within 8 cycles of its acceptance (Section 12 of the
+Interface Specification), the answer to every other snoop and every load of
+the round, and, after a committed store that orders the plain stores, the data
+of every line as the home takes it back. The random plans hold one to three
+events of any kind and place, at offsets from 24 cycles plus the lead before
+the forward to 2 after it, or 1 to 4 cycles before it for a snoop. They fill
+the L1 set in one plan of three, put forwards ahead in one of four and a lead
+in one of three. Every test prints the latency of each round.
+
+The five layouts of ``fwdhunt_fabric_fill``, ``fwdhunt_l2_fill`` and
+``fwdhunt_miss_fill`` are a line in another L2 set of L1 set 1, a line in L2
+set 1, the first with the L1 set full of clean lines and then of dirty lines,
+and a line in L2 set 1 with the L1 set full of dirty lines of that L2 set.
+Each offset runs once with a plain requester on an R line and once with the
+next of a Nack on R, a plain requester on W, core 2 on R and a Nack on W, with
+no or two forwards ahead in turn. The own operations of the ``fwdhunt_busy_``
+tests are the Data of a load miss, the load of a line kept only in the L2, a
+load miss, a plain store to a line not held or held S, a clean-copy push, an
+Inv of a line not held and an Inv, FwdGetS or FwdGetX of a held line. The
+``fwdhunt_pass_`` tests run each of the three kinds of lead, so their own
+operation meets the forward after up to 40 snoops of the lead, more than the
+25 snoop passes by which Section 6.5 of the Interface Specification bounds its
+wait. ``fwdhunt_l2_evict`` sweeps the Data of a load miss of L2 set 1 from 20
+cycles before the forward to 4 after with the L1 set dirty, once behind an Inv
+of a line of the L2 set not held in the cycle before the forward and once with
+the Data of a load miss of another L2 set of the L1 set 6 to 12 cycles before.
+It then sweeps the Data from 50 cycles before to the forward's cycle with
+clean lines under a lead of 40 Invs of S lines, and a load miss from 30 cycles
+before to 2 after, both behind the Inv.
 
 3.4 Corner cases
 ----------------
