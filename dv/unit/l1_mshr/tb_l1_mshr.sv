@@ -478,13 +478,15 @@ module tb_l1_mshr;
   // Monitor
   // ===========================================================================
 
-  bit          expect_stalled [L1MshrEntries];
-  bit          prev_stalled;
-  bit          held_req_valid;
-  l1_req_t     held_req;
-  bit          held_ans_valid [NumLoadPorts];
-  ld_rsp_t     held_ans [NumLoadPorts];
-  bit          prev_req_held;
+  bit           expect_stalled [L1MshrEntries];
+  bit           prev_stalled;
+  bit           held_req_valid;
+  l1_req_t      held_req;
+  bit           held_ans_valid [NumLoadPorts];
+  ld_rsp_t      held_ans [NumLoadPorts];
+  bit           prev_req_held;
+  bit           taken_back_valid;
+  l1_mshr_idx_t taken_back_idx;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -577,9 +579,15 @@ module tb_l1_mshr;
           exact_retries++;
         end
       end
+      // A request taken back reaches its entry in the next cycle, which then frees or
+      // sends again for the work it holds, a load merged in the cycle of the take-back
+      // included. A send after its Nack is still a retry.
+      if (taken_back_valid) entry_sending[taken_back_idx] = 0;
+      taken_back_valid = 0;
       if (req_valid) entry_sending[req.idx] = 1;
       if (req_valid && !req_ready && req.tx && (gang.abort_clear || gang.commit_clear)) begin
-        entry_sending[req.idx] = 0;
+        taken_back_valid = 1;
+        taken_back_idx   = req.idx;
         withdrawn++;
       end
       prev_req_held = req_valid && !req_ready;
@@ -796,7 +804,8 @@ module tb_l1_mshr;
     end
     held_req_valid = 0;
     drain_busy     = 0;
-    prev_req_held  = 0;
+    prev_req_held    = 0;
+    taken_back_valid = 0;
   endtask
 
   task automatic drive_idle();
