@@ -1019,7 +1019,13 @@
     for (int variant = 0; variant < 5; variant++) begin
       for (int offset = first; offset <= last; offset++) begin
         for (int pass = 0; pass < 2; pass++) begin
-          hunt_plan_t plan = pass == 0 ? hunt_plan(HuntPlain, 1'b0) : hunt_rotate(round, turn++);
+          hunt_plan_t plan;
+          if (pass == 0) begin
+            plan = hunt_plan(HuntPlain, 1'b0);
+          end else begin
+            plan = hunt_rotate(round, turn);
+            turn++;
+          end
           case (variant)
             0: hunt_add(plan, kind, PlaceSameL1, offset);
             1: hunt_add(plan, kind, PlaceSameL2, offset);
@@ -1234,7 +1240,14 @@
           case (answer)
             "nack":   plan = hunt_plan(HuntNack, 1'b0);
             "txwins": plan = hunt_plan(HuntTxWins, 1'b0);
-            "both":   plan = pass == 0 ? hunt_plan(HuntPlain, 1'b0) : hunt_rotate(round, turn++);
+            "both": begin
+              if (pass == 0) begin
+                plan = hunt_plan(HuntPlain, 1'b0);
+              end else begin
+                plan = hunt_rotate(round, turn);
+                turn++;
+              end
+            end
             default:  plan = hunt_plan(HuntPlain, 1'b0);
           endcase
           if ($test$plusargs("write")) plan.write = 1'b1;
