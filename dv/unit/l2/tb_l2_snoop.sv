@@ -1193,6 +1193,12 @@ module tb_l2_snoop;
       cru_nack_draw     <= chance(cru_nack_pct);
       cru_level_draw    <= '{valid: 1'b1, value: 6'($urandom_range(63, 0))};
 
+      // L1 capacity abort of a fill whose set holds written lines only. The
+      // drain phase runs no commits, so without it the fill would wait forever.
+      if (tx_active && !commit_now && l1_capacity_full()) begin
+        abort_now <= 1'b1;
+      end
+
       // Capacity abort after a few cycles
       if (l2_ac_capacity && tx_active) begin
         capacity_delay++;
@@ -1217,6 +1223,26 @@ module tb_l2_snoop;
       count += l1_locks[line];
     end
     return count;
+  endfunction
+
+  // Every way of the pending fill's set holds a line with W set that is not
+  // leaving, so the fill can take no way
+  function automatic bit l1_capacity_full();
+    line_addr_t line;
+    if (!l2_l1_fill_valid || fill_active || victim_busy) begin
+      return 1'b0;
+    end
+    line = l2_l1_fill.line;
+    if (l1.exists(line) || (l1_set_count(line) < L1Ways)) begin
+      return 1'b0;
+    end
+    foreach (l1[other]) begin
+      if ((other[L1SetWidth-1:0] == line[L1SetWidth-1:0])
+          && (l1[other].leaving || !l1[other].write_set)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // The set of the pending fill must have room, or a victim is on its way
