@@ -696,7 +696,11 @@ The L1 look and the L2 lookup pass are offered together, and only when both
 are ready. The L1 takes every look once initialization is done (Section 3.5).
 A look refused in two cycles running would move the lookup pick to the next
 waiting entry. A pick refused only by the pipeline because its set is in P1
-or P2 stays picked, as that refusal lasts one or two cycles. Lookup passes go ahead of update
+or P2 stays picked, as that refusal lasts one or two cycles. A snoop due in
+the cycle after its acceptance goes ahead of such a pick for one cycle, and
+SNP is then held until the pick passes. Under a stream of one set the
+pipeline refuses every other pass, so without that hold each new due snoop
+would take the one pass the older pick could get. Lookup passes go ahead of update
 passes, because a lookup may be a conflicting forward. A stream of lookups of
 one set can take every pass that the pipeline gives the set, so once 8 lookup
 passes have gone while an update waits, the next pass goes to an update.

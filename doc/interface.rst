@@ -631,6 +631,10 @@ The block obeys the following rules on the fabric.
   - In the previous cycle, an L1 fill waited for its tag read because a
     snoop look took the tag copy, or a snoop look of its L1 set was taken
     while its install was due.
+  - A snoop or L2 eviction picked for its lookup pass did not start it,
+    was passed in the next cycle by the lookup pass of one accepted later,
+    and still waits to start it. The hold ends when the L1 refuses looks in
+    two cycles running.
   - An update pass waits and 7 lookup passes have gone while an update pass
     waited since the last update pass, or the update pass forced by the
     eighth has not yet been issued.

@@ -135,6 +135,7 @@ module bft_snoop
   // Stage results
   logic [SnpEntries-1:0] lookup_ready;
   logic                  update_soon;
+  logic                  stay_passed_q;
   logic [SnpEntries-1:0] lookup_fire;
   logic [SnpEntries-1:0] update_fire;
   logic [SnpEntries-1:0] is_evict;
@@ -187,6 +188,7 @@ module bft_snoop
     .beat_idx_q            (beat_idx_q),
     .lookup_ready          (lookup_ready),
     .update_soon           (update_soon),
+    .stay_passed_q         (stay_passed_q),
     .lookup_fire           (lookup_fire),
     .update_fire           (update_fire),
     .is_evict              (is_evict),
@@ -268,6 +270,7 @@ module bft_snoop
     .lookup_fire          (lookup_fire),
     .update_fire          (update_fire),
     .live_q               (live_q),
+    .stay_passed_q        (stay_passed_q),
     .snp_l1_look_valid_o  (snp_l1_look_valid_o),
     .l1_snp_look_ready_i  (l1_snp_look_ready_i),
     .snp_l1_look_o        (snp_l1_look_o),

@@ -63,7 +63,8 @@ module bft_snoop_chk
   input logic [SnpEntries-1:0]       send,
   input snp_idx_t                    cru_idx,
   input snp_idx_t                    choice_idx,
-  input logic                        choice_compack
+  input logic                        choice_compack,
+  input logic                        stay_passed_q
 );
 
   // ===========================================================================
@@ -188,11 +189,32 @@ module bft_snoop_chk
 
   // After initialization SNP is held exactly for a full entry table, four
   // forwards in the answer slots, an L2 eviction entering, a lookup backlog,
-  // a forced update pass due, a snoop-lookup hold of the pipeline due, or an
-  // L1 fill that waited for the tag copy
+  // a forced update pass due, a snoop-lookup hold of the pipeline due, an L1
+  // fill that waited for the tag copy, or a waiting lookup passed by a due one
   assign snp_hold_due = (valid_q == '1) || ($countones(forward_held) >= SnpDataSlots)
                      || (l2p_snp_evict_valid_i && snp_l2p_evict_ready_o)
-                     || backlog_q || update_soon || l2p_snp_hold_soon_i || l1_snp_fill_wait_i;
+                     || backlog_q || update_soon || l2p_snp_hold_soon_i || l1_snp_fill_wait_i
+                     || stay_passed_q;
+
+  // The passed-lookup hold starts only after a cycle in which one lookup
+  // passed while another, left waiting in the cycle before, was still ready
+  logic [SnpEntries-1:0] left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+    end else begin
+      left_q <= lookup_ready & ~lookup_fire;
+    end
+  end
+
+  stay_passed_after_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(stay_passed_q)
+    |-> $past((lookup_fire != '0) && ((left_q & lookup_ready & ~lookup_fire) != '0)));
+
+  // The hold ends once no lookup waits
+  stay_passed_needs_waiter : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stay_passed_q |-> $past((lookup_ready & ~lookup_fire) != '0));
 
   snp_hold_allowed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     init_done_i |-> snp_fab_ready_o == !snp_hold_due);

@@ -53,6 +53,7 @@ module bft_snoop_entry
   // Progress of the other stages
   input  logic [SnpEntries-1:0]                 lookup_ready,
   input  logic                                  update_soon,
+  input  logic                                  stay_passed_q,
   input  logic [SnpEntries-1:0]                 lookup_fire,
   input  logic [SnpEntries-1:0]                 update_fire,
   input  logic [SnpEntries-1:0]                 is_evict,
@@ -140,7 +141,8 @@ module bft_snoop_entry
   assign snp_l2p_evict_ready_o = room && !evict_held;
   assign evict_take            = l2p_snp_evict_valid_i && snp_l2p_evict_ready_o;
   assign snp_fab_ready_o       = room && (slot_busy_q != '1) && !evict_take && !backlog_q
-                              && !update_soon && !l2p_snp_hold_soon_i && !l1_snp_fill_wait_i;
+                              && !update_soon && !l2p_snp_hold_soon_i && !l1_snp_fill_wait_i
+                              && !stay_passed_q;
   assign snp_take              = fab_snp_valid_i && snp_fab_ready_o;
   assign accept                = evict_take || snp_take;
   assign new_entry             = accept ? free_entry : '0;

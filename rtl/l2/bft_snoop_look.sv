@@ -42,6 +42,7 @@ module bft_snoop_look
   output logic [SnpEntries-1:0]                      lookup_fire,
   output logic [SnpEntries-1:0]                      update_fire,
   output logic [SnpEntries-1:0]                      live_q,
+  output logic                                       stay_passed_q,
 
   // L1 probe look
   output logic                                       snp_l1_look_valid_o,
@@ -120,23 +121,31 @@ module bft_snoop_look
   // A pick that did not pass stays picked in the next cycle, ahead of a snoop
   // that was taken behind it with a lower entry number. Otherwise one lost
   // pass can delay the older snoop by two. A due snoop goes ahead of it for
-  // one cycle, and the older pick stays.
+  // one cycle, and the older pick stays. SNP is then held until the older
+  // pick passes, because under a stream of one set the pipeline refuses every
+  // other pass and a new due snoop would take each of the others.
   logic                  stay_held;
   logic [SnpEntries-1:0] stay_next;
+  logic                  stay_d;
+  logic                  stay_passed;
 
-  assign stay_held = stay_q && ((stay_pick_q & lookup_ready) != '0);
-  assign stay_next = stay_held ? stay_pick_q : lookup_pick;
+  assign stay_held   = stay_q && ((stay_pick_q & lookup_ready) != '0);
+  assign stay_next   = stay_held ? stay_pick_q : lookup_pick;
+  assign stay_d      = ((stay_next & lookup_ready & ~lookup_fire) != '0)
+                    && !(look_refused && look_refused_q);
+  assign stay_passed = stay_held && (lookup_fire != '0) && ((lookup_fire & stay_pick_q) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_refused_q <= 1'b0;
       stay_q         <= 1'b0;
       stay_pick_q    <= '0;
+      stay_passed_q  <= 1'b0;
     end else begin
       look_refused_q <= look_refused;
-      stay_q         <= ((stay_next & lookup_ready & ~lookup_fire) != '0)
-                     && !(look_refused && look_refused_q);
+      stay_q         <= stay_d;
       stay_pick_q    <= stay_next;
+      stay_passed_q  <= stay_d && (stay_passed || stay_passed_q);
     end
   end
 
