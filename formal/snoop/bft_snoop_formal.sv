@@ -464,8 +464,9 @@ module bft_snoop_formal
   // ===========================================================================
 
   // Held only for a full entry table, four forwards in the answer slots, the
-  // cycle an eviction enters, a lookup backlog, a forced update pass due or an
-  // L1 fill waiting for the tag copy. The pipeline's lookup hold is tied low here.
+  // cycle an eviction enters, a lookup backlog, a forced update pass due, an
+  // L1 fill waiting for the tag copy or a waiting pick passed by a due lookup.
+  // The pipeline's lookup hold is tied low here.
   logic [SnpEntries-1:0] forward_held;
 
   always_comb begin
@@ -478,7 +479,7 @@ module bft_snoop_formal
   snp_hold_allowed : assert property (@(posedge clk)
     !(rst_n && !snp_ready && (u_snoop.valid_q != '1) && ($countones(forward_held) < SnpDataSlots)
       && !(evict_valid_q && evict_ready) && !u_snoop.u_entry.backlog_q && !u_snoop.update_soon
-      && !fill_wait));
+      && !fill_wait && !u_snoop.stay_passed_q));
 
   // ===========================================================================
   // No other core reads a write-set line before commit

@@ -2,8 +2,8 @@
 # its W bit is set in an active transaction, no AckData carries data marked
 # speculative, no lookup of an ended transaction asks for a decision, and SNP
 # is held only for a full table, four forwards in the slots, an entering
-# eviction, a lookup backlog, a forced update pass due or an L1 fill waiting
-# for the tag copy.
+# eviction, a lookup backlog, a forced update pass due, an L1 fill waiting
+# for the tag copy or a waiting lookup pick passed by a due one.
 # Bounded: 18 cycles from reset.
 [tasks]
 bmc
