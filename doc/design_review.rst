@@ -313,11 +313,12 @@ Issues.
        16 passes counted could meet such a snoop with the lookup hold in the same way.
      - medium
      - An L1 install waits in a cycle in which a look of its set is offered, and SNP is held after
-       it. The pass count of a request restarts while its line is in the writeback register, and a
-       late snoop keeps the cycle before its lookup free of snoop passes.
+       it. The pass count of a request restarts while its line is in the writeback register, a
+       late snoop keeps the cycle before its lookup free of snoop passes, and a waiting lookup pick
+       is passed by a due snoop at most once.
      - ``fwd_fill_l1_install``, ``fwd_fill_sweep_plain``, ``fwd_fill_sweep_ahead_two``, the
        ``fwdhunt_*`` tests, the L1 pipeline checker (``no_install_in_look_set``), the snoop
-       checker (``lookup_on_time``)
+       checker (``lookup_on_time``, ``lookup_start_bounded``), ``l2s_random``, ``l2s_beat_gaps``
    * - FR-1
      - A plain drain miss of line X, held S with R set, is answered from the M copy of the L2. A
        winning FwdGetX aborts the transaction and is answered from the L2 copy, and the queued fill
@@ -415,8 +416,9 @@ Issues.
      - SNP is held in every cycle in which an accepted snoop could not start its lookup in time:
        from the 15th snoop pass past a waiting operation, before a forced update pass, while two
        snoops wait and after an L1 fill waited for a look. The snoop due in a cycle is picked
-       first, so every accepted snoop starts its lookup in the next cycle, or in the one after
-       when its L2 set or line was still in the pipeline.
+       first, and SNP is held until a waiting pick that it passed has started, so every accepted
+       snoop starts its lookup in the next cycle, or in the one after when its L2 set or line was
+       still in the pipeline.
      - ``fwd_hold_latency_chain``, ``fwd_hold_latency_wins``, the snoop checker
        (``snp_hold_allowed``, ``lookup_start_bounded``, ``lookup_on_time``)
    * - PR-7

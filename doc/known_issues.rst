@@ -40,4 +40,5 @@ The points below were found by reading the design or from the models, and no tes
 - stall end from the L2 copy: a Nacked miss whose retry the L2 answers from its own copy ends its stall at the first beat of its L1 fill, which can wait behind other L1 fills and snoop passes. Section 10.3 of the Interface Specification allows this until its loads are answered, and no test times such a stall.
 - stall reads in the top-level model: the core model closes a stall that no Data or Grant ends only at the end of its transaction, and a Nacked load whose line is granted through another request of the line at that grant plus 32 cycles, so the first is checked against a looser bound than Section 10.3 gives and the second could report a false failure. The directed ``stall_end_*`` and ``stall_random_*`` tests time the fabric-answered stalls exactly.
 - forward hunt windows: the offsets of the ``fwdhunt_busy_*``, ``fwdhunt_core`` and ``fwdhunt_pass_*`` rounds were chosen around the cycles that were late before the snoop lookup changes, so a later change of the pipeline timing may move a late alignment outside them. The ``fwdhunt_random_*`` seeds draw offsets over wider ranges.
+- snoop checker hold flag: the SNP hold after a waiting lookup pick was passed by a due snoop is taken from the handler's own flag, and the snoop checker only checks when that flag may rise and stay, so an extra hold of that kind is not caught. The SNP-hold assertion of the snoop formal job reads the same flag.
 - L1 MSHR proof: the proof harness assumes that the answer report of the L2 MSHRs comes only for a request that is out, that no Nack report follows a Data or Grant report and that no beat follows a Nack report. The L2 MSHR checker asserts the timing and kind of the report in simulation, and no proof covers that side.
