@@ -117,23 +117,19 @@ module bft_store_buffer
   assign tail_idx = tail_q[IdxWidth-1:0];
   assign send_idx = send_q[IdxWidth-1:0];
 
-  // Position counts from the head, so it orders the entries by age
-  always_comb begin
-    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
-      position[entry] = sb_idx_t'(entry) - head_idx;
-      occupied[entry] = {1'b0, position[entry]} < count;
-      live[entry]     = occupied[entry] && !dead_q[entry] && !done_q[entry];
-    end
-  end
-
-  // Age matrix, bit other set when it is younger than entry
+  // Occupancy and age are kept in flops, set at the write and cleared at the
+  // retire, to keep the pointer arithmetic off the ownership and forwarding
+  // paths. Position counts from the head and is left to the forwarding window.
+  sb_vec_t occupied_q;
+  sb_vec_t younger_q [SbEntries];
   sb_vec_t younger [SbEntries];
 
   always_comb begin
     for (int unsigned entry = 0; entry < SbEntries; entry++) begin
-      for (int unsigned other = 0; other < SbEntries; other++) begin
-        younger[entry][other] = position[other] > position[entry];
-      end
+      position[entry] = sb_idx_t'(entry) - head_idx;
+      occupied[entry] = occupied_q[entry];
+      live[entry]     = occupied[entry] && !dead_q[entry] && !done_q[entry];
+      younger[entry]  = younger_q[entry];
     end
   end
 
@@ -426,6 +422,25 @@ module bft_store_buffer
       merge_onehot[entry] = l1_sb_merge_valid_i &&
                             (l1_sb_merge_ptr_i[IdxWidth-1:0] == sb_idx_t'(entry));
       tx_vec[entry]      = tx_q[entry];
+    end
+  end
+
+  // Occupancy and age matrix, bit other of row entry set when other is younger
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+    end else if (st_write || retire) begin
+      occupied_q <= (occupied_q & ~(retire ? (sb_vec_t'(1) << head_idx) : '0)) | new_onehot;
+    end
+  end
+
+  for (genvar entry = 0; entry < SbEntries; entry++) begin : gen_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        younger_q[entry] <= '0;
+      end else if (st_write) begin
+        younger_q[entry] <= new_onehot[entry] ? '0 : (younger_q[entry] | new_onehot);
+      end
     end
   end
 

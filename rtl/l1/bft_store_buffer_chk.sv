@@ -54,6 +54,20 @@ module bft_store_buffer_chk
   no_ready_before_init : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !init_done_i |-> !sb_core_st_ready_o);
 
+  // The occupancy flops match the entries from the head up to the tail
+  logic [SbEntries-1:0]    occupied_ref;
+  logic [SbPtrWidth-2:0]   position_ref [SbEntries];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SbEntries; entry++) begin
+      position_ref[entry] = (SbPtrWidth - 1)'(entry) - sb_l1_head_o[SbPtrWidth-2:0];
+      occupied_ref[entry] = {1'b0, position_ref[entry]} < count;
+    end
+  end
+
+  occupied_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    occupied == occupied_ref);
+
   drain_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sb_l1_drain_valid_o && !l1_sb_drain_ready_i |=>
       sb_l1_drain_valid_o && $stable(sb_l1_drain_o));
