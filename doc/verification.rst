@@ -2391,21 +2391,21 @@ Check              Runs    Pass condition                       State on the rel
 ``make lint``      CI      Verilator ``-Wall`` and slang pass   passed
                            at every build size, and the
                            register header is current
-``make test``      CI      every run prints ``TEST PASSED``     passed, 510 runs
+``make test``      CI      every run prints ``TEST PASSED``     passed, 752 runs
 ``make elab``      CI      no latch, loop, undriven or multiply passed
                            driven net at any build size
 ``make formal``    CI      every task of every job, Section 6   passed
 ``make mutants``   CI      every row killed, Section 8          passed, 30 of 30 killed
-``make coverage``  CI      90 % of lines and of branches, every passed, 3,231 of 3,234 lines, 1,333
-                           cover bin hit or waived, Section 4   of 1,338 branches and 171 of 171
+``make coverage``  CI      90 % of lines and of branches, every passed, 3,321 of 3,324 lines, 1,364
+                           cover bin hit or waived, Section 4   of 1,369 branches and 171 of 171
                                                                 bins
-``make synth``     outside setup slack not negative at 2.5 ns   passed, +48.2 ps at full size and
-                           at the full and layout sizes, before +118.1 ps at layout size
+``make synth``     outside setup slack not negative at 2.5 ns   passed, +72.8 ps at full size and
+                           at the full and layout sizes, before +160.1 ps at layout size
                            placement
 ``make gls``       outside Section 3.8                          passed
 ``make gls-x``     outside Section 3.8                          passed
 ``make gls-top``   outside Section 3.8                          passed
-``make pnr``       outside every net routed, no DRC violation,  passed, +231.0 ps WC setup and
+``make pnr``       outside every net routed, no DRC violation,  passed, +290.4 ps WC setup and
                            and no negative setup or hold slack  +11.2 ps BC hold at worst
                            at WC or BC
 ``make eq-pnr``    outside the routed netlist of ``make pnr``   passed
@@ -2416,7 +2416,7 @@ Check              Runs    Pass condition                       State on the rel
                            an earlier revision, Section 6.1
 ``make eq-split``  outside every eqy partition proved, Section  not run
                            6.1
-seed sweep         outside Section 3.2.2                        passed, 500 of 500 runs
+seed sweep         outside Section 3.2.2                        500 of 500 runs on an older RTL
 ================== ======= ==================================== ====================================
 
 10. CI Run Time
